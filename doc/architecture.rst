@@ -1,0 +1,329 @@
+Microarchitecture
+=================
+
+Etsch-AM finds and fits tracks for one trigger sector. Six layer links deliver
+stubs, the data organizer keeps them at full resolution and broadcasts their
+superstrips to the associative-memory banks, which compare every stored pattern
+against them in every cycle. Matched roads are read out in road-ID order,
+expanded into one-stub-per-layer combinations, fitted, cleaned of duplicates and
+sent out with a per-event trailer. Everything runs on one 360 MHz clock
+(2.78 ns) with one synchronous active-low reset. Events open every 144 cycles,
+and the trailer of each event leaves a fixed, programmable number of cycles
+after the event's opening.
+
+The behaviour at the ports and registers is specified in ``interface.rst``.
+This note describes how the units share the work and the contracts between
+them. Shared types and formats live in ``rtl/eam_pkg.sv``.
+
+Pipeline
+--------
+
+::
+
+   stub links x6                                               loader  AXI4-Lite
+        |                                                         |       |
+    link_rx x6 -> ssid_map -> data_org ---- broadcast ----> am_bank x16   cfg
+                                |  stub store, lists              |
+                                |                             road_enc
+                                +---- head and stub reads ---> comb (lanes)
+                                                                  |
+                                                fit x4 -> dup -> out -> tracks
+    evt_mgr: slots, snapshots, deadlines, status
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - count (large, small)
+     - job
+   * - eam_link_rx
+     - 6, 6
+     - framing, CRC-32, count, 128-stub cap, error classes, header requests
+   * - eam_ssid_map
+     - 1
+     - module lookup, superstrip and coordinates, sector window, hot strips, duplicate stubs
+   * - eam_data_org
+     - 1
+     - stub store and lists per slot, 8-per-superstrip cap, broadcast FIFOs, read ports for comb
+   * - eam_am_bank
+     - 16, 2
+     - 1,024 patterns, ternary compare, match latches, majority, flag buffer
+   * - eam_road_enc
+     - 1
+     - zero-suppressed priority encoder, road-ID order, 256-road cap
+   * - eam_comb
+     - 1
+     - pattern fetch, stub counts, grants, list walks, enumeration, caps
+   * - eam_fit_const, eam_fit
+     - 1, 4 or 2
+     - constant store, 12-coordinate linear fit, chi-square, cut
+   * - eam_dup
+     - 1
+     - duplicate removal, 64-track cap
+   * - eam_out
+     - 1
+     - track records, trailer at a fixed latency
+   * - eam_evt_mgr
+     - 1
+     - eight slots, header rules, deadlines, status, flush
+   * - eam_cfg
+     - 1
+     - AXI4-Lite registers, loader and readback, counters
+
+The large build has 16 banks, four comb lanes and four fitters and a cap of 512
+combinations. The small build has 2 banks, two lanes, two fitters and a cap of
+256. Both are parameter sets of ``eam_top`` (``BANKS``, ``PATTERNS_PER_BANK``,
+``LANES``, ``COMB_CAP``).
+
+Slots and ordering
+------------------
+
+evt_mgr owns eight slots. Slots are taken in round-robin order, so the next
+event always takes the slot after the last one taken, and a header that would
+open an event is refused when that slot is still busy. Every stage works
+through events in opening order and releases them in that order, so each unit
+simply follows the slot sequence. The slot number travels with every token,
+road, combination and track. A slot is released when its trailer has left.
+
+evt_mgr publishes per slot the configuration snapshot (``o_snapshot``), the
+status gathered so far (``o_slot_status``), whether it is busy, whether its
+input has closed, which layers joined it, the stage abort levels, the flush
+mark and the due level of its trailer. Units index these arrays with the slot
+they are working on.
+
+Header decisions
+----------------
+
+link_rx sends each header beat to evt_mgr (``o_hdr_req``) in the cycle it
+arrives, and a close (``o_close``) in the cycle the CRC beat of a trailer
+arrives, with ``good`` set when count and CRC are right and no bad beat was
+seen. Per layer these messages come in beat order, at most one per cycle, and
+evt_mgr applies them in that order. The response to a header
+(``i_hdr_rsp``) comes exactly ``HDR_LATENCY`` cycles after the request:
+
+* ``HDR_DUPLICATE``: the layer stays in its current event and drops the
+  header beat;
+* ``HDR_ENTER``: the layer leaves its current event, if it was in one (that
+  event lost its trailer on this layer), and enters ``slot``;
+* ``HDR_DROP``: the layer leaves its current event, if any, and drops beats
+  until its next header.
+
+link_rx delays its output tokens by ``HDR_LATENCY`` cycles plus its own
+pipeline, so every token already knows its slot. A layer emits
+``TOKEN_START`` when it enters a slot, ``TOKEN_STUB`` per kept stub and
+``TOKEN_END`` when it leaves the slot by any means (trailer, header, abort).
+``i_abort`` from evt_mgr (input deadline or soft flush) makes the layer leave
+its current event at once, and its later beats up to the next header are late
+beats.
+
+The header rules, in the order evt_mgr applies them, are given in
+``interface.rst``. evt_mgr may pipeline them over ``HDR_LATENCY`` cycles. Six
+headers in one cycle are handled as if in layer order 0 to 5.
+
+Input close, validity and snapshot
+----------------------------------
+
+An event's input closes when every layer that is live in its snapshot has left
+it or was skipped by the input deadline. At the deadline evt_mgr aborts every
+layer still in the event and marks the layers that never joined as skipped.
+A layer is valid for an event when it joined, left by a good trailer, and no
+later stage marked it invalid (broadcast FIFO overflow). The snapshot is taken
+from the active registers in the opening cycle.
+
+Input path tokens
+-----------------
+
+ssid_map takes ``link_token_t`` per layer and produces ``ss_token_t`` per layer
+a fixed number of cycles later, keeping the token order. It drops stubs (not
+START or END) by class and clears the layer's duplicate CAM at START.
+
+data_org writes each STUB token into the slot's stub store at the next free
+index (0 to 127, in arrival order) and links it at the head of its
+superstrip's list. START clears the slot's row-valid bits of that layer, so
+nothing depends on the RAM contents before the event writes them. Each stored
+stub's superstrip, and each END, is pushed into the layer's broadcast FIFO with
+its slot.
+
+Broadcast and match
+-------------------
+
+data_org broadcasts one event at a time, in slot order. For the current slot
+it pops each layer's FIFO while the head belongs to that slot and drives
+``o_bcast``. A layer is done with the event when its END has been popped, or
+when the event's input has closed and the layer did not join, or when the
+layer is dead in the snapshot (its entries for the slot are then popped and
+discarded). When every layer is done and the banks' flag buffer is free,
+data_org drives ``o_match_end`` for one cycle, after the last broadcast of the
+event, with the enabled mask (live and valid layers), threshold and bank
+enables. ``i_abort`` (the match and encode deadline) ends the broadcast of the
+slot early: its remaining entries are discarded.
+
+Each bank registers the broadcast and ``o_match_end`` through the same
+pipeline, so the end is seen after the last superstrip. At the end the bank
+copies its latches into the flag buffer together with the road flag and clears
+the latches for the next event in the same cycle; a superstrip of the next
+event arriving in that cycle is kept. ``o_flag_full`` stays high until road_enc
+pulses ``i_release``. data_org issues no new end while the buffer is full or a
+previous end is still in the bank pipeline.
+
+Roads
+-----
+
+road_enc reads the flags while ``i_flag_full`` is high and emits road beats of
+up to two roads, in ascending road ID (``bank * PATTERNS_PER_BANK + index``),
+with valid and ready. The beat with ``last`` set closes the event, also when
+there is no road. The matched-layer mask of each road comes from the banks'
+mask read port one cycle after the address. At the end road_enc reports the
+road count and its caps, and releases the flag buffer.
+
+Combinations
+------------
+
+comb takes road beats and, per road, reads the six pattern words from one of
+its two pattern copies and the head rows of the superstrips, counts the usable
+stubs per layer and decides the road's combinations (see ``interface.rst``).
+Grants against the event cap happen in road order. Granted roads go into a
+queue of up to one event of roads and from it into a shared pool of road
+buffers, reserved in road order, so a lane that walks a long list does not
+hold back the lanes behind it. The enumerator issues up to four combinations
+per cycle from up to four roads, in order. Combination ``g`` of the event
+(counting from 0) goes to lane ``g mod LANES``. After the last combination
+comb sends a beat with ``last`` set and ``valid`` low on lane 0, in a cycle of
+its own, and reports its counts and caps.
+
+Head rows and stubs are read from data_org with ``head_read_t`` and
+``stub_read_t``; the data comes ``DO_READ_LATENCY`` cycles later. A row that
+the event has not written reads as empty.
+
+Fit, duplicates and output
+--------------------------
+
+Each fitter is a fixed-latency pipeline (``FIT_LATENCY`` cycles) with no
+stall. It passes ``last`` along and produces a ``track_t`` per combination
+with the four parameters, the chi-square and the pass bit against the slot's
+cut. comb issues only while dup's ``o_comb_ready`` is high; dup holds enough
+room to absorb ``FIT_LATENCY`` cycles of four tracks.
+
+dup takes the lanes in combination order, starting each cycle at the lane after
+the last one taken, resolves up to four tracks per cycle and keeps up to 64
+tracks per event in one of two keep lists. At the end of the event it hands
+the list to out as a stream of ``track_beat_t`` closed by a beat with
+``last``, and reports the track count and caps.
+
+out stores records in its record buffer, sends an event's records once the
+previous trailer has left, and sends the trailer when the slot's due level is
+high. A trailer that could not be presented in the first due cycle is late.
+When the trailer has been taken, out pulses the release.
+
+Stage deadlines and flush
+-------------------------
+
+evt_mgr raises ``o_abort_enc``, ``o_abort_comb`` and ``o_abort_dup`` for a
+slot from its stage deadline until that stage reports the event done, and for
+every slot marked by a soft flush. A stage that sees the abort of the slot it
+is working on, or reaches a slot whose abort is already high, drops the rest
+of that event's work, sends its ``last`` marker and reports with its deadline
+bit. evt_mgr clears deadline bits of flushed events and sets their flushed
+bit. out sends no records for a flushed event whose output had not started.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - unit
+     - size per instance
+     - ports per cycle
+     - instances
+   * - module map
+     - ssid_map
+     - 4,096 x 48 bits
+     - 1 read, loader write when stopped
+     - 6
+   * - head table, per slot
+     - data_org
+     - 256 rows x 4 x 11 bits
+     - 1 read and 1 write (input), 2 reads (comb)
+     - 6 x 8, two copies
+   * - stub store, per slot
+     - data_org
+     - 128 x 34 bits
+     - 1 write (input), 1 read per lane
+     - 6 x 8, one copy per lane
+   * - broadcast FIFO
+     - data_org
+     - 512 x 14 bits
+     - 1 write, 1 read
+     - 6
+   * - pattern copy
+     - comb
+     - 16,384 x 73 bits
+     - 1 read each
+     - 2
+   * - record buffer
+     - out
+     - 256 x 128 bits
+     - 1 write, 1 read
+     - 1
+
+Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
+the banks are flops by nature, because every word is compared in every cycle.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work per event at every cap
+     - rate
+     - occupancy (cycles)
+     - done after opening
+   * - input
+     - 131 beats per layer
+     - 1 beat per layer per cycle
+     - 131
+     - about 131 (input close)
+   * - match
+     - concurrent with input
+     - 1 superstrip per layer per cycle
+     -
+     - close + 6
+   * - road_enc
+     - 256 roads
+     - 2 per cycle
+     - about 138
+     - close + 145
+   * - comb
+     - 256 roads, 512 combinations
+     - 2 roads counted, 4 combinations issued per cycle
+     - about 140
+     - close + 165
+   * - fit
+     - 512 combinations
+     - 4 per cycle
+     - 128
+     - close + 180
+   * - dup
+     - 512 tracks
+     - 4 per cycle
+     - 128
+     - close + 185
+   * - out
+     - 64 records and a trailer
+     - 1 beat per cycle
+     - 129
+     - trailer at opening + 576
+
+An event at every cap is ready for output about 316 cycles after its opening
+and leaves at 576, so a late close or a slow stage has about 130 cycles of
+slack. comb's enumerator issues from up to four roads per cycle, so an event of
+239 single-combination roads and 17 roads of 16 takes about 128 cycles at the
+enumerator and 128 at the count stage.
+
+Paths to watch at 360 MHz: the 18 x 18 multiply, the bank broadcast fan-out,
+the encoder's compare levels and dup's four-track resolution. Each has its own
+pipeline stage.

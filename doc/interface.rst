@@ -1,0 +1,884 @@
+Interface specification
+=======================
+
+Etsch-AM takes six layer streams of stubs, finds the roads of its pattern
+banks that the stubs match, fits the stub combinations of each road and sends
+the surviving tracks with one trailer per event. This document specifies what
+is seen at the ports and registers. It is complete enough to write the
+reference model and the top-level tests from it. Formats and numbers that the
+RTL shares are also defined in ``rtl/eam_pkg.sv``, and the register header for
+software is ``sw/eam_regs.h``.
+
+Everything runs on one clock (``i_clk``, 360 MHz in the target technology)
+with one synchronous active-low reset (``i_rst_n``). Times are given in cycles
+of this clock.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large build
+     - small build
+     - meaning
+   * - ``BANKS``
+     - 16
+     - 2
+     - pattern banks
+   * - ``PATTERNS_PER_BANK``
+     - 1,024
+     - 1,024
+     - patterns per bank (a power of two; smaller values serve proofs and layout)
+   * - ``LANES``
+     - 4
+     - 2
+     - combination lanes and fitters
+   * - ``COMB_CAP``
+     - 512
+     - 256
+     - combinations per event
+
+Both builds have the same ports, formats and latency. Road IDs run from 0 to
+``BANKS * PATTERNS_PER_BANK - 1``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_stub_tvalid``, ``o_stub_tready``
+     - in, out
+     - 6
+     - layer streams, one bit per layer
+   * - ``i_stub_tdata``
+     - in
+     - 6 x 32
+     - layer beats
+   * - ``i_stub_tuser``
+     - in
+     - 6 x 2
+     - beat type
+   * - ``i_stub_tlast``
+     - in
+     - 6
+     - last beat of an event (the CRC beat)
+   * - ``o_trk_tvalid``, ``i_trk_tready``
+     - out, in
+     - 1
+     - track stream
+   * - ``o_trk_tdata``
+     - out
+     - 64
+     - record and trailer beats
+   * - ``o_trk_tuser``
+     - out
+     - 2
+     - beat type
+   * - ``o_trk_tlast``
+     - out
+     - 1
+     - trailer beat
+   * - ``i_ld_tvalid``, ``o_ld_tready``
+     - in, out
+     - 1
+     - loader stream
+   * - ``i_ld_tdata``
+     - in
+     - 128
+     - loader beat
+   * - ``i_ld_tlast``
+     - in
+     - 1
+     - ignored
+   * - ``i_axil_*``, ``o_axil_*``
+     - 
+     - 12-bit address, 32-bit data
+     - AXI4-Lite slave (AW, W, B, AR, R channels; PROT ignored)
+
+All streams follow AXI4-Stream rules: a beat moves in a cycle where TVALID and
+TREADY are both high, and a source that raised TVALID holds it and its data
+until the beat moves.
+
+The stub streams never see backpressure. ``o_stub_tready`` is low only during
+reset.
+
+Layer stream
+------------
+
+An event on a layer is a header beat, any number of stub beats, a count beat
+and a CRC beat. TUSER gives the type of every beat and TLAST marks the CRC
+beat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER
+     - beat
+     - TDATA
+   * - 0
+     - header
+     - [15:0] event ID, [31:16] ignored
+   * - 1
+     - stub
+     - [31:20] module ID, [19:10] phi strip, [9:5] z strip, [4:0] bend (signed)
+   * - 2
+     - count
+     - [15:0] number of stub beats sent in the event, [31:16] ignored
+   * - 3
+     - CRC
+     - [31:0] CRC-32 of the header, stub and count beats
+
+The CRC is CRC-32 of IEEE 802.3 in its usual reflected form (initial value
+0xFFFFFFFF, final XOR 0xFFFFFFFF, the same as ``zlib.crc32``). Each beat enters
+as four bytes, least significant byte first.
+
+Framing
+~~~~~~~
+
+Outside an event, a header beat starts one. Inside an event, stub beats may
+follow, then the count beat, then the CRC beat with TLAST, which ends the event
+on the layer. The following beats are framing errors. Each is dropped and
+counted in one class, and the framing state does not change.
+
+* A stub, count or CRC beat outside an event is counted as outside an event.
+  After the layer was closed by an abort (input deadline or soft flush) such
+  beats up to the next header are counted as late beats instead.
+* Inside an event, a stub after the count, a CRC beat that does not follow a
+  count beat, a second count beat, TLAST on a beat other than CRC, or a CRC
+  beat without TLAST is a bad beat. The layer is invalid for the event.
+
+A header beat is never a framing error. A header inside an event is handled by
+the header rules below.
+
+The first 128 stubs of an event on a layer are kept. Later stubs are dropped,
+the event's status gets the overlong bit, and the layer's overlong counter
+counts the event once. The layer stays valid. The count check compares the
+count beat with every stub beat received, kept or not. A wrong count and a
+wrong CRC are counted in their own classes, and either makes the layer invalid
+for the event.
+
+Events and slots
+----------------
+
+The block tracks up to eight events at once, one per slot. An event opens
+with its first accepted header on any layer, and that cycle is its opening
+(``T_open``). Every time in the event's life is measured from ``T_open``.
+Records leave in opening order, and every accepted event yields exactly one
+trailer.
+
+Each layer remembers its last ID, which is the agreed ID of the last event it
+entered (never the ID of a corrupted header). The block keeps the expected ID
+of the next new event, the agreed ID and cycle of the last opening, and the
+last refused ID. IDs compare modulo 2\ :sup:`16`, and "up to eight behind"
+means that ``(last - id) mod 65536`` lies in 0 to 8.
+
+An event awaits a layer while its input is open, the layer is live in the
+event's snapshot, and the layer has neither joined nor been closed on it.
+
+Header rules
+~~~~~~~~~~~~
+
+A header is handled by the first of these rules that applies. Headers of
+several layers in one cycle are handled in layer order, 0 first.
+
+0. **Dead layer.** The layer is set in the dead-layer register. The header is
+   dropped (dead header) and the layer drops beats until its next header.
+1. **Inside an event.** If the header carries the event's agreed ID, or the ID
+   by which the layer entered, it is a duplicate. It is dropped (duplicate
+   header) and the layer stays in the event. Any other ID makes the layer
+   leave the event without a trailer (missing trailer, invalid) and the header
+   goes on to the next rules.
+2. **Join.** An open event awaiting the layer has this agreed ID. The layer
+   joins it, and older events that still await the layer are closed on it
+   (skipped, invalid).
+3. **Restore.** The newest open event was opened by a jump, no second layer
+   has joined it, it awaits this layer, and the header carries the ID that was
+   expected before the jump. The event takes this ID as its agreed ID and loses
+   its jump flag, its opening layer is invalid with an ID mismatch, the
+   expected ID becomes this ID plus one, and the layer joins.
+4. **Stale.** The ID equals the layer's last ID, or it equals or is up to
+   eight behind the last opened ID while that opening is less than 144 cycles
+   old. The header is dropped (stale header) and the layer drops beats until
+   its next header.
+5. **Next.** The ID equals the expected ID. If an event awaits the layer and
+   the last opening is less than 100 cycles old, rule 6 applies instead.
+   Otherwise the events that await the layer are closed on it (skipped) and a
+   new event opens.
+6. **Corrupted.** An event awaits the layer. The layer joins the oldest such
+   event with an ID mismatch and is invalid for it.
+7. **Jump.** A new event opens with the ID-jump status bit, and the expected
+   ID becomes this ID plus one.
+
+After reset no layer has a last ID and there is no last opening. The first
+header that reaches rule 5 after reset is taken as carrying the expected ID,
+so the first event opens without the ID-jump bit.
+
+The window of rule 4 lets a layer that resends its event, or a late layer
+after a flush, be dropped without losing later events. A real jump backwards
+that comes later than 144 cycles after the last opening opens a new event. The
+guard of rule 5 keeps a header that was corrupted into the next ID from
+opening the next event early.
+
+Opening and refusal
+~~~~~~~~~~~~~~~~~~~
+
+An opening takes the next slot in round-robin order. The header is refused
+instead when that slot is still busy or the run bit is clear. A refused header
+is counted (refused header on the layer, refused events), the layer drops
+beats until its next header, the expected ID becomes the ID plus one, and the
+ID becomes the last refused ID. A later header with the last refused ID is
+refused too while no open event has that ID.
+
+At the opening the event takes a snapshot of the threshold registers
+(majority, dead layers, bank enable, chi-square cut, duplicate threshold,
+output latency and the four deadlines) as they were at the start of the
+opening cycle. A register write in the same cycle applies from the next
+opening on. Every stage uses the snapshot of the event that it works on.
+
+Input close and validity
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A layer leaves an event by its trailer, by a later header, or by an abort. At
+``T_open`` plus the input deadline, every layer still in the event is closed
+(missing trailer, invalid, input-deadline status bit), and every live layer
+that never joined is skipped (invalid). The event's input closes when every
+live layer has left or been skipped.
+
+A layer is valid for an event when it joined, left by a trailer with a right
+count and CRC and no bad beat, and the broadcast of its stubs did not overflow.
+The trailer's invalid-layer mask holds the live layers that are not valid.
+Dead layers are neither valid nor in the mask. Invalid layers are treated like
+dead layers for the event from the match on.
+
+Data rules
+----------
+
+Superstrips
+~~~~~~~~~~~
+
+Each layer has a module map of 4,096 entries, indexed by the module ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 47
+     - ``in_sector``
+     - module belongs to the sector
+   * - 46:37
+     - ``phi_low``
+     - lowest strip of the sector window on the module
+   * - 36:27
+     - ``phi_high``
+     - highest strip of the window
+   * - 26:17
+     - ``ss_base``
+     - superstrip of the window's first strip
+   * - 16:14
+     - ``phi_shift``
+     - phi superstrip width is 2\ :sup:`phi_shift` strips
+   * - 13:11
+     - ``z_shift``
+     - z superstrip width is 2\ :sup:`z_shift` strips (0 to 5; 6 and 7 act as 5)
+   * - 10:5
+     - ``phi_pos``
+     - module phi position in the sector
+   * - 4:0
+     - ``z_pos``
+     - module z position in the sector
+
+With ``zbits = 5 - z_shift``, the superstrip of a stub is::
+
+   ss = ss_base + ((((strip - phi_low) >> phi_shift) << zbits) | (zstrip >> z_shift))
+
+computed without overflow. A stub is discarded (sector class) when
+``in_sector`` is clear, the strip lies outside ``phi_low`` to ``phi_high``,
+or ``ss`` exceeds 1,023. Its fit coordinates are ``phi = {phi_pos, strip}``
+(16 bits) and ``z = {z_pos, zstrip}`` (10 bits).
+
+Each layer has a hot-strip mask of 1,024 bits. A stub whose superstrip is set
+in the mask is dropped (hot class). A stub whose 32-bit word equals a stub
+already accepted on the layer in the same event is dropped (duplicate class).
+The checks run in this order, and a dropped stub does not count as accepted.
+
+Stub store and lists
+~~~~~~~~~~~~~~~~~~~~
+
+The stubs kept on a layer are numbered 0 to 127 in the order they are stored.
+At most eight stubs are stored per superstrip and event. Later ones are
+dropped (superstrip-cap class, superstrip-cap status bit), are not broadcast,
+and cannot be used by a road. Within a superstrip, stubs are used newest
+first.
+
+Matching
+~~~~~~~~
+
+A pattern has six 12-bit layer words and a loaded bit. A layer word holds a
+superstrip in bits 9 to 0 and a don't-care code in bits 11 and 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - a stub superstrip ``s`` matches when
+     - superstrips used by comb
+   * - 0
+     - ``s == ss``
+     - ``ss``
+   * - 1
+     - ``s[9:1] == ss[9:1]``
+     - ``ss & ~1`` and ``ss | 1``, ascending
+   * - 2
+     - ``s[9:2] == ss[9:2]``
+     - the four superstrips of ``ss[9:2]``, ascending
+   * - 3
+     - always (wildcard)
+     - none
+
+A layer of a pattern is matched when a stub stored on that layer in the event
+matches its word, or the word is a wildcard. The enabled layers of an event
+are its live, valid layers. A pattern's road flag is set when the pattern is
+loaded, its bank is enabled in the snapshot, and the number of matched enabled
+layers is at least the majority threshold. With a threshold of 0 every loaded
+pattern of an enabled bank is a road. A pattern of six wildcards is a road of
+every event whose enabled layers reach the threshold, including an empty
+event, and yields no combinations.
+
+The road ID is ``bank * PATTERNS_PER_BANK + index``. Roads are reported in
+ascending road ID, each with its matched-layer mask (all six layers, enabled
+or not). At most 256 roads are reported per event. If more flags are set, the
+first 256 are reported and the road-cap status bit is set.
+
+Combinations
+~~~~~~~~~~~~
+
+For each reported road, layer L is missing when it is dead in the snapshot,
+invalid for the event, a wildcard in the pattern, or has no stored stub in the
+superstrips the pattern uses. The usable stubs of a present layer are the
+stubs of those superstrips in ascending superstrip order, and newest first
+within a superstrip. At most 32 are counted and the first 16 can be used.
+
+* A road with two or more missing layers yields no combinations and is counted
+  as unfittable.
+* The full combinations take one usable stub of every present layer, in
+  odometer order with the highest present layer changing fastest. Their
+  constant set is 0 when no layer is missing and 1 + L when layer L is missing.
+* When no layer is missing and the majority threshold is below 6, the full
+  combinations are followed by those that leave out one layer: for L = 0 to 5
+  in turn, the combinations of the other five layers in odometer order, with
+  set 1 + L and the left-out mark.
+* A road yields the first 16 combinations of this sequence. If it has more,
+  the per-road cap status bit is set.
+* Roads are granted combinations in road order up to ``COMB_CAP`` per event.
+  A road gets the first of its combinations that still fit. If any are cut,
+  the event-cap status bit is set.
+
+The combination index is the position within the road (0 to 15). A stub of a
+combination is identified by its layer and stub number.
+
+Fit
+~~~
+
+The fit has twelve coordinates: ``x[2L]`` is the phi coordinate of layer L and
+``x[2L+1]`` its z coordinate, both unsigned, and zero for a layer that the
+combination does not use. The constant set ``s`` has twelve rows of twelve
+coefficients ``c[s][r][j]`` (signed, 18 bits, 12 fraction bits) and an offset
+``o[s][r]`` (signed, 36 bits, on the scale of the products)::
+
+   acc[r]   = o[s][r] + sum over j of c[s][r][j] * x[j]     (exact)
+   v[r]     = sat18((acc[r] + 2048) >> 12)                  (arithmetic shift)
+   param[k] = v[k]          for k = 0 to 3
+   chi2     = min(262143, sum over k = 0 to 7 of v[4 + k]^2)
+   pass     = chi2 <= chi-square cut of the snapshot
+
+``sat18`` saturates to the signed range -131,072 to 131,071. The parameters
+are signed, the chi-square unsigned.
+
+Duplicate removal
+~~~~~~~~~~~~~~~~~
+
+Only passing tracks are considered, in combination order. A track with the
+left-out mark is considered only if no full combination of the same road
+passed. Two tracks share a stub when both use the same stub number on the same
+layer. With ``t`` the duplicate threshold of the snapshot (0 disables the
+removal):
+
+* A new track is dropped if it shares at least ``t`` stubs with a kept track
+  whose chi-square is lower or equal.
+* Otherwise every kept track that shares at least ``t`` stubs with it is
+  removed, and the new track is appended at the end of the kept list.
+* If 64 tracks remain kept, the new track is dropped instead and the
+  track-cap status bit is set.
+
+The kept tracks leave in the order of the kept list.
+
+Track stream
+------------
+
+Each kept track is one record of two beats. The event ends with one trailer
+beat with TLAST.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER
+     - beat
+     - TDATA
+   * - 0
+     - record, first beat
+     - [17:0] parameter 0, [35:18] parameter 1, [53:36] parameter 2, [63:54] zero
+   * - 1
+     - record, second beat
+     - [17:0] parameter 3, [35:18] chi-square, [49:36] road ID, [53:50] combination index, [56:54] constant set, [63:57] zero
+   * - 2
+     - trailer
+     - [15:0] event ID, [22:16] tracks, [31:23] roads, [41:32] combinations, [47:42] invalid layers, [63:48] status
+
+The trailer counts are the records of the event, the roads reported, and the
+combinations granted. The event ID is the agreed ID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status bit
+     - name
+     - set when
+   * - 0
+     - flushed
+     - a soft flush ended the event before its output started
+   * - 1
+     - late
+     - the trailer was first presented after its due cycle
+   * - 2
+     - ID jump
+     - the event was opened by rule 7 and not restored
+   * - 3
+     - ID mismatch
+     - a layer joined by rule 6, or the opening layer lost to rule 3
+   * - 4
+     - input deadline
+     - the input deadline closed or skipped a layer
+   * - 5
+     - overlong
+     - a layer sent more than 128 stubs
+   * - 6
+     - superstrip cap
+     - a ninth stub of a superstrip was dropped
+   * - 7
+     - road cap
+     - more than 256 road flags were set
+   * - 8
+     - road combination cap
+     - a road had more than 16 combinations
+   * - 9
+     - combination cap
+     - the event's combinations exceeded ``COMB_CAP``
+   * - 10
+     - track cap
+     - a track was dropped because 64 were kept
+   * - 11
+     - encoder deadline
+     - match or road output was cut at its deadline
+   * - 12
+     - comb deadline
+     - combinations were cut at their deadline
+   * - 13
+     - dup deadline
+     - duplicate removal was cut at its deadline
+   * - 14
+     - FIFO overflow
+     - a layer's broadcast overflowed (the layer is invalid)
+   * - 15
+     - link error
+     - a layer had a CRC, count or bad-beat error, or lost its trailer
+
+Truncation happens only past a cap or at a deadline, and always sets its
+status bit.
+
+Output timing
+~~~~~~~~~~~~~
+
+The trailer of an event is due at ``T_open`` plus the output latency of its
+snapshot (576 by default). The records of an event are sent after the previous
+trailer has been taken. The trailer is presented when its records have been
+sent and it is due. If it could not be presented in its due cycle it is
+presented as soon as possible and carries the late bit. Backpressure on the
+track stream holds records and trailers in the block. Events whose trailers
+cannot leave keep their slots, and once all eight are busy new events are
+refused.
+
+With the default registers and one event every 144 cycles, every trailer
+leaves exactly at ``T_open + 576``, which is within 600 cycles of the event's
+last input trailer, at every cap.
+
+Deadlines
+~~~~~~~~~
+
+Each stage after the input has a deadline measured from ``T_open``. When an
+event is still in a stage at its deadline, the stage drops the rest of the
+event's work and sets its deadline bit. The defaults are not reached in a
+stream of one event per 144 cycles at every cap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deadline
+     - default
+     - stage
+   * - input
+     - 256
+     - link input
+   * - encoder
+     - 420
+     - match and road output
+   * - comb
+     - 436
+     - combinations
+   * - dup
+     - 446
+     - duplicate removal
+
+Soft flush
+~~~~~~~~~~
+
+A write of 1 to the flush bit ends the work on every busy event whose output
+has not started. Each such event sends its trailer when due, with the flushed
+bit, no records and no deadline bits. Layers inside an event leave it, and
+their beats up to the next header are late beats. Tables, registers, counters
+and the ID state keep their values.
+
+Loader
+------
+
+A loader beat is a complete table write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 127:124
+     - target
+   * - 123:120
+     - zero
+   * - 119:96
+     - address
+   * - 95:0
+     - data
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - table
+     - address
+     - data
+   * - 0
+     - pattern
+     - road ID
+     - [71:0] six layer words (layer L in [12L+11:12L]), [72] loaded
+   * - 1
+     - module map
+     - [14:12] layer, [11:0] module ID
+     - [47:0] map entry
+   * - 2
+     - hot-strip mask
+     - [14:12] layer, [3:0] word w
+     - [63:0] mask bits of superstrips 64w to 64w + 63 (bit i is superstrip 64w + i)
+   * - 3
+     - fit constants
+     - [8:6] set, [5:2] row, [1:0] group
+     - group 0 to 2: [18i+17:18i] coefficient 4 x group + i, for i = 0 to 3; group 3: [35:0] offset
+
+A beat is written when the run bit is clear and no slot is busy. While the run
+bit is clear and a slot is busy, ``o_ld_tready`` is low. While the run bit is
+set, beats are taken and discarded, the discard flag is set and the discard
+counter counts. A beat with an unknown target or an address outside the build
+(a road ID beyond the build's patterns, a layer above 5, a set above 6, a row
+above 11, a mask word above 15) is discarded and counted the same way, with no
+effect on any table. Other address bits are ignored.
+
+Readback is indirect. A write to READBACK_ADDR reads the table entry at that
+target and address. READBACK_STATUS bit 0 clears with the write and is set
+when DATA0 to DATA2 hold the entry, with unused bits zero. Patterns read back
+from the copy that comb uses. If a loader write and a readback meet on one
+entry in one cycle, the readback returns the value before the write.
+
+Registers
+---------
+
+All registers are 32 bits wide. Unused bits read as zero. Unmapped addresses
+read as zero, and writes to them or to read-only registers are ignored. Every
+response is OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - CTRL
+     - RW, W1P
+     - 0
+     - [0] run (RW), [1] soft flush (write 1 pulses, reads 0), [2] counter clear (write 1 pulses, reads 0)
+   * - 0x004
+     - STATUS
+     - RO
+     - 
+     - [3:0] busy slots, [4] run, [5] loader may write (run clear and no slot busy)
+   * - 0x008
+     - MAJORITY
+     - RW
+     - 5
+     - [2:0] majority threshold (0 to 7)
+   * - 0x00C
+     - DEAD_LAYERS
+     - RW
+     - 0
+     - [5:0] dead-layer mask
+   * - 0x010
+     - BANK_ENABLE
+     - RW
+     - all banks
+     - [15:0] bank enable (bits of absent banks read 0)
+   * - 0x014
+     - CHI2_CUT
+     - RW
+     - 0x3FFFF
+     - [17:0] chi-square cut
+   * - 0x018
+     - DUP_THRESHOLD
+     - RW
+     - 3
+     - [2:0] shared stubs that make a duplicate, 0 disables
+   * - 0x01C
+     - OUT_LATENCY
+     - RW
+     - 576
+     - [9:0] trailer due time after opening
+   * - 0x020
+     - INPUT_DEADLINE
+     - RW
+     - 256
+     - [9:0]
+   * - 0x024
+     - ENC_DEADLINE
+     - RW
+     - 420
+     - [9:0]
+   * - 0x028
+     - COMB_DEADLINE
+     - RW
+     - 436
+     - [9:0]
+   * - 0x02C
+     - DUP_DEADLINE
+     - RW
+     - 446
+     - [9:0]
+   * - 0x030
+     - LOADER_STATUS
+     - RW1C, RO
+     - 0
+     - [0] discard flag (write 1 clears), [1] loader waiting for the pipeline to drain, [31:16] beats written (wraps)
+   * - 0x034
+     - READBACK_ADDR
+     - RW
+     - 0
+     - [27:24] target, [23:0] address; a write starts a readback
+   * - 0x038
+     - READBACK_STATUS
+     - RO
+     - 0
+     - [0] data valid
+   * - 0x03C to 0x044
+     - READBACK_DATA0 to 2
+     - RO
+     - 0
+     - data bits [31:0], [63:32], [95:64]
+   * - 0x048
+     - BUILD
+     - RO
+     - 
+     - [7:0] banks, [11:8] lanes, [15:12] log2 of patterns per bank, [27:16] combination cap
+   * - 0x04C
+     - VERSION
+     - RO
+     - 0x00010000
+     - 
+   * - 0x050
+     - LAST_EVENT_ID
+     - RO
+     - 0
+     - [15:0] agreed ID of the last opened event
+   * - 0x100 + 0x80 L + 4 c
+     - layer counters
+     - RO
+     - 0
+     - counter of class c on layer L
+   * - 0x400 + 4 i
+     - event counters
+     - RO
+     - 0
+     - event counter i
+
+The threshold registers (0x008 to 0x02C) are the active copy. Each event
+takes its snapshot at its opening, so a write never changes an event that is
+already open.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and saturate. A write of 1 to the counter clear bit sets
+all of them to zero. A clear and an increment in the same cycle leave zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class c
+     - layer counter counts
+   * - 0
+     - CRC errors
+   * - 1
+     - count mismatches
+   * - 2
+     - missing trailers (by a header or by the input deadline)
+   * - 3
+     - duplicate headers
+   * - 4
+     - stale headers
+   * - 5
+     - ID mismatches
+   * - 6
+     - refused headers
+   * - 7
+     - overlong events
+   * - 8
+     - beats outside an event
+   * - 9
+     - late beats
+   * - 10
+     - bad beats
+   * - 11
+     - stubs discarded by the sector window
+   * - 12
+     - stubs dropped as hot
+   * - 13
+     - duplicate stubs dropped
+   * - 14
+     - stubs dropped by the superstrip cap
+   * - 15
+     - broadcast overflows (events)
+   * - 16
+     - skipped events (the layer never joined)
+   * - 17
+     - headers dropped on a dead layer
+
+.. list-table::
+   :header-rows: 1
+
+   * - index i
+     - event counter
+   * - 0
+     - events accepted
+   * - 1
+     - trailers sent
+   * - 2
+     - headers refused
+   * - 3
+     - events at the road cap
+   * - 4
+     - roads at the road combination cap
+   * - 5
+     - events at the combination cap
+   * - 6
+     - events at the track cap
+   * - 7
+     - encoder deadlines
+   * - 8
+     - comb deadlines
+   * - 9
+     - dup deadlines
+   * - 10
+     - events closed by the input deadline
+   * - 11
+     - late trailers
+   * - 12
+     - flushed events
+   * - 13
+     - ID jumps
+   * - 14
+     - unfittable roads
+   * - 15
+     - loader beats discarded
+   * - 16
+     - high-water mark: busy slots
+   * - 17
+     - high-water mark: broadcast FIFO entries on any layer
+   * - 18
+     - high-water mark: roads in an event
+   * - 19
+     - high-water mark: combinations in an event
+   * - 20
+     - high-water mark: trailer age at release (cycles after opening)
+
+Reset
+-----
+
+The block has one clock domain with one synchronous active-low reset. While
+``i_rst_n`` is low every TREADY, AWREADY, WREADY and ARREADY output is low and
+every TVALID, BVALID and RVALID output is low, so no port accepts a transfer
+during reset. Reset frees every slot, clears status, counters and the ID state,
+sets every register to its reset value and clears the banks' loaded bits, so no
+pattern matches until it is loaded. It does not clear the other tables
+(pattern words, module maps, hot-strip masks, fit constants), which keep their
+contents. Every port accepts a transfer in the first cycle after reset.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - a register write in the cycle an event opens
+     - the event keeps the old value, later events get the new one
+   * - a loader beat while run is set
+     - taken and discarded, flagged and counted
+   * - a loader beat while run is clear and a slot is busy
+     - waits (TREADY low) until no slot is busy
+   * - run set in the cycle a loader beat is written
+     - the beat is written (the write was decided with run clear)
+   * - a counter increment and a counter clear in one cycle
+     - the counter is zero
+   * - a readback and a loader write of the same entry in one cycle
+     - the readback returns the value before the write
+   * - a trailer and the input deadline in one cycle on one layer
+     - the deadline wins, the layer is invalid
+   * - a header on several layers in one cycle
+     - handled in layer order, 0 first
+   * - a soft flush and an opening in one cycle
+     - the new event is not flushed
+   * - AW and W of one write in any order or together
+     - the write happens when both have arrived
