@@ -1,0 +1,260 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+BUILDS = ("large", "small", "none")
+PASS_LINE = re.compile(r"\bTEST PASSED\b")
+FAIL_LINE = re.compile(
+    r"\bTEST FAILED\b"
+    r"|^\s*(\[[^\]]*\]\s*)?%?(Error|ERROR|Fatal|FATAL)\b"
+    r"|:\s*(?i:error|fatal)\s*:"
+    r"|\b[Aa]ssertion\b.*\b(?i:fail)"
+)
+DEFAULT_TIMEOUT = 1200  # seconds of wall clock per build and per run
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+class Test:
+    def __init__(self, name, filelist, top, seeds, simulators, build, options):
+        self.name = name
+        self.filelist = filelist
+        self.top = top
+        self.seeds = seeds
+        self.simulators = simulators
+        self.build = build
+        self.timeout = DEFAULT_TIMEOUT
+        self.flags = {}
+        for option in options:
+            key, _, value = option.partition("=")
+            if key == "timeout":
+                self.timeout = int(value)
+            else:
+                self.flags[key] = value.split(",")
+
+
+def parse_seeds(text):
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        seeds.extend(range(int(low), int(high or low) + 1))
+    if not seeds or min(seeds) < 1:
+        raise ValueError("seeds start at 1")
+    return seeds
+
+
+def read_manifest(path, simulators, problems):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{path}:{number}"
+        try:
+            name, filelist, top, seeds, sims, build, *options = words
+            test = Test(name, filelist, top, parse_seeds(seeds), sims.split(","), build, options)
+        except ValueError as error:
+            problems.append(f"{where}: cannot read the line ({error})")
+            continue
+        unknown = [sim for sim in test.simulators if sim not in simulators]
+        unknown += [key for key in test.flags if key not in simulators]
+        if unknown:
+            problems.append(f"{where}: unknown simulator {', '.join(unknown)}")
+        elif test.build not in BUILDS:
+            problems.append(f"{where}: build must be one of {', '.join(BUILDS)}")
+        elif any(test.name == other.name for other in tests):
+            problems.append(f"{where}: test {test.name} is listed twice")
+        else:
+            tests.append(test)
+    return tests
+
+
+def read_known_issues(path):
+    """Test names in the first column of the table, written as ``name``, with a reason beside."""
+    return set(re.findall(r"^``([^`\s]+)``\s{2,}\S", path.read_text(), re.MULTILINE))
+
+
+def run_command(command, cwd, log_path, timeout):
+    """Returns the exit code, or None on a time-out."""
+    with open(log_path, "w") as log:
+        log.write(f"$ {command}\n")
+        log.flush()
+        process = subprocess.Popen(
+            ["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\nKilled after {timeout} s of wall clock\n")
+            return None
+
+
+def log_verdict(log_path):
+    passed = False
+    for line in log_path.read_text(errors="replace").splitlines():
+        if FAIL_LINE.search(line):
+            return f"log line: {line.strip()[:100]}"
+        passed = passed or bool(PASS_LINE.search(line))
+    return None if passed else "no TEST PASSED line"
+
+
+def fill(template, fields):
+    for key, value in fields.items():
+        template = template.replace("{" + key + "}", value)
+    return template
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Runs the test manifest on each simulator and seed and counts the results.")
+    parser.add_argument("--manifest", type=Path, required=True)
+    parser.add_argument("--known-issues", type=Path, required=True)
+    parser.add_argument("--rtl", type=Path, required=True, help="folder of the build file lists")
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--run", action="append", default=[], metavar="SIM=COMMAND",
+                        help="a simulator's run command: {files} {top} {seed} {flags} {objdir}")
+    parser.add_argument("--build", action="append", default=[], metavar="SIM=COMMAND",
+                        help="build command of a simulator that builds once for all seeds")
+    args = parser.parse_args()
+
+    run_commands = dict(item.split("=", 1) for item in args.run)
+    build_commands = dict(item.split("=", 1) for item in args.build)
+    problems = []
+    tests = []
+    known = set()
+    for path in (args.manifest, args.known_issues):
+        if not path.is_file():
+            problems.append(f"missing file {path}")
+    if not problems:
+        tests = read_manifest(args.manifest, run_commands, problems)
+        known = read_known_issues(args.known_issues)
+        if not tests and not problems:
+            problems.append(f"no tests in {args.manifest}")
+    for name in sorted(known - {test.name for test in tests}):
+        say(f"NOTE  known issue {name} names no test of the manifest")
+
+    missing_tools = {}
+    for sim, command in list(run_commands.items()) + list(build_commands.items()):
+        tool = shlex.split(command)[0] if command.strip() else ""
+        if "{" not in tool and shutil.which(tool) is None:
+            missing_tools[sim] = tool
+
+    root = Path.cwd()
+    args.out.mkdir(parents=True, exist_ok=True)
+    results = []
+    results_lock = threading.Lock()
+
+    def files_of(test):
+        files = []
+        if test.build != "none":
+            files.append((root / args.rtl / f"build_{test.build}.f").resolve())
+        files.append((root / test.filelist).resolve())
+        return files
+
+    def setup_error(test, sim):
+        if sim in missing_tools:
+            return f"missing tool {missing_tools[sim]}"
+        missing = [str(path) for path in files_of(test) if not path.is_file()]
+        return f"missing file {', '.join(missing)}" if missing else None
+
+    def fields_of(test, sim, seed, objdir):
+        return {
+            "files": " ".join(f"-F {shlex.quote(str(path))}" for path in files_of(test)),
+            "top": test.top,
+            "seed": str(seed),
+            "flags": " ".join(shlex.quote(flag) for flag in test.flags.get(sim, [])),
+            "objdir": shlex.quote(str(objdir)),
+        }
+
+    def build(test, sim):
+        objdir = (args.out / f"{test.name}-{sim}-build").resolve()
+        error = setup_error(test, sim)
+        if error:
+            return error
+        shutil.rmtree(objdir, ignore_errors=True)
+        objdir.mkdir(parents=True)
+        log_path = objdir / "build.log"
+        command = fill(build_commands[sim], fields_of(test, sim, 0, objdir))
+        code = run_command(command, objdir, log_path, test.timeout)
+        if code is None:
+            return f"build timed out after {test.timeout} s, see {log_path}"
+        if code != 0:
+            return f"build exit {code}, see {log_path}"
+        return None
+
+    def run(test, sim, seed, build_future):
+        run_id = f"{test.name}-{sim}-{seed}"
+        folder = (args.out / run_id).resolve()
+        objdir = (args.out / f"{test.name}-{sim}-build").resolve()
+        start = time.monotonic()
+        error = build_future.result() if build_future else setup_error(test, sim)
+        if not error:
+            shutil.rmtree(folder, ignore_errors=True)
+            folder.mkdir(parents=True)
+            log_path = folder / "run.log"
+            command = fill(run_commands[sim], fields_of(test, sim, seed, objdir))
+            code = run_command(command, folder, log_path, test.timeout)
+            if code is None:
+                error = f"timed out after {test.timeout} s"
+            elif code != 0:
+                error = f"exit {code}"
+            else:
+                error = log_verdict(log_path)
+            if error:
+                error += f", see {log_path}"
+        seconds = time.monotonic() - start
+        is_known = test.name in known
+        if error is None:
+            verdict = "PASS"
+            if is_known:
+                say(f"PASS  {run_id} ({seconds:.1f} s), listed as a known issue but passes")
+            else:
+                say(f"PASS  {run_id} ({seconds:.1f} s)")
+        else:
+            verdict = "KNOWN" if is_known else "FAIL"
+            say(f"{verdict:5} {run_id} ({seconds:.1f} s): {error}")
+        with results_lock:
+            results.append(verdict)
+
+    for problem in problems:
+        say(f"FAIL  {problem}")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        builds = {}
+        for test in tests:
+            for sim in test.simulators:
+                if sim in build_commands:
+                    builds[(test.name, sim)] = pool.submit(build, test, sim)
+        # Builds are queued first, so a run waiting on its build never holds up that build
+        runs = [pool.submit(run, test, sim, seed, builds.get((test.name, sim)))
+                for test in tests for sim in test.simulators for seed in test.seeds]
+        for future in runs:
+            future.result()
+
+    passed = results.count("PASS")
+    failed = results.count("FAIL") + len(problems)
+    known_failed = results.count("KNOWN")
+    print(f"{passed} passed, {failed} failed, {known_failed} known", flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

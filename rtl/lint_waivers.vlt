@@ -1,0 +1,9 @@
+`verilator_config
+
+// The package holds the specification's constants for RTL and testbench, and the RTL reads
+// only some of them.
+lint_off -rule UNUSEDPARAM -file "*/eam_pkg.sv"
+
+// Banks switch their flag buffers in lockstep, so bank 0's full flag and slot stand for all.
+lint_off -rule UNUSEDSIGNAL -file "*/eam_top.sv" -match "*'flag_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*/eam_top.sv" -match "*'flag_slot'*"
