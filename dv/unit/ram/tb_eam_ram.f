@@ -1,0 +1,3 @@
+../../../rtl/eam_ram_1p.sv
+../../../rtl/eam_ram_1r1w.sv
+tb_eam_ram.sv

@@ -1,0 +1,249 @@
+// Random traffic through both RAM wrappers at several shapes, checked against testbench arrays.
+module tb_eam_ram;
+
+  localparam int CYCLES = 20000;
+  localparam int MIN_CHECKED = 1000;  // checked reads per instance
+
+  // Flop arrays, one macro, tiles in rows and columns, a depth short of a power of two
+  localparam int ONE_PORT_SHAPES = 5;
+  localparam int ONE_PORT_DEPTH[ONE_PORT_SHAPES] = '{64, 4096, 1024, 200, 512};
+  localparam int ONE_PORT_WIDTH[ONE_PORT_SHAPES] = '{16, 48, 34, 24, 300};
+
+  localparam int TWO_PORT_SHAPES = 4;
+  localparam int TWO_PORT_DEPTH[TWO_PORT_SHAPES] = '{32, 96, 1024, 300};
+  localparam int TWO_PORT_WIDTH[TWO_PORT_SHAPES] = '{8, 46, 34, 70};
+
+  logic clk;
+  logic running;
+  int one_port_errors[ONE_PORT_SHAPES];
+  int one_port_checked[ONE_PORT_SHAPES];
+  int two_port_errors[TWO_PORT_SHAPES];
+  int two_port_checked[TWO_PORT_SHAPES];
+  int two_port_collisions[TWO_PORT_SHAPES];
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Half the addresses land in the first or last eight words to make hits and collisions
+  function automatic int pick_address(input int depth);
+    int choice = $urandom_range(3);
+    case (choice)
+      0: return $urandom_range(7);
+      1: return depth - 1 - $urandom_range(7);
+      default: return $urandom_range(depth - 1);
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // ONE-PORT RAM
+  // ==========================================================================
+  for (genvar shape = 0; shape < ONE_PORT_SHAPES; shape++) begin : g_one_port
+    localparam int DEPTH = ONE_PORT_DEPTH[shape];
+    localparam int WIDTH = ONE_PORT_WIDTH[shape];
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic en;
+    logic we;
+    logic [ADDR_W-1:0] addr;
+    logic [WIDTH-1:0] wdata;
+    logic [WIDTH-1:0] rdata;
+
+    logic [WIDTH-1:0] model[DEPTH];
+    bit known[DEPTH];
+    bit expect_valid;
+    logic [WIDTH-1:0] expect_data;
+
+    eam_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .i_clk(clk),
+        .i_en(en),
+        .i_we(we),
+        .i_addr(addr),
+        .i_wdata(wdata),
+        .o_rdata(rdata)
+    );
+
+    initial begin
+      for (int word = 0; word < DEPTH; word++) begin
+        known[word] = 1'b0;
+      end
+      en = 1'b0;
+      expect_valid = 1'b0;
+      one_port_errors[shape] = 0;
+      one_port_checked[shape] = 0;
+    end
+
+    function automatic logic [WIDTH-1:0] random_data();
+      logic [WIDTH+31:0] value;
+      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        value[bit_index+:32] = $urandom();
+      end
+      return value[WIDTH-1:0];
+    endfunction
+
+    always @(negedge clk) begin
+      en <= running && $urandom_range(3) != 0;
+      we <= $urandom_range(1) != 0;
+      addr <= ADDR_W'(pick_address(DEPTH));
+      wdata <= random_data();
+    end
+
+    // Read-first: a write returns the word it replaces
+    always @(posedge clk) begin
+      if (expect_valid) begin
+        one_port_checked[shape]++;
+        if (rdata !== expect_data) begin
+          one_port_errors[shape]++;
+          $display("ram_1p %0dx%0d: read %h, expected %h at %0t", DEPTH, WIDTH, rdata, expect_data,
+                   $time);
+        end
+      end
+      expect_valid <= 1'b0;
+      if (en === 1'b1) begin
+        expect_valid <= known[addr];
+        expect_data  <= model[addr];
+        if (we) begin
+          model[addr] <= wdata;
+          known[addr] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ONE-READ ONE-WRITE RAM
+  // ==========================================================================
+  for (genvar shape = 0; shape < TWO_PORT_SHAPES; shape++) begin : g_two_port
+    localparam int DEPTH = TWO_PORT_DEPTH[shape];
+    localparam int WIDTH = TWO_PORT_WIDTH[shape];
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic re;
+    logic [ADDR_W-1:0] raddr;
+    logic [WIDTH-1:0] rdata;
+    logic we;
+    logic [ADDR_W-1:0] waddr;
+    logic [WIDTH-1:0] wdata;
+
+    logic [WIDTH-1:0] model[DEPTH];
+    bit known[DEPTH];
+    bit expect_valid;
+    logic [WIDTH-1:0] expect_data;
+
+    eam_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_dut (
+        .i_clk(clk),
+        .i_re(re),
+        .i_raddr(raddr),
+        .o_rdata(rdata),
+        .i_we(we),
+        .i_waddr(waddr),
+        .i_wdata(wdata)
+    );
+
+    initial begin
+      for (int word = 0; word < DEPTH; word++) begin
+        known[word] = 1'b0;
+      end
+      re = 1'b0;
+      we = 1'b0;
+      expect_valid = 1'b0;
+      two_port_errors[shape] = 0;
+      two_port_checked[shape] = 0;
+      two_port_collisions[shape] = 0;
+    end
+
+    function automatic logic [WIDTH-1:0] random_data();
+      logic [WIDTH+31:0] value;
+      for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        value[bit_index+:32] = $urandom();
+      end
+      return value[WIDTH-1:0];
+    endfunction
+
+    always @(negedge clk) begin
+      int write_address;
+      write_address = pick_address(DEPTH);
+      re <= running && $urandom_range(3) != 0;
+      we <= running && $urandom_range(1) != 0;
+      waddr <= ADDR_W'(write_address);
+      raddr <= ADDR_W'($urandom_range(3) == 0 ? write_address : pick_address(DEPTH));
+      wdata <= random_data();
+    end
+
+    // A read of the word written in the same cycle returns the old word
+    always @(posedge clk) begin
+      if (expect_valid) begin
+        two_port_checked[shape]++;
+        if (rdata !== expect_data) begin
+          two_port_errors[shape]++;
+          $display("ram_1r1w %0dx%0d: read %h, expected %h at %0t", DEPTH, WIDTH, rdata,
+                   expect_data, $time);
+        end
+      end
+      expect_valid <= 1'b0;
+      if (re === 1'b1) begin
+        expect_valid <= known[raddr];
+        expect_data  <= model[raddr];
+        if (we === 1'b1 && waddr == raddr && known[raddr]) begin
+          two_port_collisions[shape]++;
+        end
+      end
+      if (we === 1'b1) begin
+        model[waddr] <= wdata;
+        known[waddr] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RUN AND VERDICT
+  // ==========================================================================
+  initial begin
+    int errors;
+    running = 1'b0;
+    repeat (4) @(posedge clk);
+    running = 1'b1;
+    repeat (CYCLES) @(posedge clk);
+    running = 1'b0;
+    repeat (4) @(posedge clk);
+
+    errors = 0;
+    for (int shape = 0; shape < ONE_PORT_SHAPES; shape++) begin
+      $display("ram_1p %0dx%0d: %0d reads checked, %0d errors", ONE_PORT_DEPTH[shape],
+               ONE_PORT_WIDTH[shape], one_port_checked[shape], one_port_errors[shape]);
+      errors += one_port_errors[shape];
+      if (one_port_checked[shape] < MIN_CHECKED) begin
+        $display("ram_1p %0dx%0d: too few reads checked", ONE_PORT_DEPTH[shape],
+                 ONE_PORT_WIDTH[shape]);
+        errors++;
+      end
+    end
+    for (int shape = 0; shape < TWO_PORT_SHAPES; shape++) begin
+      $display("ram_1r1w %0dx%0d: %0d reads checked, %0d on the word being written, %0d errors",
+               TWO_PORT_DEPTH[shape], TWO_PORT_WIDTH[shape], two_port_checked[shape],
+               two_port_collisions[shape], two_port_errors[shape]);
+      errors += two_port_errors[shape];
+      if (two_port_checked[shape] < MIN_CHECKED || two_port_collisions[shape] == 0) begin
+        $display("ram_1r1w %0dx%0d: too few reads or collisions checked", TWO_PORT_DEPTH[shape],
+                 TWO_PORT_WIDTH[shape]);
+        errors++;
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

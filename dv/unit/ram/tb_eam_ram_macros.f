@@ -1,0 +1,3 @@
+-DSYNTHESIS
+ram_macro_models.sv
+-F tb_eam_ram.f

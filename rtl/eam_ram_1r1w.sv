@@ -1,0 +1,220 @@
+// One-read one-write RAM whose read of the word being written returns the old word.
+module eam_ram_1r1w #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_re,
+    input  logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata
+);
+
+  localparam int FLOP_MAX_BITS = 4096;
+
+  // ==========================================================================
+  // MACRO CHOICE
+  // ==========================================================================
+  localparam int SHAPES = 3;
+  localparam int NO_SHAPE = -1;
+
+  function automatic int shape_depth(input int shape);
+    case (shape)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int shape_width(input int shape);
+    case (shape)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  // Footprint with the 2 um placement halo on each side, in square micrometres
+  function automatic int shape_footprint(input int shape);
+    case (shape)
+      0: return 465;
+      1: return 396;
+      default: return 210;
+    endcase
+  endfunction
+
+  // Least footprint, then fewest macros
+  function automatic int best_shape(input int depth, input int width);
+    int best = NO_SHAPE;
+    int best_area = 0;
+    int best_count = 0;
+    for (int shape = 0; shape < SHAPES; shape++) begin
+      int rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
+      int cols = (width + shape_width(shape) - 1) / shape_width(shape);
+      int count = rows * cols;
+      int area = count * shape_footprint(shape);
+      if (best == NO_SHAPE || area < best_area || (area == best_area && count < best_count)) begin
+        best = shape;
+        best_area = area;
+        best_count = count;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam bit IN_SYNTHESIS = 1'b1;
+`else
+  localparam bit IN_SYNTHESIS = 1'b0;
+`endif
+  localparam bit USE_MACROS = IN_SYNTHESIS && DEPTH * WIDTH > FLOP_MAX_BITS;
+
+  if (USE_MACROS) begin : g_macro
+`ifdef SYNTHESIS
+    // ========================================================================
+    // MACRO TILES
+    // ========================================================================
+    localparam int SHAPE = best_shape(DEPTH, WIDTH);
+    localparam int ADDR_W = $clog2(DEPTH);
+    localparam int TILE_DEPTH = shape_depth(SHAPE);
+    localparam int TILE_WIDTH = shape_width(SHAPE);
+    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 2 ** ROW_W;
+    localparam int WIDE_W = COLS * TILE_WIDTH;
+
+    logic [TILE_ADDR_W-1:0] tile_raddr;
+    logic [TILE_ADDR_W-1:0] tile_waddr;
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] read_row_r;
+    logic [ROW_W-1:0] write_row;
+    logic [WIDE_W-1:0] wdata_wide;
+    logic [ROW_SLOTS-1:0][WIDE_W-1:0] rdata_wide;  // rows past ROWS read zero
+
+    if (ROWS > 1) begin : g_rows
+      assign tile_raddr = i_raddr[TILE_ADDR_W-1:0];
+      assign tile_waddr = i_waddr[TILE_ADDR_W-1:0];
+      assign read_row   = i_raddr[ADDR_W-1:TILE_ADDR_W];
+      assign write_row  = i_waddr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_row
+      always_comb begin
+        tile_raddr = '0;
+        tile_raddr[ADDR_W-1:0] = i_raddr;
+        tile_waddr = '0;
+        tile_waddr[ADDR_W-1:0] = i_waddr;
+      end
+      assign read_row  = '0;
+      assign write_row = '0;
+    end
+
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[WIDTH-1:0] = i_wdata;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        read_row_r <= read_row;
+      end
+    end
+
+    assign o_rdata = rdata_wide[read_row_r][WIDTH-1:0];
+
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_no_row
+      assign rdata_wide[r] = '0;
+    end
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic read_enable;
+      logic write_enable;
+      assign read_enable  = i_re && read_row == ROW_W'(r);
+      assign write_enable = i_we && write_row == ROW_W'(r);
+
+      for (genvar c = 0; c < COLS; c++) begin : g_col
+        logic [TILE_WIDTH-1:0] wdata;
+        logic [TILE_WIDTH-1:0] rdata;
+        assign wdata = wdata_wide[c*TILE_WIDTH+:TILE_WIDTH];
+        assign rdata_wide[r][c*TILE_WIDTH+:TILE_WIDTH] = rdata;
+
+        case (SHAPE)
+          0: begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk(i_clk),
+                .ren_in(read_enable),
+                .raddr_in(tile_raddr),
+                .rdata_out(rdata),
+                .wclk(i_clk),
+                .wen_in(write_enable),
+                .waddr_in(tile_waddr),
+                .wdata_in(wdata),
+                .wmask_in('1)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk(i_clk),
+                .ren_in(read_enable),
+                .raddr_in(tile_raddr),
+                .rdata_out(rdata),
+                .wclk(i_clk),
+                .wen_in(write_enable),
+                .waddr_in(tile_waddr),
+                .wdata_in(wdata),
+                .wmask_in('1)
+            );
+          end
+          2: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk(i_clk),
+                .ren_in(read_enable),
+                .raddr_in(tile_raddr),
+                .rdata_out(rdata),
+                .wclk(i_clk),
+                .wen_in(write_enable),
+                .waddr_in(tile_waddr),
+                .wdata_in(wdata),
+                .wmask_in('1)
+            );
+          end
+        endcase
+      end
+    end
+`endif
+  end else begin : g_model
+    // ========================================================================
+    // BEHAVIOURAL ARRAY
+    // ========================================================================
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem[i_waddr] <= i_wdata;
+      end
+    end
+
+    // Take read data in the cycle after the read, because a macro need not hold it
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        o_rdata <= mem[i_raddr];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_raddr_range :
+  assert property (@(posedge i_clk) i_re |-> int'(i_raddr) < DEPTH)
+  else $error("read address %0d past depth %0d", i_raddr, DEPTH);
+
+  a_waddr_range :
+  assert property (@(posedge i_clk) i_we |-> int'(i_waddr) < DEPTH)
+  else $error("write address %0d past depth %0d", i_waddr, DEPTH);
+`endif
+
+endmodule
