@@ -1,0 +1,323 @@
+// Unit test of one layer link against the beat-level model, with a scripted header decider.
+module tb_eam_link_rx;
+
+  import eam_pkg::*;
+  import link_rx_tb_pkg::*;
+  import link_rx_tb_stim::*;
+
+  localparam int DRAIN_CYCLES = 64;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int RANDOM_PHASES = 6;
+  localparam int RANDOM_EVENTS = 150;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic clk;
+  logic rst_n;
+  logic tvalid;
+  logic tready;
+  logic [STUB_W-1:0] tdata;
+  logic [1:0] tuser;
+  logic tlast;
+  hdr_req_t hdr_req;
+  hdr_rsp_t hdr_rsp;
+  layer_close_t close;
+  logic abort;
+  link_token_t token;
+  layer_strobes_t strobe;
+
+  eam_link_rx u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_tvalid(tvalid),
+      .o_tready(tready),
+      .i_tdata(tdata),
+      .i_tuser(tuser),
+      .i_tlast(tlast),
+      .o_hdr_req(hdr_req),
+      .i_hdr_rsp(hdr_rsp),
+      .o_close(close),
+      .i_abort(abort),
+      .o_token(token),
+      .o_strobe(strobe)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // CHECKING
+  // ==========================================================================
+  int errors;
+  int checks;
+  int tokens_checked;
+  int closes_checked;
+  int strobes_checked;
+  longint cycle_count;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (cycle_count > longint'(WATCHDOG_CYCLES)) begin
+      $error("watchdog: %0d cycles", cycle_count);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endfunction
+
+  // ==========================================================================
+  // RESET
+  // ==========================================================================
+  // Random beats are offered during reset and must not be taken
+  task automatic apply_reset(input int cycles);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      tvalid  = 1'b1;
+      tuser   = 2'($urandom_range(3));
+      tdata   = $urandom();
+      tlast   = 1'($urandom_range(1));
+      hdr_rsp = '0;
+      abort   = 1'b0;
+      @(negedge clk);
+      check(!tready, "tready high in reset");
+      check(!hdr_req.valid && !close.valid, "request or close in reset");
+      if (cycle > 0) begin
+        check(!token.valid && strobe == '0, "token or strobe in reset");
+      end
+      @(posedge clk);
+      #1;
+    end
+    rst_n  = 1'b1;
+    tvalid = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // PHASE
+  // ==========================================================================
+  // The phase starts with a reset. A phase cut short by reset_at checks the
+  // tokens and strobes that left as a prefix of the model's.
+  task automatic run_phase(input string name, input script_builder script, input int reset_at = -1);
+    link_model model;
+    cycle_item_t items[$];
+    hdr_req_t seen_req[];
+    bit seen_close[];
+    bit in_event;
+    int cycles;
+    int total;
+    int answered;
+    exp_token_t expected_token;
+    hdr_action_e action;
+
+    items  = script.items;
+    cycles = items.size();
+    total  = reset_at >= 0 ? reset_at : cycles + DRAIN_CYCLES;
+    model  = new();
+    model.run(items);
+    seen_req   = new[total];
+    seen_close = new[total];
+    in_event   = 1'b0;
+    apply_reset($urandom_range(1, 4));
+
+    for (int cycle = 0; cycle < total; cycle++) begin
+      if (cycle > 0) begin
+        @(posedge clk);
+        #1;
+      end
+
+      // Beat
+      if (cycle < cycles && items[cycle].valid) begin
+        tvalid = 1'b1;
+        tuser  = items[cycle].user;
+        tdata  = items[cycle].data;
+        tlast  = items[cycle].last;
+      end else begin
+        tvalid = 1'b0;
+        tuser  = 2'($urandom_range(3));
+        tdata  = $urandom();
+        tlast  = 1'($urandom_range(1));
+      end
+
+      // Stand-in for the event manager: one answer per request, aborts only inside
+      hdr_rsp = '0;
+      abort   = 1'b0;
+      if (cycle >= LATENCY) begin
+        answered = cycle - LATENCY;
+        if (seen_req[answered].valid) begin
+          action = items[answered].action;
+          if (action == HDR_DUPLICATE && !in_event) begin
+            action = HDR_DROP;
+          end
+          in_event = action != HDR_DROP;
+          hdr_rsp  = '{valid: 1'b1, action: action, slot: SLOT_W'(items[answered].slot)};
+        end else if (seen_close[answered]) begin
+          in_event = 1'b0;
+        end
+      end
+      if (cycle < cycles && items[cycle].abort && in_event) begin
+        abort = 1'b1;
+        in_event = 1'b0;
+      end
+
+      @(negedge clk);
+      seen_req[cycle]   = hdr_req;
+      seen_close[cycle] = close.valid;
+      check(tready, $sformatf("%s: tready low at cycle %0d", name, cycle));
+
+      // Requests and closes, cycle by cycle
+      if (cycle < cycles) begin
+        check(
+            hdr_req.valid == model.req[cycle].valid
+              && (!hdr_req.valid || hdr_req.id == model.req[cycle].id),
+            $sformatf(
+            "%s: request at cycle %0d: %0d/%h, expected %0d/%h",
+            name,
+            cycle,
+            hdr_req.valid,
+            hdr_req.id,
+            model.req[cycle].valid,
+            model.req[cycle].id
+            ));
+        check(
+            close.valid == model.close[cycle].valid && close.good == model.close[cycle].good
+              && close.overlong == model.close[cycle].overlong,
+            $sformatf(
+            "%s: close at cycle %0d: %b%b%b, expected %b%b%b",
+            name,
+            cycle,
+            close.valid,
+            close.good,
+            close.overlong,
+            model.close[cycle].valid,
+            model.close[cycle].good,
+            model.close[cycle].overlong
+            ));
+        if (model.close[cycle].valid) begin
+          closes_checked++;
+        end
+      end else begin
+        check(!hdr_req.valid && !close.valid, $sformatf("%s: message after the script", name));
+      end
+
+      // Tokens and strobes, in order
+      if (token.valid) begin
+        if (model.tokens.size() == 0) begin
+          check(1'b0, $sformatf(
+                "%s: unexpected token %s at cycle %0d", name, token.kind.name(), cycle));
+        end else begin
+          expected_token = model.tokens.pop_front();
+          check(
+              token.kind == expected_token.kind && int'(token.slot) == expected_token.slot
+                && (token.kind != TOKEN_STUB || token.stub == expected_token.stub),
+              $sformatf(
+              "%s: token %s/%0d/%h at cycle %0d, expected %s/%0d/%h",
+              name,
+              token.kind.name(),
+              token.slot,
+              token.stub,
+              cycle,
+              expected_token.kind.name(),
+              expected_token.slot,
+              expected_token.stub
+              ));
+          tokens_checked++;
+        end
+      end
+      if (strobe != '0) begin
+        if (model.strobes.size() == 0) begin
+          check(1'b0, $sformatf("%s: unexpected strobe %h at cycle %0d", name, strobe, cycle));
+        end else begin
+          check(strobe == model.strobes[0], $sformatf(
+                "%s: strobe %h at cycle %0d, expected %h", name, strobe, cycle, model.strobes[0]));
+          void'(model.strobes.pop_front());
+          strobes_checked++;
+        end
+      end
+    end
+
+    if (reset_at < 0) begin
+      check(model.tokens.size() == 0, $sformatf("%s: %0d tokens missing", name, model.tokens.size()
+            ));
+      check(model.strobes.size() == 0, $sformatf(
+            "%s: %0d strobes missing", name, model.strobes.size()));
+    end
+    $display("%s: %0d cycles, %0d errors so far", name, total, errors);
+  endtask
+
+  // ==========================================================================
+  // TEST
+  // ==========================================================================
+  initial begin
+    script_builder script;
+    errors = 0;
+    checks = 0;
+    cycle_count = 0;
+    rst_n = 1'b0;
+    tvalid = 1'b0;
+    tdata = '0;
+    tuser = '0;
+    tlast = 1'b0;
+    hdr_rsp = '0;
+    abort = 1'b0;
+
+    script = new();
+    good_events(script);
+    run_phase("good events", script);
+
+    script = new();
+    bad_beats(script);
+    run_phase("bad beats", script);
+
+    script = new();
+    trailer_errors(script);
+    run_phase("trailer errors", script);
+
+    script = new();
+    header_cases(script);
+    run_phase("header cases", script);
+
+    script = new();
+    overlong(script);
+    run_phase("overlong", script);
+
+    script = new();
+    enter_burst(script);
+    run_phase("enter burst", script);
+
+    for (int phase = 0; phase < RANDOM_PHASES; phase++) begin
+      script = new();
+      random_traffic(script, RANDOM_EVENTS);
+      run_phase($sformatf("random %0d", phase), script);
+    end
+
+    // Reset in mid-traffic, then traffic from the first cycle after it
+    script = new();
+    random_traffic(script, 20);
+    run_phase("cut by reset", script, script.now() / 2);
+    script = new();
+    good_events(script);
+    run_phase("after reset", script);
+
+    $display("checks %0d: closes %0d, tokens %0d, strobes %0d", checks, closes_checked,
+             tokens_checked, strobes_checked);
+    if (errors == 0 && checks > 0 && tokens_checked > 0 && closes_checked > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

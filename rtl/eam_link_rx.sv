@@ -1,0 +1,225 @@
+// Layer link receiver: framing checks, header decisions and slot-tagged stub tokens.
+module eam_link_rx
+  import eam_pkg::*;
+  import eam_link_rx_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_tvalid,
+    output logic                        o_tready,
+    input  logic           [STUB_W-1:0] i_tdata,
+    input  logic           [       1:0] i_tuser,
+    input  logic                        i_tlast,
+    output hdr_req_t                    o_hdr_req,
+    input  hdr_rsp_t                    i_hdr_rsp,
+    output layer_close_t                o_close,
+    input  logic                        i_abort,
+    output link_token_t                 o_token,
+    output layer_strobes_t              o_strobe
+);
+
+  localparam int PUSH_W = $clog2(TOKEN_PUSHES + 1);
+
+  // ==========================================================================
+  // ARRIVAL
+  // ==========================================================================
+  logic take;
+  beat_t beat;
+  hdr_action_e action;
+
+  assign o_tready = i_rst_n;
+  assign take = i_tvalid && o_tready;
+
+  eam_link_rx_frame u_frame (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_take(take),
+      .i_tdata(i_tdata),
+      .i_tuser(i_tuser),
+      .i_tlast(i_tlast),
+      .i_duplicate(action == HDR_DUPLICATE),
+      .i_abort(i_abort),
+      .o_hdr_req(o_hdr_req),
+      .o_close(o_close),
+      .o_decide_beat(beat)
+  );
+
+  // ==========================================================================
+  // MEMBERSHIP AND TOKENS
+  // ==========================================================================
+  layer_mode_e mode_r;
+  layer_mode_e mode_nxt;
+  logic [SLOT_W-1:0] slot_r;
+  logic [SLOT_W-1:0] slot_nxt;
+  frame_state_e state_r;
+  frame_state_e state_nxt;
+  logic [KEPT_W-1:0] kept_r;
+  logic [KEPT_W-1:0] kept_nxt;
+  logic overlong_r;
+  logic overlong_nxt;
+  layer_strobes_t strobe_r;
+  layer_strobes_t strobe_nxt;
+
+  logic [PUSH_W-1:0] push_count;
+  token_entry_t [TOKEN_PUSHES-1:0] push;
+
+  // Decisions without a response act as a drop, and a duplicate outside an event too
+  always_comb begin
+    action = i_hdr_rsp.valid ? i_hdr_rsp.action : HDR_DROP;
+    if (action == HDR_DUPLICATE && mode_r != MODE_IN) begin
+      action = HDR_DROP;
+    end
+  end
+
+  always_comb begin
+    mode_nxt = mode_r;
+    slot_nxt = slot_r;
+    state_nxt = state_r;
+    kept_nxt = kept_r;
+    overlong_nxt = overlong_r;
+    strobe_nxt = '0;
+    push_count = '0;
+    push = '0;
+
+    // Beat at the decision point
+    if (beat.valid && beat.kind == BEAT_HEADER) begin
+      if (action != HDR_DUPLICATE) begin
+        if (mode_r == MODE_IN) begin
+          push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
+          push_count = push_count + 1'b1;
+          strobe_nxt[CLS_MISSING_TRAILER] = 1'b1;
+        end
+        if (action == HDR_ENTER) begin
+          push[push_count] = '{kind: TOKEN_START, slot: i_hdr_rsp.slot, stub: '0};
+          push_count = push_count + 1'b1;
+          mode_nxt = MODE_IN;
+          slot_nxt = i_hdr_rsp.slot;
+        end else begin
+          mode_nxt = MODE_DROP;
+        end
+        state_nxt = FRAME_STUBS;
+        kept_nxt = '0;
+        overlong_nxt = 1'b0;
+      end
+    end else if (beat.valid) begin
+      case (mode_r)
+        MODE_IDLE: strobe_nxt[CLS_OUTSIDE_EVENT] = 1'b1;
+        MODE_LATE: strobe_nxt[CLS_LATE_BEAT] = 1'b1;
+        MODE_IN: begin
+          if (beat.kind == BEAT_CRC) begin
+            if (beat.close) begin
+              push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
+              push_count = push_count + 1'b1;
+              strobe_nxt[CLS_CRC] = !beat.crc_ok;
+              strobe_nxt[CLS_COUNT] = !beat.count_ok;
+              mode_nxt = MODE_IDLE;
+              state_nxt = FRAME_OUTSIDE;
+            end else begin
+              strobe_nxt[CLS_BAD_BEAT] = 1'b1;
+            end
+          end else if (!beat_fits(state_r, beat.kind, beat.last)) begin
+            strobe_nxt[CLS_BAD_BEAT] = 1'b1;
+          end else if (beat.kind == BEAT_COUNT) begin
+            state_nxt = FRAME_COUNTED;
+          end else if (kept_r < KEPT_W'(MAX_STUBS)) begin
+            push[push_count] = '{kind: TOKEN_STUB, slot: slot_r, stub: beat.data};
+            push_count = push_count + 1'b1;
+            kept_nxt = kept_r + 1'b1;
+          end else if (!overlong_r) begin
+            strobe_nxt[CLS_OVERLONG] = 1'b1;
+            overlong_nxt = 1'b1;
+          end
+        end
+        default:   ;
+      endcase
+    end
+
+    // The abort follows the beat, because evt_mgr decided it after that beat's message
+    if (i_abort && mode_nxt == MODE_IN) begin
+      push[push_count] = '{kind: TOKEN_END, slot: slot_nxt, stub: '0};
+      push_count = push_count + 1'b1;
+      mode_nxt = MODE_LATE;
+      state_nxt = FRAME_OUTSIDE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mode_r <= MODE_IDLE;
+      slot_r <= '0;
+      state_r <= FRAME_OUTSIDE;
+      kept_r <= '0;
+      overlong_r <= 1'b0;
+      strobe_r <= '0;
+    end else begin
+      mode_r <= mode_nxt;
+      slot_r <= slot_nxt;
+      state_r <= state_nxt;
+      kept_r <= kept_nxt;
+      overlong_r <= overlong_nxt;
+      strobe_r <= strobe_nxt;
+    end
+  end
+
+  assign o_strobe = strobe_r;
+
+  eam_link_rx_fifo u_fifo (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push_count(push_count),
+      .i_push(push),
+      .o_token(o_token)
+  );
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic out_open_r;
+  logic [SLOT_W-1:0] out_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_open_r <= 1'b0;
+      out_slot_r <= '0;
+    end else if (o_token.valid) begin
+      out_open_r <= o_token.kind != TOKEN_END;
+      out_slot_r <= o_token.slot;
+    end
+  end
+
+  a_tready_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
+
+  a_rsp_for_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hdr_rsp.valid |-> beat.valid && beat.kind == BEAT_HEADER);
+
+  a_header_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat.valid && beat.kind == BEAT_HEADER |-> i_hdr_rsp.valid);
+
+  a_duplicate_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hdr_rsp.valid && i_hdr_rsp.action == HDR_DUPLICATE |-> mode_r == MODE_IN);
+
+  a_abort_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> mode_nxt == MODE_LATE);
+
+  a_start_when_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token.valid && o_token.kind == TOKEN_START |-> !out_open_r);
+
+  a_stub_end_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token.valid && o_token.kind != TOKEN_START |-> out_open_r && o_token.slot == out_slot_r);
+
+  a_kept_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(kept_r) <= MAX_STUBS);
+
+  a_token_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token.valid |-> o_token.kind inside {TOKEN_START, TOKEN_STUB, TOKEN_END});
+`endif
+
+endmodule

@@ -1,0 +1,232 @@
+// Arrival side of a layer link: framing, CRC and count, header requests and closes.
+module eam_link_rx_frame
+  import eam_pkg::*;
+  import eam_link_rx_pkg::*;
+(
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_take,
+    input  logic         [STUB_W-1:0] i_tdata,
+    input  logic         [       1:0] i_tuser,
+    input  logic                      i_tlast,
+    input  logic                      i_duplicate,   // decision for the oldest pending header
+    input  logic                      i_abort,
+    output hdr_req_t                  o_hdr_req,
+    output layer_close_t              o_close,
+    output beat_t                     o_decide_beat  // beat whose header decision is due now
+);
+
+  // A header may turn out a duplicate, which leaves the current frame untouched. Until
+  // its decision returns, every header keeps a frame of its own beside the frame it
+  // would replace, and each beat updates all of them. A CRC beat is judged against
+  // the newest frame, and every frame follows the close that was sent.
+
+  // ==========================================================================
+  // SIGNALS
+  // ==========================================================================
+  beat_type_e kind;
+  logic is_header;
+  logic [PENDING:1] pending;
+
+  beat_t [PENDING:1] pipe_r;
+  beat_t [PENDING:1] pipe_nxt;
+  frame_ctx_t [PENDING:1] header_ctx_r;
+  frame_ctx_t [PENDING:1] header_ctx_nxt;
+  frame_ctx_t base_r;
+  frame_ctx_t base_nxt;
+  frame_ctx_t base_decided;
+  frame_ctx_t newest;
+  frame_ctx_t fresh;
+
+  // Frames that see this beat: the decided one first, then headers 1 to PENDING - 1
+  frame_ctx_t [PENDING-1:0] live_ctx;
+  frame_ctx_t [PENDING-1:0] live_nxt;
+  logic [PENDING-1:0][CRC_W-1:0] live_crc;
+  logic [CRC_W-1:0] fresh_crc;
+
+  logic close_valid;
+  logic crc_ok;
+  logic unused_newest;
+
+  assign kind = beat_type_e'(i_tuser);
+  assign is_header = kind == BEAT_HEADER;
+
+  always_comb begin
+    for (int stage = 1; stage <= PENDING; stage++) begin
+      pending[stage] = pipe_r[stage].valid && pipe_r[stage].kind == BEAT_HEADER;
+    end
+  end
+
+  // ==========================================================================
+  // HEADER DECISION
+  // ==========================================================================
+  always_comb begin
+    base_decided = base_r;
+    if (pending[PENDING] && !i_duplicate) begin
+      base_decided = header_ctx_r[PENDING];
+    end
+    if (i_abort) begin
+      base_decided.state = FRAME_OUTSIDE;
+    end
+  end
+
+  always_comb begin
+    live_ctx[0] = base_decided;
+    for (int stage = 1; stage < PENDING; stage++) begin
+      live_ctx[stage] = header_ctx_r[stage];
+    end
+  end
+
+  // Youngest pending header wins
+  always_comb begin
+    newest = base_decided;
+    for (int stage = PENDING - 1; stage >= 1; stage--) begin
+      if (pending[stage]) begin
+        newest = header_ctx_r[stage];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // CLOSE
+  // ==========================================================================
+  assign crc_ok = (newest.crc ^ CRC_XOR_OUT) == i_tdata;
+  assign close_valid = i_take && kind == BEAT_CRC && beat_fits(newest.state, kind, i_tlast);
+
+  assign o_close = '{
+          valid: close_valid,
+          good: close_valid && crc_ok && newest.count_ok && !newest.bad,
+          overlong: close_valid && newest.overlong
+      };
+
+  assign unused_newest = ^newest.stubs;
+
+  assign o_hdr_req = '{valid: i_take && is_header, id: i_tdata[EVENT_ID_W-1:0]};
+
+  // ==========================================================================
+  // FRAME UPDATE
+  // ==========================================================================
+  for (genvar index = 0; index < PENDING; index++) begin : g_crc
+    eam_link_rx_crc u_crc (
+        .i_crc (live_ctx[index].crc),
+        .i_data(i_tdata),
+        .o_crc (live_crc[index])
+    );
+  end
+
+  eam_link_rx_crc u_fresh_crc (
+      .i_crc (CRC_INIT),
+      .i_data(i_tdata),
+      .o_crc (fresh_crc)
+  );
+
+  always_comb begin
+    for (int index = 0; index < PENDING; index++) begin
+      frame_ctx_t ctx;
+      logic fits;
+      logic in_frame;
+      ctx = live_ctx[index];
+      fits = beat_fits(ctx.state, kind, i_tlast);
+      in_frame = ctx.state != FRAME_OUTSIDE;
+      live_nxt[index] = ctx;
+      if (i_take) begin
+        case (kind)
+          BEAT_STUB: begin
+            if (fits) begin
+              live_nxt[index].crc = live_crc[index];
+              live_nxt[index].stubs = ctx.stubs + 1'b1;
+              live_nxt[index].overlong = ctx.overlong || ctx.stubs >= STUB_COUNT_W'(MAX_STUBS);
+            end else if (in_frame) begin
+              live_nxt[index].bad = 1'b1;
+            end
+          end
+          BEAT_COUNT: begin
+            if (fits) begin
+              live_nxt[index].crc = live_crc[index];
+              live_nxt[index].state = FRAME_COUNTED;
+              live_nxt[index].count_ok = i_tdata[STUB_COUNT_W-1:0] == ctx.stubs;
+            end else if (in_frame) begin
+              live_nxt[index].bad = 1'b1;
+            end
+          end
+          BEAT_CRC: begin
+            if (close_valid) begin
+              live_nxt[index].state = FRAME_OUTSIDE;
+            end else if (in_frame) begin
+              live_nxt[index].bad = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign fresh = '{
+          state: FRAME_STUBS,
+          crc: fresh_crc,
+          stubs: '0,
+          overlong: 1'b0,
+          count_ok: 1'b0,
+          bad: 1'b0
+      };
+
+  always_comb begin
+    base_nxt = live_nxt[0];
+    header_ctx_nxt[1] = fresh;
+    for (int stage = 1; stage < PENDING; stage++) begin
+      header_ctx_nxt[stage+1] = live_nxt[stage];
+    end
+  end
+
+  // ==========================================================================
+  // BEAT PIPE
+  // ==========================================================================
+  always_comb begin
+    pipe_nxt[1] = '{
+        valid: i_take,
+        kind: kind,
+        last: i_tlast,
+        data: i_tdata,
+        close: close_valid,
+        crc_ok: crc_ok,
+        count_ok: newest.count_ok
+    };
+    for (int stage = 1; stage < PENDING; stage++) begin
+      pipe_nxt[stage+1] = pipe_r[stage];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+      header_ctx_r <= '0;
+      pipe_r <= '0;
+    end else begin
+      base_r <= base_nxt;
+      header_ctx_r <= header_ctx_nxt;
+      pipe_r <= pipe_nxt;
+    end
+  end
+
+  assign o_decide_beat = pipe_r[PENDING];
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_req_or_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_req.valid && o_close.valid));
+
+  a_close_on_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close.valid |-> i_tlast);
+
+  a_good_only_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_close.good || o_close.overlong) |-> o_close.valid);
+
+  a_outside_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> base_r.state == FRAME_OUTSIDE);
+`endif
+
+endmodule

@@ -1,0 +1,117 @@
+// Stub to superstrip mapping for the six layers, with the loader ports of their tables.
+module eam_ssid_map
+  import eam_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  link_token_t    [LAYERS-1:0] i_token,
+    output ss_token_t      [LAYERS-1:0] o_token,
+    input  table_write_t                i_table_write,
+    input  table_read_t                 i_table_read,
+    output table_rdata_t                o_table_rdata,
+    output layer_strobes_t [LAYERS-1:0] o_strobe
+);
+
+  localparam int LAYER_LSB = 12;
+  localparam int HOT_ADDR_W = $clog2(HOT_WORDS);
+
+  // ==========================================================================
+  // TABLE DECODE
+  // ==========================================================================
+  logic [LAYER_W-1:0] write_layer;
+  logic [LAYER_W-1:0] read_layer;
+  logic [ LAYERS-1:0] map_write;
+  logic [ LAYERS-1:0] hot_write;
+  logic [ LAYERS-1:0] map_read;
+  logic [ LAYERS-1:0] hot_read;
+
+  assign write_layer = i_table_write.addr[LAYER_LSB+:LAYER_W];
+  assign read_layer  = i_table_read.addr[LAYER_LSB+:LAYER_W];
+
+  // Layers past the last one match no lane and are ignored
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      map_write[layer] = i_table_write.valid && i_table_write.target == TGT_MODULE_MAP
+          && write_layer == LAYER_W'(layer);
+      hot_write[layer] = i_table_write.valid && i_table_write.target == TGT_HOT_MASK
+          && write_layer == LAYER_W'(layer);
+      map_read[layer] = i_table_read.valid && i_table_read.target == TGT_MODULE_MAP
+          && read_layer == LAYER_W'(layer);
+      hot_read[layer] = i_table_read.valid && i_table_read.target == TGT_HOT_MASK
+          && read_layer == LAYER_W'(layer);
+    end
+  end
+
+  // ==========================================================================
+  // LANES
+  // ==========================================================================
+  logic [LAYERS-1:0] read_valid;
+  logic [LAYERS-1:0][LOADER_DATA_W-1:0] read_data;
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_lane
+    eam_ssid_map_lane u_lane (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_token(i_token[layer]),
+        .o_token(o_token[layer]),
+        .i_map_write(map_write[layer]),
+        .i_map_write_addr(i_table_write.addr[MODULE_W-1:0]),
+        .i_map_write_data(i_table_write.data[MAP_ENTRY_W-1:0]),
+        .i_hot_write(hot_write[layer]),
+        .i_hot_write_addr(i_table_write.addr[HOT_ADDR_W-1:0]),
+        .i_hot_write_data(i_table_write.data[HOT_WORD_W-1:0]),
+        .i_map_read(map_read[layer]),
+        .i_map_read_addr(i_table_read.addr[MODULE_W-1:0]),
+        .i_hot_read(hot_read[layer]),
+        .i_hot_read_addr(i_table_read.addr[HOT_ADDR_W-1:0]),
+        .o_read_valid(read_valid[layer]),
+        .o_read_data(read_data[layer]),
+        .o_strobe(o_strobe[layer])
+    );
+  end
+
+  // ==========================================================================
+  // READBACK
+  // ==========================================================================
+  table_rdata_t rdata_r;
+  logic [LOADER_DATA_W-1:0] merged;
+
+  always_comb begin
+    merged = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (read_valid[layer]) begin
+        merged = merged | read_data[layer];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+    end else begin
+      rdata_r.valid <= |read_valid;
+      rdata_r.data  <= merged;
+    end
+  end
+
+  assign o_table_rdata = rdata_r;
+
+  // Upper data bits and the address bits between the fields are ignored
+  logic unused_fields;
+  assign unused_fields = ^{i_table_write.data[LOADER_DATA_W-1:HOT_WORD_W],
+      i_table_write.addr[LOADER_ADDR_W-1:LAYER_LSB+LAYER_W],
+      i_table_read.addr[LOADER_ADDR_W-1:LAYER_LSB+LAYER_W]};
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_valid));
+
+  a_rdata_zero_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_table_rdata.valid |-> o_table_rdata.data == '0);
+`endif
+
+endmodule
