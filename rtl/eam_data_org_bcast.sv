@@ -1,0 +1,281 @@
+// Broadcast of one event at a time to the banks, in slot order, and its match end.
+module eam_data_org_bcast
+  import eam_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    // FIFO heads
+    input  logic         [LAYERS-1:0]             i_head_valid,
+    input  logic         [LAYERS-1:0][SLOT_W-1:0] i_head_slot,
+    input  logic         [LAYERS-1:0]             i_head_end,
+    input  logic         [LAYERS-1:0][  SS_W-1:0] i_head_ss,
+    output logic         [LAYERS-1:0]             o_pop,
+    // Layer events
+    input  logic         [LAYERS-1:0]             i_start,
+    input  logic         [LAYERS-1:0][SLOT_W-1:0] i_start_slot,
+    input  logic         [LAYERS-1:0][ SLOTS-1:0] i_overflow,
+    output logic         [ SLOTS-1:0]             o_open,
+    // Slot state
+    input  snapshot_t    [ SLOTS-1:0]             i_snapshot,
+    input  slot_status_t [ SLOTS-1:0]             i_slot_status,
+    input  logic         [ SLOTS-1:0]             i_input_closed,
+    input  logic         [ SLOTS-1:0][LAYERS-1:0] i_joined,
+    input  logic         [ SLOTS-1:0]             i_abort,
+    // Banks
+    output bcast_t       [LAYERS-1:0]             o_bcast,
+    output match_end_t                            o_match_end,
+    input  logic                                  i_flags_full
+);
+
+  localparam int END_GAP = BANK_LATENCY + 1;
+  localparam int END_GAP_W = $clog2(END_GAP + 1);
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  logic synced_r;
+  logic synced_nxt;
+  logic [SLOT_W-1:0] slot_r;
+  logic [SLOT_W-1:0] slot_nxt;
+  logic [SLOTS-1:0] armed_r;  // a layer has started the slot's event
+  logic [SLOTS-1:0] armed_nxt;
+  logic [LAYERS-1:0] done_r;  // END of the current slot popped
+  logic [LAYERS-1:0] done_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] discard_r;  // aborted slot, entries still to drop
+  logic [LAYERS-1:0][SLOTS-1:0] discard_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] started_r;
+  logic [LAYERS-1:0][SLOTS-1:0] started_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] late_r;  // joined a finished slot, START still to come
+  logic [LAYERS-1:0][SLOTS-1:0] late_nxt;
+  logic [END_GAP_W-1:0] end_gap_r;
+  logic [SLOTS-1:0] open_nxt;
+  logic [END_GAP_W-1:0] end_gap_nxt;
+
+  bcast_t [LAYERS-1:0] bcast_nxt;
+  match_end_t match_end_nxt;
+
+  // ==========================================================================
+  // CURRENT SLOT
+  // ==========================================================================
+  logic [LAYERS-1:0] dead;
+  logic [2:0] majority;
+  logic [15:0] bank_enable;
+  logic abort;
+  logic [LAYERS-1:0] absent;
+  logic [LAYERS-1:0] overflow;
+  logic [LAYERS-1:0] drop_head;
+  logic [LAYERS-1:0] take_head;
+  logic [LAYERS-1:0] take_end;
+  logic all_done;
+  logic end_allowed;
+  logic finish;
+  logic [LAYERS-1:0] start;
+  logic first_start;
+  logic [SLOT_W-1:0] first_slot;
+
+  assign dead = i_snapshot[slot_r].dead_layers;
+  assign majority = i_snapshot[slot_r].majority;
+  assign bank_enable = i_snapshot[slot_r].bank_enable;
+  assign abort = i_abort[slot_r];
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      // Dead layers and layers that never joined hold nothing of the event
+      absent[layer] = dead[layer] || (i_input_closed[slot_r] && !i_joined[slot_r][layer]);
+      overflow[layer] = i_overflow[layer][slot_r];
+
+      drop_head[layer] = i_head_valid[layer] && discard_r[layer][i_head_slot[layer]];
+      take_head[layer] = i_head_valid[layer] && !drop_head[layer]
+          && i_head_slot[layer] == slot_r && !done_r[layer];
+      take_end[layer] = take_head[layer] && i_head_end[layer];
+    end
+
+    all_done = &(done_r | absent);
+    end_allowed = !i_flags_full && end_gap_r == '0;
+    finish = armed_r[slot_r] && (all_done || abort) && end_allowed;
+  end
+
+  // ==========================================================================
+  // POPS AND BROADCAST
+  // ==========================================================================
+  // An aborted slot's entries are popped without broadcast. Layers that still
+  // owe entries when it finishes drop them later, up to their END.
+  always_comb begin
+    o_pop = drop_head | take_head;
+    done_nxt = finish ? '0 : done_r | take_end;
+
+    discard_nxt = discard_r;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      bcast_nxt[layer].valid = take_head[layer] && !i_head_end[layer] && !abort;
+      bcast_nxt[layer].ss = i_head_ss[layer];
+
+      if (drop_head[layer] && i_head_end[layer]) begin
+        discard_nxt[layer][i_head_slot[layer]] = 1'b0;
+      end
+      if (finish && i_joined[slot_r][layer] && !done_r[layer] && !take_end[layer]) begin
+        discard_nxt[layer][slot_r] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SLOT SEQUENCE
+  // ==========================================================================
+  // The START token trails the join by the link pipeline, so an abort can
+  // finish a slot before a joined layer's START arrives. That START is
+  // ignored, or it would arm the slot again and clear the other layers' rows.
+  always_comb begin
+    started_nxt = started_r;
+    late_nxt = late_r;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      start[layer] = i_start[layer] && !late_r[layer][i_start_slot[layer]]
+          && !(finish && i_start_slot[layer] == slot_r);
+      if (i_start[layer]) begin
+        late_nxt[layer][i_start_slot[layer]] = 1'b0;
+      end
+      if (start[layer]) begin
+        started_nxt[layer][i_start_slot[layer]] = 1'b1;
+      end
+      if (finish) begin
+        started_nxt[layer][slot_r] = 1'b0;
+        late_nxt[layer][slot_r] = i_joined[slot_r][layer] && !started_r[layer][slot_r]
+            && !(i_start[layer] && i_start_slot[layer] == slot_r);
+      end
+    end
+  end
+
+  // The slot sequence starts at the first event after reset, whichever slot
+  // it took. Six starts in one cycle are taken in layer order, as opened.
+  always_comb begin
+    first_start = 1'b0;
+    first_slot  = '0;
+    for (int layer = LAYERS - 1; layer >= 0; layer--) begin
+      if (start[layer]) begin
+        first_start = 1'b1;
+        first_slot  = i_start_slot[layer];
+      end
+    end
+
+    armed_nxt = armed_r;
+    if (finish) begin
+      armed_nxt[slot_r] = 1'b0;
+    end
+    open_nxt = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (start[layer]) begin
+        armed_nxt[i_start_slot[layer]] = 1'b1;
+        open_nxt[i_start_slot[layer]]  = !armed_r[i_start_slot[layer]];
+      end
+    end
+
+    synced_nxt = synced_r || first_start;
+    if (!synced_r) begin
+      slot_nxt = first_slot;
+    end else if (finish) begin
+      slot_nxt = slot_r + 1'b1;
+    end else begin
+      slot_nxt = slot_r;
+    end
+
+    if (finish) begin
+      end_gap_nxt = END_GAP_W'(END_GAP);
+    end else if (end_gap_r != '0) begin
+      end_gap_nxt = end_gap_r - 1'b1;
+    end else begin
+      end_gap_nxt = end_gap_r;
+    end
+  end
+
+  // ==========================================================================
+  // MATCH END
+  // ==========================================================================
+  always_comb begin
+    match_end_nxt.valid = finish;
+    match_end_nxt.slot = slot_r;
+    match_end_nxt.enabled = ~dead & ~i_slot_status[slot_r].invalid_layers & ~overflow;
+    match_end_nxt.majority = majority;
+    match_end_nxt.bank_enable = bank_enable;
+  end
+
+  // ==========================================================================
+  // REGISTERS
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      synced_r <= 1'b0;
+      slot_r <= '0;
+      armed_r <= '0;
+      done_r <= '0;
+      discard_r <= '0;
+      started_r <= '0;
+      late_r <= '0;
+      end_gap_r <= '0;
+      o_bcast <= '0;
+      o_match_end <= '0;
+      o_open <= '0;
+    end else begin
+      synced_r <= synced_nxt;
+      slot_r <= slot_nxt;
+      armed_r <= armed_nxt;
+      done_r <= done_nxt;
+      discard_r <= discard_nxt;
+      started_r <= started_nxt;
+      late_r <= late_nxt;
+      end_gap_r <= end_gap_nxt;
+      o_bcast <= bcast_nxt;
+      o_match_end <= match_end_nxt;
+      o_open <= open_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+
+  a_end_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_match_end.valid |=> !o_match_end.valid [* END_GAP])
+  else $error("match end within %0d cycles of the last one", END_GAP);
+
+  a_end_flags_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !i_flags_full);
+
+  // Every superstrip of a finished event was broadcast before its match end
+  a_end_after_bcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && !abort |-> take_head == '0);
+
+  a_entry_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_head != '0 |-> armed_r[slot_r])
+  else $error("entry of slot %0d before its event started", slot_r);
+
+  logic [LAYERS-1:0] discard_current;
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      discard_current[layer] = discard_r[layer][slot_r];
+    end
+  end
+
+  a_discard_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      armed_r[slot_r] |-> discard_current == '0)
+  else $error("slot %0d restarted with entries of its aborted event left", slot_r);
+
+  logic [LAYERS-1:0] owed;
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      owed[layer] = i_joined[slot_r][layer] && !started_r[layer][slot_r];
+    end
+  end
+
+  a_normal_finish_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && !abort |-> owed == '0)
+  else $error("slot %0d finished without an abort while a joined layer had not started", slot_r);
+
+  a_start_unsynced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !synced_r |-> armed_r == '0);
+`endif
+
+endmodule
