@@ -1,0 +1,942 @@
+// Unit testbench of eam_evt_mgr: directed header cases and random traffic against a model.
+module tb_eam_evt_mgr;
+  import eam_pkg::*;
+
+  `include "evt_model.svh"
+
+  localparam int REPORTERS = LAYERS + 3;
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int NO_EVENT = -1;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  snapshot_t active;
+  logic run;
+  logic flush;
+  hdr_req_t [LAYERS-1:0] hdr_req;
+  hdr_rsp_t [LAYERS-1:0] hdr_rsp;
+  layer_close_t [LAYERS-1:0] close;
+  logic [LAYERS-1:0] layer_abort;
+  stage_report_t [REPORTERS-1:0] report;
+  logic release_valid;
+  logic [SLOT_W-1:0] release_slot;
+  snapshot_t [SLOTS-1:0] snapshot;
+  slot_status_t [SLOTS-1:0] slot_status;
+  logic [SLOTS-1:0] slot_busy;
+  logic [SLOTS-1:0] input_closed;
+  logic [SLOTS-1:0][LAYERS-1:0] joined;
+  logic [SLOTS-1:0] abort_enc;
+  logic [SLOTS-1:0] abort_comb;
+  logic [SLOTS-1:0] abort_dup;
+  logic [SLOTS-1:0] flushed;
+  logic [SLOTS-1:0] due;
+  layer_strobes_t [LAYERS-1:0] layer_strobe;
+  logic [EV_STROBES-1:0] event_strobe;
+  logic [15:0] hwm_slots;
+  logic [15:0] hwm_latency;
+
+  eam_evt_mgr u_dut (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_active(active),
+      .i_run(run),
+      .i_flush(flush),
+      .i_hdr_req(hdr_req),
+      .o_hdr_rsp(hdr_rsp),
+      .i_close(close),
+      .o_layer_abort(layer_abort),
+      .i_report(report),
+      .i_release_valid(release_valid),
+      .i_release_slot(release_slot),
+      .o_snapshot(snapshot),
+      .o_slot_status(slot_status),
+      .o_slot_busy(slot_busy),
+      .o_input_closed(input_closed),
+      .o_joined(joined),
+      .o_abort_enc(abort_enc),
+      .o_abort_comb(abort_comb),
+      .o_abort_dup(abort_dup),
+      .o_flushed(flushed),
+      .o_due(due),
+      .o_layer_strobe(layer_strobe),
+      .o_event_strobe(event_strobe),
+      .o_hwm_slots(hwm_slots),
+      .o_hwm_latency(hwm_latency)
+  );
+
+  always #5 clk = ~clk;
+
+  // ==========================================================================
+  // CHECKING
+  // ==========================================================================
+  evt_model model = new();
+  int checks;
+  int errors;
+  longint cycle;
+
+  // Accepted counts and releases, for the exactly-once check
+  int accepted;
+  int released;
+  int open_seen[$];
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 30) $error("cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic snapshot_t reset_active();
+    snapshot_t a;
+    a = '0;
+    a.majority = RESET_MAJORITY;
+    a.bank_enable = '1;
+    a.chi2_cut = RESET_CHI2_CUT;
+    a.dup_threshold = RESET_DUP_THRESHOLD;
+    a.out_latency = RESET_OUT_LATENCY;
+    a.input_deadline = RESET_INPUT_DEADLINE;
+    a.enc_deadline = RESET_ENC_DEADLINE;
+    a.comb_deadline = RESET_COMB_DEADLINE;
+    a.dup_deadline = RESET_DUP_DEADLINE;
+    return a;
+  endfunction
+
+  // The model steps on every edge with the inputs the DUT sees there
+  always @(posedge clk) begin
+    evt_model::batch_t b;
+    cycle++;
+    if (!rst_n) begin
+      model.reset();
+    end else begin
+      b.req = hdr_req;
+      b.close = close;
+      b.active = active;
+      b.run = run;
+      b.flush = flush;
+      if (release_valid) begin
+        check(open_seen.size() > 0 && open_seen[0] == int'(release_slot), $sformatf(
+              "release of slot %0d out of opening order", release_slot));
+        if (open_seen.size() > 0) void'(open_seen.pop_front());
+        released++;
+      end
+      model.step(b, report, release_valid, int'(release_slot));
+    end
+  end
+
+  // Outputs are compared half a cycle after the edge
+  always @(negedge clk) begin
+    if (rst_n) begin
+      compare_outputs();
+    end
+  end
+
+  function automatic void compare_outputs();
+    for (int l = 0; l < LAYERS; l++) begin
+      check(hdr_rsp[l] == model.rsp[l], $sformatf(
+            "layer %0d response %p, model %p", l, hdr_rsp[l], model.rsp[l]));
+      check(layer_abort[l] == model.layer_abort[l], $sformatf(
+            "layer %0d abort %0b, model %0b", l, layer_abort[l], model.layer_abort[l]));
+      check(layer_strobe[l] == model.layer_strobe[l], $sformatf(
+            "layer %0d strobes %h, model %h", l, layer_strobe[l], model.layer_strobe[l]));
+    end
+    check(event_strobe == model.event_strobe, $sformatf(
+          "event strobes %h, model %h", event_strobe, model.event_strobe));
+    check(hwm_slots == 16'(model.busy_count()), $sformatf(
+          "slots in use %0d, model %0d", hwm_slots, model.busy_count()));
+    check(hwm_latency == 16'(model.hwm_latency), $sformatf(
+          "latency %0d, model %0d", hwm_latency, model.hwm_latency));
+    for (int s = 0; s < SLOTS; s++) begin
+      check(slot_busy[s] == model.busy[s], $sformatf(
+            "slot %0d busy %0b, model %0b", s, slot_busy[s], model.busy[s]));
+      check(flushed[s] == (model.busy[s] && model.flushed[s]), $sformatf(
+            "slot %0d flushed %0b", s, flushed[s]));
+      check(input_closed[s] == (model.busy[s] && !model.input_open(s)), $sformatf(
+            "slot %0d input closed %0b", s, input_closed[s]));
+      check(due[s] == model.due(s), $sformatf("slot %0d due %0b", s, due[s]));
+      if (model.busy[s]) begin
+        check(abort_enc[s] == model.stage_abort(s, model.snap[s].enc_deadline, model.enc_done[s]),
+              $sformatf("slot %0d encoder abort %0b", s, abort_enc[s]));
+        check(abort_comb[s] == model.stage_abort(s, model.snap[s].comb_deadline, model.comb_done[s]
+              ), $sformatf("slot %0d comb abort %0b", s, abort_comb[s]));
+        check(abort_dup[s] == model.stage_abort(s, model.snap[s].dup_deadline, model.dup_done[s]),
+              $sformatf("slot %0d dup abort %0b", s, abort_dup[s]));
+        check(joined[s] == model.joined_mask(s), $sformatf(
+              "slot %0d joined %b, model %b", s, joined[s], model.joined_mask(s)));
+        check(snapshot[s] == model.snap[s], $sformatf("slot %0d snapshot", s));
+        check(slot_status[s].event_id == 16'(model.event_id[s]), $sformatf(
+              "slot %0d event %0d, model %0d", s, slot_status[s].event_id, model.event_id[s]));
+        check(slot_status[s].status == model.status[s], $sformatf(
+              "slot %0d status %h, model %h", s, slot_status[s].status, model.status[s]));
+        check(slot_status[s].invalid_layers == model.invalid_layers(s), $sformatf(
+              "slot %0d invalid %b, model %b",
+              s,
+              slot_status[s].invalid_layers,
+              model.invalid_layers(
+                  s
+              )
+              ));
+        check(slot_status[s].roads == ROAD_COUNT_W'(model.roads[s]), $sformatf("slot %0d roads", s
+              ));
+        check(slot_status[s].combs == COMB_COUNT_W'(model.combs[s]), $sformatf("slot %0d combs", s
+              ));
+      end else begin
+        check(!abort_enc[s] && !abort_comb[s] && !abort_dup[s] && joined[s] == '0, $sformatf(
+              "free slot %0d shows activity", s));
+      end
+    end
+  endfunction
+
+  // Slots in opening order, seen from the DUT outputs
+  logic [SLOTS-1:0] busy_seen;
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      busy_seen <= '0;
+      open_seen.delete();
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_busy[s] && !busy_seen[s]) begin
+          open_seen.push_back(s);
+          accepted++;
+        end
+      end
+      busy_seen <= slot_busy;
+    end
+  end
+
+  // ==========================================================================
+  // DRIVING
+  // ==========================================================================
+  // Scheduled layer beats, by cycle: 0 none, 1 header, 2 close
+  typedef struct {
+    int kind;
+    int id;
+    bit good;
+    bit overlong;
+  } beat_t;
+  beat_t plan[LAYERS][longint];
+
+  bit auto_downstream;
+  int hold_release;  // per mille of cycles the output is held
+  int lane_report_rate;  // per mille
+
+  function automatic void idle_inputs();
+    hdr_req = '0;
+    close = '0;
+    flush = 1'b0;
+    report = '0;
+    release_valid = 1'b0;
+    release_slot = '0;
+  endfunction
+
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+      idle_inputs();
+      apply_plan();
+      if (auto_downstream) downstream();
+    end
+  endtask
+
+  function automatic void hdr(int layer, int id);
+    hdr_req[layer] = '{valid: 1'b1, id: 16'(id)};
+  endfunction
+
+  function automatic void trailer(int layer, bit good = 1, bit overlong = 0);
+    close[layer] = '{valid: 1'b1, good: good, overlong: overlong};
+  endfunction
+
+  function automatic void all_hdr(int id, bit [LAYERS-1:0] mask = '1);
+    for (int l = 0; l < LAYERS; l++) if (mask[l]) hdr(l, id);
+  endfunction
+
+  function automatic void all_trailer(bit [LAYERS-1:0] mask = '1);
+    for (int l = 0; l < LAYERS; l++) if (mask[l]) trailer(l);
+  endfunction
+
+  function automatic void apply_plan();
+    longint next = cycle + 1;
+    for (int l = 0; l < LAYERS; l++) begin
+      if (plan[l].exists(next)) begin
+        if (plan[l][next].kind == 1) hdr(l, plan[l][next].id);
+        if (plan[l][next].kind == 2) trailer(l, plan[l][next].good, plan[l][next].overlong);
+        plan[l].delete(next);
+      end
+    end
+  endfunction
+
+  // Downstream stages: encoder, comb and dup report in slot order, out releases when due
+  int stage_queue[3][$];
+  logic [SLOTS-1:0] busy_prev;
+  logic [SLOTS-1:0] release_pending;  // released, busy not yet dropped
+
+  function automatic void downstream();
+    logic [SLOTS-1:0] stage_abort[3];
+    stage_abort[0] = abort_enc;
+    stage_abort[1] = abort_comb;
+    stage_abort[2] = abort_dup;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_busy[s] && !busy_prev[s]) stage_queue[0].push_back(s);
+    end
+    busy_prev = slot_busy;
+    release_pending &= slot_busy;
+
+    for (int st = 2; st >= 0; st--) begin
+      if (stage_queue[st].size() > 0) begin
+        int s = stage_queue[st][0];
+        bit ready = st == 0 ? input_closed[s] : 1'b1;
+        if (slot_busy[s] && ((ready && $urandom_range(99) < 30) || stage_abort[st][s])) begin
+          stage_report_t r;
+          r = '0;
+          r.valid = 1'b1;
+          r.slot = SLOT_W'(s);
+          r.count = COMB_COUNT_W'($urandom_range(300));
+          if (stage_abort[st][s]) r.status[ST_ENC_DEADLINE+st] = 1'b1;
+          if ($urandom_range(99) < 10) r.status[ST_ROAD_CAP+st] = 1'b1;
+          report[LAYERS+st] = r;
+          void'(stage_queue[st].pop_front());
+          if (st < 2) stage_queue[st+1].push_back(s);
+        end
+      end
+    end
+
+    // Data organizer lanes now and then mark a layer invalid
+    if ($urandom_range(999) < lane_report_rate && slot_busy != '0) begin
+      int s = $urandom_range(SLOTS - 1);
+      int l = $urandom_range(LAYERS - 1);
+      if (slot_busy[s] && !release_pending[s]) begin
+        report[l].valid = 1'b1;
+        report[l].slot = SLOT_W'(s);
+        report[l].status[ST_FIFO_OVERFLOW] = $urandom_range(1);
+        report[l].status[ST_SS_CAP] = $urandom_range(1);
+        report[l].invalid[l] = report[l].status[ST_FIFO_OVERFLOW];
+      end
+    end
+
+    // Out: release the oldest slot once its dup report is in and it is due
+    if (open_seen.size() > 0) begin
+      int s = open_seen[0];
+      bit dup_reported = 1'b1;
+      for (int st = 0; st < 3; st++) begin
+        for (int k = 0; k < stage_queue[st].size(); k++) begin
+          if (stage_queue[st][k] == s) dup_reported = 1'b0;
+        end
+      end
+      if (dup_reported && due[s] && slot_busy[s] && report[LAYERS+2].valid == 1'b0
+          && $urandom_range(
+              999
+          ) >= hold_release) begin
+        release_valid = 1'b1;
+        release_slot = SLOT_W'(s);
+        release_pending[s] = 1'b1;
+      end
+    end
+  endfunction
+
+  task automatic do_reset();
+    accepted -= open_seen.size();
+    open_seen.delete();
+    rst_n = 1'b0;
+    idle_inputs();
+    active = reset_active();
+    run = 1'b1;
+    auto_downstream = 1'b0;
+    for (int st = 0; st < 3; st++) stage_queue[st].delete();
+    busy_prev = '0;
+    release_pending = '0;
+    for (int l = 0; l < LAYERS; l++) plan[l].delete();
+    tick(3);
+    rst_n = 1'b1;
+  endtask
+
+  // Release every busy slot in order, reporting all stages first
+  task automatic drain();
+    auto_downstream = 1'b0;
+    for (int st = 0; st < 3; st++) stage_queue[st].delete();
+    while (open_seen.size() > 0) begin
+      int s = open_seen[0];
+      tick();
+      report[LAYERS].valid = 1'b1;
+      report[LAYERS].slot = SLOT_W'(s);
+      report[LAYERS+1].valid = 1'b1;
+      report[LAYERS+1].slot = SLOT_W'(s);
+      report[LAYERS+2].valid = 1'b1;
+      report[LAYERS+2].slot = SLOT_W'(s);
+      tick();
+      release_valid = 1'b1;
+      release_slot  = SLOT_W'(s);
+      tick(2);
+    end
+    busy_prev = '0;
+    tick(4);
+  endtask
+
+  // ==========================================================================
+  // DIRECTED CHECK HELPERS
+  // ==========================================================================
+  function automatic int slot_of(int id);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_busy[s] && slot_status[s].event_id == 16'(id)) return s;
+    end
+    return NO_EVENT;
+  endfunction
+
+  function automatic void expect_event(int id, bit [LAYERS-1:0] join_mask, string what);
+    int s = slot_of(id);
+    check(s != NO_EVENT, $sformatf("%s: event %0d is not open", what, id));
+    if (s != NO_EVENT) begin
+      check(joined[s] == join_mask, $sformatf(
+            "%s: event %0d joined %b, expected %b", what, id, joined[s], join_mask));
+    end
+  endfunction
+
+  function automatic void expect_status(int id, int bit_index, bit value, string what);
+    int s = slot_of(id);
+    check(s != NO_EVENT && slot_status[s].status[bit_index] == value, $sformatf(
+          "%s: event %0d status bit %0d should be %0b", what, id, bit_index, value));
+  endfunction
+
+  function automatic int count_open();
+    return $countones(slot_busy);
+  endfunction
+
+  // Strobes seen since the last clear, per layer and class
+  int strobe_seen[LAYERS][CLS_COUNT_USED];
+  int event_seen[EV_STROBES];
+  always @(negedge clk) begin
+    for (int l = 0; l < LAYERS; l++) begin
+      for (int c = 0; c < CLS_COUNT_USED; c++) strobe_seen[l][c] += layer_strobe[l][c];
+    end
+    for (int e = 0; e < EV_STROBES; e++) event_seen[e] += event_strobe[e];
+  end
+
+  function automatic void clear_seen();
+    foreach (strobe_seen[l, c]) strobe_seen[l][c] = 0;
+    foreach (event_seen[e]) event_seen[e] = 0;
+  endfunction
+
+  // ==========================================================================
+  // DIRECTED TESTS
+  // ==========================================================================
+  task automatic test_basic();
+    int s;
+    do_reset();
+    clear_seen();
+    all_hdr(100);
+    tick();
+    tick(5);
+    expect_event(100, 6'b111111, "basic");
+    check(event_seen[EV_ACCEPTED] == 1, "basic: one event accepted");
+    all_trailer();
+    tick(4);
+    s = slot_of(100);
+    check(input_closed[s], "basic: input closed after six good trailers");
+    check(slot_status[s].invalid_layers == '0, "basic: all layers valid");
+    check(slot_status[s].status == '0, "basic: clean status");
+    drain();
+  endtask
+
+  task automatic test_duplicate_leave_join();
+    int s100;
+    do_reset();
+    clear_seen();
+    all_hdr(100);
+    tick(10);
+    hdr(2, 100);  // resend inside the event
+    tick(4);
+    check(strobe_seen[2][CLS_DUP_HEADER] == 1, "duplicate header counted");
+    all_trailer(6'b111011);
+    tick(140);
+    // Layer 2 brings 101 while still inside 100: it leaves 100 without trailer
+    all_hdr(101);
+    tick(6);
+    s100 = slot_of(100);
+    check(slot_status[s100].status[ST_LINK_ERROR], "leave by header sets link error");
+    check(slot_status[s100].invalid_layers == 6'b000100, "layer 2 invalid for 100");
+    check(input_closed[s100], "100 closed once layer 2 left");
+    expect_event(101, 6'b111111, "join after leave");
+    drain();
+  endtask
+
+  // Review case 3: corrupted first header restored by the other layers
+  task automatic test_restore();
+    int s;
+    do_reset();
+    all_hdr(99);
+    tick(8);
+    all_trailer();
+    tick(136);
+    clear_seen();
+    hdr(0, 108);
+    all_hdr(100, 6'b111110);
+    tick(6);
+    s = slot_of(100);
+    check(s != NO_EVENT, "restore: event takes 100");
+    check(slot_of(108) == NO_EVENT, "restore: no event 108");
+    expect_status(100, ST_ID_MISMATCH, 1, "restore");
+    expect_status(100, ST_ID_JUMP, 0, "restore");
+    check(strobe_seen[0][CLS_ID_MISMATCH] == 1, "restore: layer 0 mismatched");
+    check(event_seen[EV_ACCEPTED] == 1, "restore: one event");
+    all_trailer();
+    tick(6);
+    check(slot_status[s].invalid_layers == 6'b000001, "restore: layer 0 invalid");
+    for (int id = 101; id <= 108; id++) begin
+      tick(130);
+      clear_seen();
+      all_hdr(id);
+      tick(6);
+      expect_event(id, '1, $sformatf("after restore, event %0d", id));
+      check(event_seen[EV_ID_JUMP] == 0 && event_seen[EV_ACCEPTED] == 1, $sformatf(
+            "event %0d opens normally", id));
+      all_trailer();
+      tick(2);
+      drain();
+    end
+
+    // Flip on a later layer: layer 3 brings 108 while 100 is open
+    do_reset();
+    all_hdr(99);
+    tick(6);
+    all_trailer();
+    tick(140);
+    clear_seen();
+    all_hdr(100, 6'b110111);
+    tick();
+    hdr(3, 108);
+    tick(6);
+    expect_event(100, '1, "flip on layer 3");
+    expect_status(100, ST_ID_MISMATCH, 1, "flip on layer 3");
+    check(strobe_seen[3][CLS_ID_MISMATCH] == 1, "flip: layer 3 mismatched");
+    all_trailer();
+    tick(2);
+    drain();
+    for (int id = 101; id <= 108; id++) begin
+      tick(130);
+      clear_seen();
+      all_hdr(id);
+      tick(6);
+      expect_event(id, '1, $sformatf("after flip, event %0d", id));
+      check(event_seen[EV_ID_JUMP] == 0, $sformatf("event %0d is no jump", id));
+      all_trailer();
+      tick(2);
+      drain();
+    end
+
+    // A real jump back: 108, then 104 after the stale window
+    tick(150);
+    clear_seen();
+    all_hdr(104);
+    tick(6);
+    expect_event(104, '1, "jump back");
+    expect_status(104, ST_ID_JUMP, 1, "jump back");
+    check(event_seen[EV_ID_JUMP] == 1, "jump back counted");
+    all_trailer();
+    tick(2);
+    drain();
+  endtask
+
+  // Review case 4: a next-ID header inside the guard joins the open event
+  task automatic test_next_guard();
+    int s;
+    do_reset();
+    all_hdr(99);
+    tick(6);
+    all_trailer();
+    tick(140);
+    clear_seen();
+    all_hdr(100, 6'b110111);
+    tick(2);
+    hdr(3, 101);
+    tick(6);
+    expect_event(100, '1, "guard");
+    check(slot_of(101) == NO_EVENT, "guard: 101 not opened");
+    check(strobe_seen[3][CLS_ID_MISMATCH] == 1, "guard: layer 3 mismatched");
+    all_trailer();
+    tick(136);
+    clear_seen();
+    all_hdr(101);
+    tick(6);
+    expect_event(101, '1, "true 101");
+    s = slot_of(101);
+    check(s != NO_EVENT && !slot_status[s].status[ST_ID_JUMP], "101 opens as next");
+    all_trailer();
+    tick(2);
+    drain();
+
+    // Without the guard: a silent layer brings the next ID first, 144 cycles on
+    do_reset();
+    all_hdr(200, 6'b110111);
+    tick(8);
+    all_trailer(6'b110111);
+    tick(136);
+    clear_seen();
+    hdr(3, 201);
+    tick();
+    all_hdr(201, 6'b110111);
+    tick(6);
+    check(strobe_seen[3][CLS_SKIPPED] == 1, "next: layer 3 skips 200");
+    expect_event(201, '1, "next without guard");
+    s = slot_of(200);
+    check(s != NO_EVENT && input_closed[s] && slot_status[s].invalid_layers == 6'b001000,
+          "200 closed with layer 3 skipped");
+    drain();
+  endtask
+
+  // The guard and the stale window end exactly NEXT_GUARD and STALE_WINDOW cycles after opening
+  task automatic test_boundaries();
+    for (int offset = 99; offset <= 100; offset++) begin
+      do_reset();
+      all_hdr(700, 6'b011111);
+      tick(offset);
+      clear_seen();
+      hdr(5, 701);
+      tick(6);
+      if (offset < 100) begin
+        check(strobe_seen[5][CLS_ID_MISMATCH] == 1 && slot_of(701) == NO_EVENT, $sformatf(
+              "next ID %0d cycles after opening joins with mismatch", offset));
+      end else begin
+        check(strobe_seen[5][CLS_SKIPPED] == 1 && slot_of(701) != NO_EVENT, $sformatf(
+              "next ID %0d cycles after opening opens", offset));
+      end
+      drain();
+    end
+    for (int offset = 143; offset <= 144; offset++) begin
+      do_reset();
+      all_hdr(800);
+      tick(4);
+      all_trailer();
+      tick(offset - 4);
+      clear_seen();
+      hdr(2, 792);
+      tick(6);
+      if (offset < 144) begin
+        check(strobe_seen[2][CLS_STALE_HEADER] == 1, $sformatf(
+              "eight behind, %0d cycles after opening, is stale", offset));
+      end else begin
+        check(strobe_seen[2][CLS_STALE_HEADER] == 0 && event_seen[EV_ID_JUMP] == 1, $sformatf(
+              "eight behind, %0d cycles after opening, is a jump", offset));
+      end
+      drain();
+    end
+  endtask
+
+  task automatic test_stale_and_jump();
+    do_reset();
+    all_hdr(300);
+    tick(6);
+    all_trailer();
+    tick(60);
+    clear_seen();
+    // Stale inside the window: equal to and behind the last opening
+    hdr(1, 300);
+    hdr(2, 296);
+    hdr(3, 292);
+    tick(6);
+    check(strobe_seen[1][CLS_STALE_HEADER] == 1, "stale: same ID");
+    check(strobe_seen[2][CLS_STALE_HEADER] == 1, "stale: four behind");
+    check(strobe_seen[3][CLS_STALE_HEADER] == 1, "stale: eight behind");
+    tick(100);
+    // Corrupted join and jump
+    clear_seen();
+    all_hdr(301, 6'b111101);
+    tick();
+    hdr(1, 9999);
+    tick(6);
+    expect_event(301, '1, "corrupted join");
+    check(strobe_seen[1][CLS_ID_MISMATCH] == 1, "corrupted join counted");
+    all_trailer();
+    tick(140);
+    clear_seen();
+    all_hdr(5000);
+    tick(6);
+    expect_event(5000, '1, "jump");
+    expect_status(5000, ST_ID_JUMP, 1, "jump");
+    check(event_seen[EV_ID_JUMP] == 1, "jump counted");
+    all_trailer();
+    tick(140);
+    all_hdr(5001);
+    tick(6);
+    expect_event(5001, '1, "after jump");
+    expect_status(5001, ST_ID_JUMP, 0, "after jump");
+    drain();
+  endtask
+
+  task automatic test_refusal();
+    do_reset();
+    clear_seen();
+    for (int k = 0; k < SLOTS; k++) begin
+      all_hdr(400 + k);
+      tick(4);
+      all_trailer();
+      tick(140);
+    end
+    check(count_open() == SLOTS, "eight slots busy");
+    clear_seen();
+    all_hdr(408);
+    tick(6);
+    check(slot_of(408) == NO_EVENT, "ninth event refused");
+    for (int l = 0; l < LAYERS; l++) begin
+      check(strobe_seen[l][CLS_REFUSED_HEADER] == 1, $sformatf("layer %0d refused", l));
+    end
+    check(event_seen[EV_REFUSED] == 1, "one refused event");
+    // A late header of the refused event is refused too
+    tick(150);
+    clear_seen();
+    hdr(2, 408);
+    tick(6);
+    check(strobe_seen[2][CLS_REFUSED_HEADER] == 1, "late header of refused event");
+    drain();
+    clear_seen();
+    all_hdr(409);
+    tick(6);
+    expect_event(409, '1, "next after refusal");
+    drain();
+
+    // Run clear
+    run = 1'b0;
+    tick(150);
+    clear_seen();
+    all_hdr(410);
+    tick(6);
+    check(count_open() == 0 && event_seen[EV_REFUSED] == 1, "refused while stopped");
+    run = 1'b1;
+    tick(150);
+    all_hdr(411);
+    tick(6);
+    expect_event(411, '1, "open after run set");
+    drain();
+  endtask
+
+  task automatic test_input_deadline();
+    int s;
+    do_reset();
+    active.dead_layers = 6'b100000;
+    active.input_deadline = 10'd200;
+    tick();
+    clear_seen();
+    all_hdr(500, 6'b001111);
+    tick(6);
+    active.dead_layers = '0;
+    hdr(5, 500);  // dead when the event opened: not live for it
+    tick(6);
+    all_trailer(6'b000111);
+    tick(300);
+    s = slot_of(500);
+    check(s != NO_EVENT && input_closed[s], "deadline closed the input");
+    expect_status(500, ST_INPUT_DEADLINE, 1, "deadline");
+    check(strobe_seen[3][CLS_MISSING_TRAILER] == 1, "deadline: layer 3 lost its trailer");
+    check(strobe_seen[4][CLS_SKIPPED] == 1, "deadline: silent layer 4 skipped");
+    check(strobe_seen[5][CLS_DEAD_HEADER] == 0, "dead at opening, live now");
+    check(slot_status[s].invalid_layers == 6'b011000, "invalid: 3 and 4, dead 5 excluded");
+    drain();
+    check(event_seen[EV_INPUT_DEADLINE] == 1, "deadline counted once");
+  endtask
+
+  task automatic test_flush();
+    do_reset();
+    for (int k = 0; k < 3; k++) begin
+      all_hdr(600 + k);
+      tick(4);
+      if (k < 2) all_trailer();
+      tick(140);
+    end
+    clear_seen();
+    flush = 1'b1;
+    tick(6);
+    for (int s = 0; s < 3; s++) begin
+      check(flushed[s] && abort_enc[s] && abort_comb[s] && abort_dup[s] && input_closed[s],
+            $sformatf("slot %0d flushed and aborted", s));
+    end
+    check(layer_abort == '0, "aborts are pulses");
+    for (int l = 0; l < LAYERS; l++) begin
+      check(strobe_seen[l][CLS_MISSING_TRAILER] == 0, "flush counts no missing trailer");
+    end
+    // Stage deadline bits of flushed events are not kept or counted
+    report[LAYERS] = '{
+        valid: 1'b1,
+        slot: 3'd0,
+        status: 16'(1 << ST_ENC_DEADLINE),
+        invalid: '0,
+        count: '0
+    };
+    tick(3);
+    check(!slot_status[0].status[ST_ENC_DEADLINE] && slot_status[0].status[ST_FLUSHED],
+          "flushed event keeps no deadline bit");
+    check(event_seen[EV_ENC_DEADLINE] == 0, "no deadline counted for a flushed event");
+    // ID state survives: a lagging layer of 602 is stale
+    clear_seen();
+    hdr(4, 602);
+    tick(6);
+    check(strobe_seen[4][CLS_STALE_HEADER] == 1, "lagging header after flush is stale");
+    drain();
+    check(event_seen[EV_FLUSHED] == 3, "three flushed events counted");
+    all_hdr(603);
+    tick(6);
+    expect_event(603, '1, "next event after flush");
+    drain();
+  endtask
+
+  // ==========================================================================
+  // RANDOM TRAFFIC
+  // ==========================================================================
+  task automatic random_phase(int events, int mode, int stop_after = 0);
+    longint start;
+    longint cursor[LAYERS];
+    int base_id;
+    int id;
+    start   = cycle + 10;
+    base_id = $urandom_range(65535);
+    foreach (cursor[l]) cursor[l] = cycle + 2;
+    for (int e = 0; e < events; e++) begin
+      int period = $urandom_range(99) < 80 ? EVENT_PERIOD : $urandom_range(250, 20);
+      if ($urandom_range(99) < 3) base_id = $urandom_range(65535);
+      start += period;
+      for (int l = 0; l < LAYERS; l++) begin
+        longint t = start + $urandom_range(mode == 1 ? 40 : 8);
+        int dice = $urandom_range(999);
+        if (t <= cursor[l]) t = cursor[l] + 1;
+        id = (base_id + e) % 65536;
+        if (dice < 30) continue;  // silent
+        if (dice < 60) id = $urandom_range(65535);
+        else if (dice < 90) id = (id + $urandom_range(3) - 1 + 65536) % 65536;
+        plan[l][t] = '{kind: 1, id: id, good: 0, overlong: 0};
+        cursor[l]  = t;
+        if ($urandom_range(99) < 4) begin
+          t += $urandom_range(20, 1);
+          plan[l][t] = '{kind: 1, id: id, good: 0, overlong: 0};
+          cursor[l]  = t;
+        end
+        if ($urandom_range(99) >= 5) begin
+          t += 2 + $urandom_range(mode == 1 ? 200 : 130);
+          plan[l][t] = '{
+              kind: 2,
+              id: 0,
+              good: $urandom_range(99) >= 8,
+              overlong: $urandom_range(99) < 4
+          };
+          cursor[l] = t;
+        end
+      end
+    end
+
+    stop_after = stop_after == 0 ? int'(start - cycle) + 300 : stop_after;
+    for (int k = 0; k < stop_after && cycle < start + 300; k++) begin
+      tick();
+      if ($urandom_range(9999) < 8) flush = 1'b1;
+      if ($urandom_range(9999) < 10) run = !run || ($urandom_range(3) != 0);
+      if ($urandom_range(9999) < 10)
+        active.dead_layers = $urandom_range(99) < 50 ? '0 : 6'(1 << $urandom_range(LAYERS - 1));
+      if ($urandom_range(9999) < 10) active.input_deadline = 10'($urandom_range(400, 100));
+      if ($urandom_range(9999) < 10) active.out_latency = 10'($urandom_range(700, 200));
+      if ($urandom_range(9999) < 10) active.enc_deadline = 10'($urandom_range(600, 150));
+      if ($urandom_range(9999) < 20) hold_release = $urandom_range(99) < 30 ? 995 : 0;
+    end
+  endtask
+
+  // The random phase must have reached every rule and closing path
+  function automatic void report_traffic();
+    int layer_total[CLS_COUNT_USED];
+    int classes[] = '{
+        CLS_DUP_HEADER,
+        CLS_STALE_HEADER,
+        CLS_ID_MISMATCH,
+        CLS_REFUSED_HEADER,
+        CLS_SKIPPED,
+        CLS_DEAD_HEADER,
+        CLS_MISSING_TRAILER
+    };
+    int events[] = '{
+        EV_ACCEPTED,
+        EV_REFUSED,
+        EV_INPUT_DEADLINE,
+        EV_FLUSHED,
+        EV_ID_JUMP,
+        EV_ENC_DEADLINE
+    };
+    foreach (layer_total[c]) layer_total[c] = 0;
+    for (int l = 0; l < LAYERS; l++) begin
+      for (int c = 0; c < CLS_COUNT_USED; c++) layer_total[c] += strobe_seen[l][c];
+    end
+    foreach (classes[k]) begin
+      $display("random traffic: layer class %0d seen %0d times", classes[k],
+               layer_total[classes[k]]);
+      check(layer_total[classes[k]] > 0, $sformatf("layer class %0d never seen", classes[k]));
+    end
+    foreach (events[k]) begin
+      $display("random traffic: event counter %0d seen %0d times", events[k],
+               event_seen[events[k]]);
+      check(event_seen[events[k]] > 0, $sformatf("event counter %0d never seen", events[k]));
+    end
+  endfunction
+
+  // ==========================================================================
+  // MAIN
+  // ==========================================================================
+  initial begin
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    hold_release = 0;
+    lane_report_rate = 20;
+    idle_inputs();
+    active = reset_active();
+    run = 1'b1;
+
+    test_basic();
+    test_duplicate_leave_join();
+    test_restore();
+    test_next_guard();
+    test_stale_and_jump();
+    test_boundaries();
+    test_refusal();
+    test_input_deadline();
+    test_flush();
+
+    do_reset();
+    clear_seen();
+    auto_downstream = 1'b1;
+    random_phase(300, 0);
+    random_phase(150, 1);
+    report_traffic();
+
+    // Reset in mid-traffic, then a header in the first cycle out of reset
+    random_phase(40, 0, 3000);
+    do_reset();
+    clear_seen();
+    all_hdr(4242);
+    tick(HDR_LATENCY);
+    check(hdr_rsp[0] == hdr_rsp_t'{valid: 1'b1, action: HDR_ENTER, slot: '0},
+          "first header after reset opens slot 0");
+    tick();
+    check(event_seen[EV_ID_JUMP] == 0 && event_seen[EV_ACCEPTED] == 1,
+          "first event after reset is accepted as next");
+    auto_downstream = 1'b1;
+    random_phase(100, 0);
+    hold_release = 0;
+    tick(2000);
+    drain();
+
+    check(open_seen.size() == 0, "every opened event was released");
+    check(accepted == released, $sformatf("%0d events accepted, %0d released", accepted, released));
+    if (errors == 0 && checks > 0) begin
+      $display("%0d checks passed", checks);
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d of %0d checks failed", errors, checks);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG_CYCLES * 10);
+    $error("watchdog: test did not finish in %0d cycles", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
