@@ -1,0 +1,363 @@
+// Unit test of duplicate removal against a sequential model of the keep rules.
+`timescale 1ns / 1ps
+
+module tb_eam_dup;
+  import eam_pkg::*;
+
+  localparam int LANES = 4;
+  localparam int SEED_DEFAULT = 1;
+  localparam int EVENTS = 120;
+  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int COMB_CAP_TB = 512;
+
+  // ==========================================================================
+  // DUT
+  // ==========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  track_beat_t [LANES-1:0] track_in;
+  logic comb_ready;
+  snapshot_t [SLOTS-1:0] snapshot;
+  logic [SLOTS-1:0] abort;
+  track_beat_t kept;
+  logic kept_ready;
+  stage_report_t report;
+  logic [EV_STROBES-1:0] event_strobe;
+
+  always #1.389 clk = ~clk;
+
+  eam_dup #(
+      .LANES(LANES)
+  ) u_dup (
+      .i_clk(clk),
+      .i_rst_n(rst_n),
+      .i_track(track_in),
+      .o_comb_ready(comb_ready),
+      .i_snapshot(snapshot),
+      .i_abort(abort),
+      .o_track(kept),
+      .i_track_ready(kept_ready),
+      .o_report(report),
+      .o_event_strobe(event_strobe)
+  );
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  typedef track_t track_list_t[$];
+
+  typedef struct {
+    int slot;
+    int count;
+    bit cap;
+    bit abort;
+  } report_t;
+
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  int hit_cap = 0;
+  int hit_left_out_dropped = 0;
+  int hit_left_out_kept = 0;
+  int hit_removed = 0;
+  int hit_tie = 0;
+  int hit_threshold_off = 0;
+  int hit_abort = 0;
+
+  function automatic int shared(input track_t a, input track_t b);
+    int count = 0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (a.present[layer] && b.present[layer] && a.stub[layer] == b.stub[layer]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic track_list_t model_event(input track_t tracks[$], input int threshold,
+                                              output bit cap);
+    track_t list[$];
+    int road = -1;
+    bit road_full = 0;
+    bit drop;
+    cap = 0;
+    foreach (tracks[i]) begin
+      track_t track = tracks[i];
+      if (int'(track.road) != road) begin
+        road = int'(track.road);
+        road_full = 0;
+      end
+      if (!track.pass) continue;
+      if (track.left_out && road_full) begin
+        hit_left_out_dropped++;
+        continue;
+      end
+      if (track.left_out) hit_left_out_kept++;
+      if (!track.left_out) road_full = 1;
+      if (threshold != 0) begin
+        drop = 0;
+        foreach (list[k]) begin
+          if (shared(list[k], track) >= threshold && list[k].chi2 <= track.chi2) begin
+            drop = 1;
+            if (list[k].chi2 == track.chi2) hit_tie++;
+          end
+        end
+        if (drop) continue;
+        for (int k = list.size() - 1; k >= 0; k--) begin
+          if (shared(list[k], track) >= threshold) begin
+            list.delete(k);
+            hit_removed++;
+          end
+        end
+      end
+      if (list.size() == TRACK_CAP) begin
+        cap = 1;
+        continue;
+      end
+      list.push_back(track);
+    end
+    return list;
+  endfunction
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  typedef track_beat_t [LANES-1:0] lanes_t;
+
+  lanes_t issue_q[$];
+  track_beat_t expect_kept[$];
+  report_t expect_report[$];
+  bit event_aborted[SLOTS];
+
+  function automatic track_t random_track(input int slot, input int road, input int index,
+                                          input bit left_out, input int missing, input int spread,
+                                          input track_t base);
+    track_t track = '0;
+    track.slot = SLOT_W'(slot);
+    track.road = ROAD_ID_W'(road);
+    track.index = COMB_IDX_W'(index);
+    track.left_out = left_out;
+    track.set = SET_W'(missing + 1);
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      track.present[layer] = layer != missing;
+      track.stub[layer] = $urandom_range(0, 3) == 0 ? STUB_IDX_W'($urandom_range(0, spread)) :
+          base.stub[layer];
+      if (!track.present[layer]) track.stub[layer] = '0;
+    end
+    for (int p = 0; p < FIT_PARAMS; p++) track.param[p] = FIT_W'($urandom);
+    track.chi2 = FIT_W'($urandom_range(0, 40));
+    track.pass = $urandom_range(0, 9) < 8;
+    return track;
+  endfunction
+
+  task automatic build_event(input int event_number, input int slot);
+    track_t tracks[$];
+    track_t base;
+    track_t list[$];
+    int roads = $urandom_range(0, 40);
+    int threshold = $urandom_range(0, 5);
+    int spread = $urandom_range(0, 1) ? 3 : 127;
+    int combs;
+    int g = 0;
+    bit cap;
+    bit aborted = event_number % 17 == 5;
+    lanes_t beat;
+
+    if (event_number % 9 == 3) begin
+      // A flood of distinct tracks that reaches the cap
+      roads = 60;
+      spread = 127;
+      threshold = event_number % 2 == 0 ? 0 : 6;
+    end
+    snapshot[slot].dup_threshold = 3'(threshold);
+    if (threshold == 0) hit_threshold_off++;
+    for (int road = 0; road < roads; road++) begin
+      int full = $urandom_range(1, 6);
+      int left = $urandom_range(0, 1) ? $urandom_range(0, 10) : 0;
+      for (int layer = 0; layer < LAYERS; layer++)
+      base.stub[layer] = STUB_IDX_W'($urandom_range(0, spread));
+      for (int c = 0; c < full && c < ROAD_COMB_CAP; c++) begin
+        tracks.push_back(random_track(slot, road * 3, c, 0, -1, spread, base));
+      end
+      for (int c = 0; c < left && full + c < ROAD_COMB_CAP; c++) begin
+        tracks.push_back(random_track(slot, road * 3, full + c, 1, c % LAYERS, spread, base));
+      end
+    end
+    while (tracks.size() > COMB_CAP_TB) void'(tracks.pop_back());
+
+    // Cycles of up to four consecutive combinations, lane g mod LANES
+    combs = tracks.size();
+    while (g < combs) begin
+      int n = $urandom_range(0, LANES);
+      beat = '0;
+      for (int k = 0; k < n && g < combs; k++) begin
+        beat[g%LANES].valid = 1'b1;
+        beat[g%LANES].track = tracks[g];
+        g++;
+      end
+      issue_q.push_back(beat);
+    end
+    beat = '0;
+    beat[0].last = 1'b1;
+    beat[0].track.slot = SLOT_W'(slot);
+    issue_q.push_back(beat);
+
+    event_aborted[slot] = aborted;
+    if (aborted) begin
+      hit_abort++;
+      list.delete();
+      cap = 0;
+    end else begin
+      list = model_event(tracks, threshold, cap);
+    end
+    if (cap) hit_cap++;
+    foreach (list[k]) begin
+      track_beat_t out_beat;
+      out_beat.valid = 1'b1;
+      out_beat.last  = 1'b0;
+      out_beat.track = list[k];
+      expect_kept.push_back(out_beat);
+    end
+    begin
+      track_beat_t end_beat = '0;
+      end_beat.last = 1'b1;
+      end_beat.track.slot = SLOT_W'(slot);
+      expect_kept.push_back(end_beat);
+    end
+    expect_report.push_back('{slot: slot, count: list.size(), cap: cap, abort: aborted});
+  endtask
+
+  // ==========================================================================
+  // DRIVER: COMB ISSUES WHILE READY, THE FITTER DELAYS BY FIT_LATENCY
+  // ==========================================================================
+  lanes_t fitter_line[$];
+  bit driving = 1'b0;
+
+  always @(posedge clk) begin
+    automatic lanes_t next_beat = '0;
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: test still running after %0d cycles", WATCHDOG_CYCLES);
+      $display("TEST FAILED");
+      $finish;
+    end
+    if (driving && comb_ready && issue_q.size() > 0 && $urandom_range(0, 9) != 0) begin
+      next_beat = issue_q.pop_front();
+    end
+    fitter_line.push_back(next_beat);
+    if (fitter_line.size() > FIT_LATENCY) begin
+      track_in <= fitter_line.pop_front();
+    end else begin
+      track_in <= '0;
+    end
+    kept_ready <= $urandom_range(0, 9) < 7;
+  end
+
+  // Abort stays high for a marked slot until its report
+  always @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      abort[slot] <= event_aborted[slot];
+    end
+  end
+
+  // ==========================================================================
+  // CHECKERS
+  // ==========================================================================
+  int events_done = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (kept.valid || kept.last) && kept_ready) begin
+      track_beat_t exp_beat;
+      checks++;
+      if (expect_kept.size() == 0) begin
+        errors++;
+        $error("cycle %0d: unexpected kept beat", cycle);
+      end else begin
+        exp_beat = expect_kept.pop_front();
+        if (kept.valid !== exp_beat.valid || kept.last !== exp_beat.last
+            || kept.track.slot !== exp_beat.track.slot
+            || (exp_beat.valid && (kept.track.road !== exp_beat.track.road
+            || kept.track.index !== exp_beat.track.index
+            || kept.track.chi2 !== exp_beat.track.chi2
+            || kept.track.param !== exp_beat.track.param
+            || kept.track.stub !== exp_beat.track.stub
+            || kept.track.present !== exp_beat.track.present))) begin
+          errors++;
+          $error(
+              "cycle %0d: kept valid %b last %b slot %0d road %0d index %0d chi2 %0d, expected valid %b last %b slot %0d road %0d index %0d chi2 %0d",
+              cycle, kept.valid, kept.last, kept.track.slot, kept.track.road, kept.track.index,
+              kept.track.chi2, exp_beat.valid, exp_beat.last, exp_beat.track.slot,
+              exp_beat.track.road, exp_beat.track.index, exp_beat.track.chi2);
+        end
+        if (exp_beat.last) events_done++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && report.valid) begin
+      report_t exp_report;
+      checks++;
+      if (expect_report.size() == 0) begin
+        errors++;
+        $error("unexpected report");
+      end else begin
+        exp_report = expect_report.pop_front();
+        event_aborted[exp_report.slot] = 0;
+        if (int'(report.slot) != exp_report.slot || int'(report.count) != exp_report.count
+            || report.status[ST_TRACK_CAP] !== exp_report.cap
+            || report.status[ST_DUP_DEADLINE] !== exp_report.abort
+            || event_strobe[EV_TRACK_CAP] !== exp_report.cap) begin
+          errors++;
+          $error("report slot %0d count %0d status %h, expected slot %0d count %0d cap %b abort %b",
+                 report.slot, report.count, report.status, exp_report.slot, exp_report.count,
+                 exp_report.cap, exp_report.abort);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SEQUENCE
+  // ==========================================================================
+  initial begin
+    automatic int seed = SEED_DEFAULT;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    track_in = '0;
+    abort = '0;
+    kept_ready = 1'b0;
+    snapshot = '0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    driving = 1'b1;
+
+    // Events are generated in slot order; a slot is reused only after its
+    // report, as evt_mgr guarantees.
+    for (int event_number = 0; event_number < EVENTS; event_number++) begin
+      automatic int slot = event_number % SLOTS;
+      while (expect_report.size() >= SLOTS - 1) @(posedge clk);
+      build_event(event_number, slot);
+    end
+    while (expect_kept.size() > 0 || expect_report.size() > 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    $display("checks %0d, errors %0d, events %0d", checks, errors, events_done);
+    $display(
+        "cap %0d, left-out dropped %0d kept %0d, removed %0d, ties %0d, threshold off %0d, aborted %0d",
+        hit_cap, hit_left_out_dropped, hit_left_out_kept, hit_removed, hit_tie, hit_threshold_off,
+        hit_abort);
+    if (hit_cap == 0 || hit_left_out_dropped == 0 || hit_left_out_kept == 0 || hit_removed == 0
+        || hit_tie == 0 || hit_threshold_off == 0 || hit_abort == 0 || events_done != EVENTS) begin
+      errors++;
+      $error("a required case was never reached");
+    end
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,366 @@
+// Linearized track fitter: one combination per cycle at a fixed latency.
+module eam_fit
+  import eam_pkg::*;
+(
+    input  logic                                                                 i_clk,
+    input  logic                                                                 i_rst_n,
+    input  comb_beat_t                                                           i_comb,
+    input  logic        [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] i_coef,
+    input  logic        [FIT_SETS-1:0][FIT_ROWS-1:0][  OFFSET_W-1:0]             i_offset,
+    input  snapshot_t   [   SLOTS-1:0]                                           i_snapshot,
+    output track_beat_t                                                          o_track
+);
+
+  localparam int X_W = PHI_COORD_W;
+  localparam int PROD_W = COEF_W + X_W;
+  localparam int ROW_TERMS = FIT_COORDS + 1;  // products and the offset
+  localparam int PARTIALS = 4;
+  localparam int TERMS_PER_PARTIAL = (ROW_TERMS + PARTIALS - 1) / PARTIALS;
+  localparam int ROUND_W = FIT_ACC_W - COEF_FRAC;
+  localparam int SQUARE_W = 2 * FIT_W - 1;
+  localparam int SQUARE_PARTIALS = 2;
+  localparam int SQUARES_PER_PARTIAL = CHI_TERMS / SQUARE_PARTIALS;
+  localparam int SQUARE_SUM_W = SQUARE_W + 3;
+  localparam logic signed [FIT_W-1:0] VALUE_MAX = {1'b0, {(FIT_W - 1) {1'b1}}};
+  localparam logic signed [FIT_W-1:0] VALUE_MIN = {1'b1, {(FIT_W - 1) {1'b0}}};
+  localparam logic [FIT_W-1:0] CHI2_MAX = '1;
+  localparam logic signed [FIT_ACC_W-1:0] ROUND_HALF = FIT_ACC_W'(1) <<< (COEF_FRAC - 1);
+
+  // Pipeline stage numbers, 1 is the input register
+  localparam int ST_SELECT = 1;
+  localparam int ST_PRODUCT = 2;
+  localparam int ST_PARTIAL = 3;
+  localparam int ST_ACC = 4;
+  localparam int ST_VALUE = 5;
+  localparam int ST_SQUARE = 6;
+  localparam int ST_SQUARE_SUM = 7;
+  localparam int ST_CHI2 = 8;
+  localparam int STAGES = ST_CHI2;
+
+  typedef struct packed {
+    logic valid;
+    logic last;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ROAD_ID_W-1:0] road;
+    logic [COMB_IDX_W-1:0] index;
+    logic [SET_W-1:0] set;
+    logic left_out;
+    logic [LAYERS-1:0] present;
+    logic [LAYERS-1:0][STUB_IDX_W-1:0] stub;
+  } meta_t;
+
+  // ==========================================================================
+  // CONTROL AND PASS-THROUGH FIELDS
+  // ==========================================================================
+  ctrl_t ctrl_in;
+  meta_t meta_in;
+  ctrl_t [STAGES:1] ctrl_r;
+  meta_t [STAGES:1] meta_r;
+  logic [STAGES:1] carry;  // stage holds a track or an event end
+
+  assign ctrl_in = '{valid: i_comb.valid, last: i_comb.last};
+  assign meta_in = '{
+          slot: i_comb.comb.slot,
+          road: i_comb.comb.road,
+          index: i_comb.comb.index,
+          set: i_comb.comb.set,
+          left_out: i_comb.comb.left_out,
+          present: i_comb.comb.present,
+          stub: i_comb.comb.stub
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r <= '0;
+    end else begin
+      ctrl_r <= {ctrl_r[STAGES-1:1], ctrl_in};
+    end
+  end
+
+  always_comb begin
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      carry[stage] = ctrl_r[stage].valid || ctrl_r[stage].last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_comb.valid || i_comb.last) begin
+      meta_r[1] <= meta_in;
+    end
+    for (int stage = 2; stage <= STAGES; stage++) begin
+      if (carry[stage-1]) begin
+        meta_r[stage] <= meta_r[stage-1];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // SET SELECT AND COORDINATES
+  // ==========================================================================
+  logic [FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef_nxt;
+  logic [FIT_ROWS-1:0][OFFSET_W-1:0] offset_nxt;
+  logic [FIT_COORDS-1:0][X_W-1:0] x_nxt;
+  logic [FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef_r;
+  logic [FIT_ROWS-1:0][OFFSET_W-1:0] offset_r;
+  logic [FIT_COORDS-1:0][X_W-1:0] x_r;
+  logic [FIT_W-1:0] cut_r;
+  logic cut_open_r;  // the cut passes every chi-square, saturated or not
+
+  always_comb begin
+    coef_nxt   = '0;
+    offset_nxt = '0;
+    for (int set = 0; set < FIT_SETS; set++) begin
+      if (i_comb.comb.set == SET_W'(set)) begin
+        coef_nxt   = i_coef[set];
+        offset_nxt = i_offset[set];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (i_comb.comb.present[layer]) begin
+        x_nxt[2*layer]   = i_comb.comb.coord[layer].phi;
+        x_nxt[2*layer+1] = X_W'(i_comb.comb.coord[layer].z);
+      end else begin
+        x_nxt[2*layer]   = '0;
+        x_nxt[2*layer+1] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_comb.valid) begin
+      coef_r <= coef_nxt;
+      offset_r <= offset_nxt;
+      x_r <= x_nxt;
+      cut_r <= i_snapshot[i_comb.comb.slot].chi2_cut;
+      cut_open_r <= i_snapshot[i_comb.comb.slot].chi2_cut == CHI2_MAX;
+    end
+  end
+
+  // ==========================================================================
+  // PRODUCTS
+  // ==========================================================================
+  logic signed [PROD_W-1:0] product_r[FIT_ROWS][FIT_COORDS];
+  logic signed [OFFSET_W-1:0] offset_product_r[FIT_ROWS];
+
+  // A signed 18-bit coefficient times an unsigned 16-bit coordinate fits in 34 bits.
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_SELECT].valid) begin
+      for (int row = 0; row < FIT_ROWS; row++) begin
+        for (int j = 0; j < FIT_COORDS; j++) begin
+          product_r[row][j] <= PROD_W'($signed(coef_r[row][j]) * $signed({1'b0, x_r[j]}));
+        end
+      end
+      for (int row = 0; row < FIT_ROWS; row++) begin
+        offset_product_r[row] <= offset_r[row];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ROW SUMS
+  // ==========================================================================
+  logic signed [FIT_ACC_W-1:0] term[FIT_ROWS][ROW_TERMS];
+  logic signed [FIT_ACC_W-1:0] partial_nxt[FIT_ROWS][PARTIALS];
+  logic signed [FIT_ACC_W-1:0] partial_r[FIT_ROWS][PARTIALS];
+  logic signed [FIT_ACC_W-1:0] acc_nxt[FIT_ROWS];
+  logic signed [FIT_ACC_W-1:0] acc_r[FIT_ROWS];
+
+  always_comb begin
+    for (int row = 0; row < FIT_ROWS; row++) begin
+      for (int j = 0; j < FIT_COORDS; j++) begin
+        term[row][j] = FIT_ACC_W'($signed(product_r[row][j]));
+      end
+      term[row][FIT_COORDS] = FIT_ACC_W'($signed(offset_product_r[row]));
+      for (int part = 0; part < PARTIALS; part++) begin
+        partial_nxt[row][part] = '0;
+        for (int k = 0; k < TERMS_PER_PARTIAL; k++) begin
+          if (part * TERMS_PER_PARTIAL + k < ROW_TERMS) begin
+            partial_nxt[row][part] = partial_nxt[row][part] + term[row][part*TERMS_PER_PARTIAL+k];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_PRODUCT].valid) begin
+      partial_r <= partial_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < FIT_ROWS; row++) begin
+      acc_nxt[row] = '0;
+      for (int part = 0; part < PARTIALS; part++) begin
+        acc_nxt[row] = acc_nxt[row] + partial_r[row][part];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_PARTIAL].valid) begin
+      acc_r <= acc_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // ROUND AND SATURATE
+  // ==========================================================================
+  logic signed [FIT_ACC_W-1:0] biased[FIT_ROWS];
+  logic signed [ROUND_W-1:0] rounded[FIT_ROWS];
+  logic signed [FIT_W-1:0] value_nxt[FIT_ROWS];
+  logic signed [FIT_W-1:0] value_r[FIT_ROWS];
+
+  always_comb begin
+    for (int row = 0; row < FIT_ROWS; row++) begin
+      biased[row]  = acc_r[row] + ROUND_HALF;
+      rounded[row] = biased[row][FIT_ACC_W-1:COEF_FRAC];
+      if (rounded[row] > ROUND_W'(VALUE_MAX)) begin
+        value_nxt[row] = VALUE_MAX;
+      end else if (rounded[row] < ROUND_W'(VALUE_MIN)) begin
+        value_nxt[row] = VALUE_MIN;
+      end else begin
+        value_nxt[row] = rounded[row][FIT_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_ACC].valid) begin
+      value_r <= value_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // CHI-SQUARE
+  // ==========================================================================
+  logic [FIT_PARAMS-1:0][FIT_W-1:0] param_r[ST_CHI2:ST_SQUARE];
+  logic [CHI_TERMS-1:0][SQUARE_W-1:0] square_r;
+  logic [SQUARE_PARTIALS-1:0][SQUARE_SUM_W-1:0] square_sum_nxt;
+  logic [SQUARE_PARTIALS-1:0][SQUARE_SUM_W-1:0] square_sum_r;
+  logic [ST_CHI2:ST_PRODUCT][FIT_W-1:0] cut_pipe_r;
+  logic [ST_CHI2:ST_PRODUCT] cut_open_pipe_r;
+  logic [SQUARE_SUM_W-1:0] chi2_sum;
+  logic [FIT_W-1:0] chi2_nxt;
+  logic signed [SQUARE_SUM_W+1:0] cut_margin;
+  logic pass_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_SELECT].valid) begin
+      cut_pipe_r[ST_PRODUCT] <= cut_r;
+      cut_open_pipe_r[ST_PRODUCT] <= cut_open_r;
+    end
+    for (int stage = ST_PRODUCT + 1; stage <= ST_CHI2; stage++) begin
+      if (ctrl_r[stage-1].valid) begin
+        cut_pipe_r[stage] <= cut_pipe_r[stage-1];
+        cut_open_pipe_r[stage] <= cut_open_pipe_r[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_VALUE].valid) begin
+      for (int k = 0; k < CHI_TERMS; k++) begin
+        square_r[k] <= SQUARE_W'($signed(value_r[FIT_PARAMS+k]) * $signed(value_r[FIT_PARAMS+k]));
+      end
+      for (int p = 0; p < FIT_PARAMS; p++) begin
+        param_r[ST_SQUARE][p] <= value_r[p];
+      end
+    end
+    if (ctrl_r[ST_SQUARE].valid) begin
+      square_sum_r <= square_sum_nxt;
+      param_r[ST_SQUARE_SUM] <= param_r[ST_SQUARE];
+    end
+    if (ctrl_r[ST_SQUARE_SUM].valid) begin
+      param_r[ST_CHI2] <= param_r[ST_SQUARE_SUM];
+    end
+  end
+
+  always_comb begin
+    for (int part = 0; part < SQUARE_PARTIALS; part++) begin
+      square_sum_nxt[part] = '0;
+      for (int k = 0; k < SQUARES_PER_PARTIAL; k++) begin
+        square_sum_nxt[part] = square_sum_nxt[part]
+            + SQUARE_SUM_W'(square_r[part*SQUARES_PER_PARTIAL+k]);
+      end
+    end
+  end
+
+  // The cut is compared with the unsaturated sum, so the comparison runs in
+  // parallel with the saturation; an open cut passes a saturated chi-square.
+  always_comb begin
+    chi2_sum = square_sum_r[0] + square_sum_r[1];
+    chi2_nxt = chi2_sum > SQUARE_SUM_W'(CHI2_MAX) ? CHI2_MAX : chi2_sum[FIT_W-1:0];
+    cut_margin = $signed({2'b0, SQUARE_SUM_W'(cut_pipe_r[ST_SQUARE_SUM])}) -
+        $signed({2'b0, square_sum_r[0]}) - $signed({2'b0, square_sum_r[1]});
+    pass_nxt = cut_margin >= 0 || cut_open_pipe_r[ST_SQUARE_SUM];
+  end
+
+  // ==========================================================================
+  // OUTPUT
+  // ==========================================================================
+  logic [FIT_W-1:0] chi2_r;
+  logic pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_SQUARE_SUM].valid) begin
+      chi2_r <= chi2_nxt;
+      pass_r <= pass_nxt;
+    end
+  end
+
+  always_comb begin
+    o_track.valid = ctrl_r[ST_CHI2].valid;
+    o_track.last = ctrl_r[ST_CHI2].last;
+    o_track.track.slot = meta_r[ST_CHI2].slot;
+    o_track.track.road = meta_r[ST_CHI2].road;
+    o_track.track.index = meta_r[ST_CHI2].index;
+    o_track.track.set = meta_r[ST_CHI2].set;
+    o_track.track.left_out = meta_r[ST_CHI2].left_out;
+    o_track.track.present = meta_r[ST_CHI2].present;
+    o_track.track.stub = meta_r[ST_CHI2].stub;
+    o_track.track.param = param_r[ST_CHI2];
+    o_track.track.chi2 = chi2_r;
+    o_track.track.pass = pass_r;
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_set_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_comb.valid |-> 32'(i_comb.comb.set) < FIT_SETS)
+  else $error("combination with constant set %0d", i_comb.comb.set);
+
+  a_not_valid_and_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_comb.valid && i_comb.last))
+  else $error("event end carried on a valid combination");
+
+  a_fixed_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_comb.valid |-> ##FIT_LATENCY o_track.valid)
+  else $error("fitter output missing %0d cycles after its combination", FIT_LATENCY);
+
+  a_last_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n && i_comb.last |-> ##FIT_LATENCY o_track.last)
+  else $error("event end lost in the fitter");
+
+  a_chi2_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2]))
+  else $error("pass bit disagrees with the saturated chi-square");
+`endif
+
+  if (STAGES != FIT_LATENCY) begin : g_latency_check
+    $error("fitter pipeline has %0d stages, FIT_LATENCY is %0d", STAGES, FIT_LATENCY);
+  end
+
+endmodule

@@ -1,0 +1,437 @@
+// Output formatter: record buffer, track records and the event trailer at its due time.
+module eam_out
+  import eam_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  track_beat_t                   i_track,
+    output logic                          o_track_ready,
+    input  slot_status_t [     SLOTS-1:0] i_slot_status,
+    input  logic         [     SLOTS-1:0] i_due,
+    input  logic         [     SLOTS-1:0] i_flushed,
+    output logic                          o_release_valid,
+    output logic         [    SLOT_W-1:0] o_release_slot,
+    output logic                          o_tvalid,
+    input  logic                          i_tready,
+    output logic         [          63:0] o_tdata,
+    output logic         [           1:0] o_tuser,
+    output logic                          o_tlast,
+    output logic         [EV_STROBES-1:0] o_event_strobe
+);
+
+  localparam int BUFFER_DEPTH = 256;
+  localparam int PTR_W = $clog2(BUFFER_DEPTH);
+  localparam int USED_W = PTR_W + 1;
+  localparam int WORD_W = 64;
+  localparam int RECORD_W = 2 * WORD_W;
+  localparam int EVENT_DEPTH = SLOTS;
+  localparam int EVENT_PTR_W = $clog2(EVENT_DEPTH);
+  localparam int STAGE_DEPTH = 2;  // read records waiting for the output register
+  localparam int STAGE_PTR_W = 1;
+  localparam int STAGE_COUNT_W = 2;
+  localparam int TRACKS_W = TRACK_COUNT_W + 1;  // 0 to 64
+
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_RECORDS,
+    SEQ_TRAILER
+  } out_state_e;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]   slot;
+    logic [TRACKS_W-1:0] count;
+  } event_entry_t;
+
+  // ==========================================================================
+  // RECORD BUFFER WRITE
+  // ==========================================================================
+  logic [PTR_W-1:0] write_ptr_r;
+  logic [USED_W-1:0] used_r;
+  logic [USED_W-1:0] used_nxt;
+  logic [TRACKS_W-1:0] in_count_r;
+  logic record_write;
+  logic event_push;
+  logic [RECORD_W-1:0] record_in;
+  track_word0_t word0_in;
+  track_word1_t word1_in;
+
+  assign o_track_ready = used_r < USED_W'(BUFFER_DEPTH);
+  assign record_write = i_track.valid && o_track_ready;
+  assign event_push = i_track.last && !i_track.valid && o_track_ready;
+
+  always_comb begin
+    word0_in = '0;
+    word0_in.param0 = i_track.track.param[0];
+    word0_in.param1 = i_track.track.param[1];
+    word0_in.param2 = i_track.track.param[2];
+    word1_in = '0;
+    word1_in.param3 = i_track.track.param[3];
+    word1_in.chi2 = i_track.track.chi2;
+    word1_in.road = i_track.track.road;
+    word1_in.index = i_track.track.index;
+    word1_in.set = i_track.track.set;
+    record_in = {word1_in, word0_in};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ptr_r <= '0;
+      in_count_r  <= '0;
+    end else begin
+      if (record_write) begin
+        write_ptr_r <= write_ptr_r + PTR_W'(1);
+      end
+      if (event_push) begin
+        in_count_r <= '0;
+      end else if (record_write) begin
+        in_count_r <= in_count_r + TRACKS_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // EVENT QUEUE
+  // ==========================================================================
+  event_entry_t event_q[EVENT_DEPTH];
+  logic [EVENT_PTR_W:0] event_write_r;
+  logic [EVENT_PTR_W:0] event_read_r;
+  logic event_pop;
+  logic event_ready;
+  event_entry_t event_head;
+
+  assign event_ready = event_write_r != event_read_r;
+  assign event_head  = event_q[event_read_r[EVENT_PTR_W-1:0]];
+
+  always_ff @(posedge i_clk) begin
+    if (event_push) begin
+      event_q[event_write_r[EVENT_PTR_W-1:0]] <= '{slot: i_track.track.slot, count: in_count_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_write_r <= '0;
+      event_read_r  <= '0;
+    end else begin
+      if (event_push) begin
+        event_write_r <= event_write_r + 1'b1;
+      end
+      if (event_pop) begin
+        event_read_r <= event_read_r + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // EVENT SEQUENCE
+  // ==========================================================================
+  out_state_e state_r;
+  out_state_e state_nxt;
+  logic [SLOT_W-1:0] slot_r;
+  logic [SLOT_W-1:0] slot_nxt;
+  logic [TRACKS_W-1:0] to_read_r;
+  logic [TRACKS_W-1:0] to_read_nxt;
+  logic [TRACKS_W-1:0] to_send_r;
+  logic [TRACKS_W-1:0] to_send_nxt;
+  logic [TRACKS_W-1:0] sent_r;
+  logic [TRACKS_W-1:0] sent_nxt;
+  logic [PTR_W-1:0] read_ptr_r;
+  logic [PTR_W-1:0] read_ptr_nxt;
+  logic start_event;
+  logic discard;
+  logic record_read;
+  logic beat_load;
+  logic record_done;
+  logic trailer_load;
+  logic trailer_taken;
+  logic read_inflight_r;
+  logic [STAGE_COUNT_W-1:0] stage_count_r;
+
+  assign start_event = state_r == SEQ_IDLE && event_ready;
+  assign discard = start_event && i_flushed[event_head.slot];
+  assign record_read = state_r == SEQ_RECORDS && to_read_r != '0
+      && 32'(stage_count_r) + 32'(read_inflight_r) < STAGE_DEPTH;
+  assign event_pop = trailer_taken;
+
+  always_comb begin
+    state_nxt = state_r;
+    slot_nxt = slot_r;
+    to_read_nxt = to_read_r;
+    to_send_nxt = to_send_r;
+    sent_nxt = sent_r;
+    read_ptr_nxt = read_ptr_r;
+    used_nxt = used_r;
+
+    if (record_write) begin
+      used_nxt = used_nxt + USED_W'(1);
+    end
+
+    case (state_r)
+      SEQ_IDLE: begin
+        if (start_event) begin
+          slot_nxt = event_head.slot;
+          sent_nxt = '0;
+          // A flushed event frees its records at once and sends only its trailer
+          if (discard) begin
+            read_ptr_nxt = read_ptr_r + PTR_W'(event_head.count);
+            used_nxt = used_nxt - USED_W'(event_head.count);
+            state_nxt = SEQ_TRAILER;
+          end else begin
+            to_read_nxt = event_head.count;
+            to_send_nxt = event_head.count;
+            state_nxt   = event_head.count == '0 ? SEQ_TRAILER : SEQ_RECORDS;
+          end
+        end
+      end
+      SEQ_RECORDS: begin
+        if (record_read) begin
+          to_read_nxt = to_read_r - TRACKS_W'(1);
+          read_ptr_nxt = read_ptr_r + PTR_W'(1);
+          used_nxt = used_nxt - USED_W'(1);
+        end
+        if (record_done) begin
+          to_send_nxt = to_send_r - TRACKS_W'(1);
+          sent_nxt = sent_r + TRACKS_W'(1);
+          if (to_send_r == TRACKS_W'(1)) begin
+            state_nxt = SEQ_TRAILER;
+          end
+        end
+      end
+      default: begin
+        if (trailer_taken) begin
+          state_nxt = SEQ_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= SEQ_IDLE;
+      slot_r <= '0;
+      to_read_r <= '0;
+      to_send_r <= '0;
+      sent_r <= '0;
+      read_ptr_r <= '0;
+      used_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      slot_r <= slot_nxt;
+      to_read_r <= to_read_nxt;
+      to_send_r <= to_send_nxt;
+      sent_r <= sent_nxt;
+      read_ptr_r <= read_ptr_nxt;
+      used_r <= used_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // RECORD BUFFER AND READ STAGE
+  // ==========================================================================
+  logic [RECORD_W-1:0] record_out;
+  logic [RECORD_W-1:0] stage_q[STAGE_DEPTH];
+  logic [STAGE_PTR_W-1:0] stage_write_r;
+  logic [STAGE_PTR_W-1:0] stage_read_r;
+  logic stage_pop;
+
+  eam_ram_1r1w #(
+      .DEPTH(BUFFER_DEPTH),
+      .WIDTH(RECORD_W)
+  ) u_records (
+      .i_clk  (i_clk),
+      .i_re   (record_read),
+      .i_raddr(read_ptr_r),
+      .o_rdata(record_out),
+      .i_we   (record_write),
+      .i_waddr(write_ptr_r),
+      .i_wdata(record_in)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (read_inflight_r) begin
+      stage_q[stage_write_r] <= record_out;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_inflight_r <= 1'b0;
+      stage_write_r <= '0;
+      stage_read_r <= '0;
+      stage_count_r <= '0;
+    end else begin
+      read_inflight_r <= record_read;
+      if (read_inflight_r) begin
+        stage_write_r <= stage_write_r + 1'b1;
+      end
+      if (stage_pop) begin
+        stage_read_r <= stage_read_r + 1'b1;
+      end
+      stage_count_r <= stage_count_r + STAGE_COUNT_W'(read_inflight_r) - STAGE_COUNT_W'(stage_pop);
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT REGISTER
+  // ==========================================================================
+  logic beat_valid_r;
+  logic [WORD_W-1:0] beat_data_r;
+  logic [1:0] beat_user_r;
+  logic second_half_r;
+  logic trailer_r;
+  logic late_r;
+  logic out_free;
+  logic trailer_due;
+  logic [RECORD_W-1:0] stage_head;
+  trailer_word_t trailer_word;
+
+  assign stage_head = stage_q[stage_read_r];
+  assign out_free = !beat_valid_r || i_tready;
+  assign beat_load = state_r == SEQ_RECORDS && stage_count_r != '0 && out_free;
+  assign stage_pop = beat_load && second_half_r;
+  assign record_done = stage_pop;
+  assign trailer_load = state_r == SEQ_TRAILER && !trailer_r && out_free;
+  assign trailer_due = trailer_r && i_due[slot_r];
+  assign trailer_taken = trailer_due && i_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      beat_user_r <= OUT_TRACK_0;
+      second_half_r <= 1'b0;
+      trailer_r <= 1'b0;
+    end else begin
+      if (beat_load) begin
+        beat_valid_r  <= 1'b1;
+        beat_user_r   <= second_half_r ? OUT_TRACK_1 : OUT_TRACK_0;
+        second_half_r <= !second_half_r;
+      end else if (i_tready) begin
+        beat_valid_r <= 1'b0;
+      end
+      if (trailer_load) begin
+        trailer_r <= 1'b1;
+      end else if (trailer_taken) begin
+        trailer_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_load) begin
+      beat_data_r <= second_half_r ? stage_head[RECORD_W-1:WORD_W] : stage_head[WORD_W-1:0];
+    end
+  end
+
+  // The trailer follows the slot status until it is first presented, so that
+  // status bits set while it waits for its due time are still sent. It is
+  // late when its due level was already high in the cycle it was loaded.
+  logic trailer_refresh;
+  logic late_nxt;
+
+  assign trailer_refresh = trailer_load || (trailer_r && !trailer_due);
+  assign late_nxt = trailer_load && i_due[slot_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_r <= 1'b0;
+    end else if (trailer_refresh) begin
+      late_r <= late_nxt;
+    end
+  end
+
+  always_comb begin
+    trailer_word = '0;
+    trailer_word.status = i_slot_status[slot_r].status;
+    trailer_word.status[ST_LATE] = late_nxt;
+    trailer_word.invalid_layers = i_slot_status[slot_r].invalid_layers;
+    trailer_word.combs = i_slot_status[slot_r].combs;
+    trailer_word.roads = i_slot_status[slot_r].roads;
+    trailer_word.tracks = TRACK_COUNT_W'(sent_r);
+    trailer_word.event_id = i_slot_status[slot_r].event_id;
+  end
+
+  logic [WORD_W-1:0] trailer_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (trailer_refresh) begin
+      trailer_data_r <= WORD_W'(trailer_word);
+    end
+  end
+
+  assign o_tvalid = beat_valid_r || trailer_due;
+  assign o_tdata  = trailer_r ? trailer_data_r : beat_data_r;
+  assign o_tuser  = trailer_r ? OUT_TRAILER : beat_user_r;
+  assign o_tlast  = trailer_r;
+
+  // ==========================================================================
+  // RELEASE AND STROBES
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_release_valid <= 1'b0;
+      o_release_slot  <= '0;
+      o_event_strobe  <= '0;
+    end else begin
+      o_release_valid <= trailer_taken;
+      o_release_slot <= slot_r;
+      o_event_strobe <= '0;
+      o_event_strobe[EV_OUTPUT] <= trailer_taken;
+      o_event_strobe[EV_LATE] <= trailer_taken && late_r;
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_tvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tuser
+  ) && $stable(
+      o_tlast
+  ))
+  else $error("track stream changed while not taken");
+
+  a_track_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_track.valid && !o_track_ready |=> i_track.valid && $stable(
+      i_track.track
+  ))
+  else $error("kept track withdrawn before it was taken");
+
+  a_buffer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(BUFFER_DEPTH))
+  else $error("record buffer holds %0d records", used_r);
+
+  a_event_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_push |-> 32'(event_write_r - event_read_r) < EVENT_DEPTH)
+  else $error("more than %0d events waiting for output", EVENT_DEPTH);
+
+  a_event_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_write |-> in_count_r < TRACKS_W'(TRACK_CAP))
+  else $error("more than %0d tracks in one event", TRACK_CAP);
+
+  a_stage_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(stage_count_r) + 32'(read_inflight_r) <= STAGE_DEPTH)
+  else $error("record read stage overflow");
+
+  a_due_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) trailer_due && !i_tready |=> trailer_due)
+  else $error("due level fell while the trailer was presented");
+
+  a_one_beat_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_valid_r && trailer_r))
+  else $error("record beat and trailer in the output register together");
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)
+  else $error("release held for two cycles");
+`endif
+
+endmodule
