@@ -20,9 +20,11 @@ RAM_MACRO_STUBS := $(OUT)/elab/ram_macros.v
 
 include tools/tools.mk
 
-# Verilator builds once per test and runs each seed from a random initial state
+# Verilator builds once per test and runs each seed from a random initial state. Its warnings
+# do not stop a test build, because lint holds the RTL to -Wall and testbench code is not
+# linted. RTL files carry no timescale, so they take the testbench's.
 VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assign unique \
-  --x-initial unique -Mdir {objdir} {files} --top-module {top} {flags}
+  --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2
 
 .PHONY: lint test elab clean check-tools
