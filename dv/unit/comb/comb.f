@@ -1,0 +1,12 @@
+../../../rtl/eam_pkg.sv
+../../../rtl/eam_comb_pkg.sv
+../../../rtl/eam_ram_1p.sv
+../../../rtl/eam_ram_1r1w.sv
+../../../rtl/eam_comb_count.sv
+../../../rtl/eam_comb_grant.sv
+../../../rtl/eam_comb_queue.sv
+../../../rtl/eam_comb_lane.sv
+../../../rtl/eam_comb_pool.sv
+../../../rtl/eam_comb_enum.sv
+../../../rtl/eam_comb.sv
+../../../dv/unit/comb/tb_eam_comb.sv

@@ -1,0 +1,167 @@
+// Queue of granted roads between the grant stage and the road-buffer pool.
+module eam_comb_queue
+  import eam_pkg::*;
+  import eam_comb_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic       [ROADS_PER_CYCLE-1:0] i_push,
+    input  road_desc_t [ROADS_PER_CYCLE-1:0] i_push_desc,
+    output logic       [        QUEUE_W-1:0] o_free,
+    output logic       [       DISPATCH-1:0] o_head_valid,
+    output road_desc_t [       DISPATCH-1:0] o_head,
+    input  logic       [     DISPATCH_W-1:0] i_pop
+);
+
+  localparam int BANKS = DISPATCH;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_DEPTH = QUEUE_DEPTH / BANKS;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int PTR_W = BANK_ADDR_W + BANK_W;
+  localparam int SKID_DEPTH = 16;
+  localparam int SKID_W = $clog2(SKID_DEPTH);
+
+  // ==========================================================================
+  // RAM BANKS
+  // ==========================================================================
+  // Consecutive entries rotate over the banks, so the pushes or the reads of
+  // one cycle always meet different banks
+  logic [QUEUE_W-1:0] write_r;
+  logic [QUEUE_W-1:0] read_r;
+  logic [QUEUE_W-1:0] pop_r;
+  logic [QUEUE_W-1:0] stored;
+  logic [1:0] push_count;
+  logic [DISPATCH_W-1:0] read_count;
+  logic [BANKS-1:0] bank_we;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_waddr;
+  road_desc_t [BANKS-1:0] bank_wdata;
+  logic [BANKS-1:0] bank_re;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] bank_raddr;
+  road_desc_t [BANKS-1:0] bank_rdata;
+
+  assign push_count = 2'(i_push[0]) + 2'(i_push[1]);
+  assign stored = write_r - read_r;
+
+  always_comb begin
+    bank_we = '0;
+    bank_waddr = '0;
+    bank_wdata = '0;
+    bank_re = '0;
+    bank_raddr = '0;
+    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
+      logic [PTR_W-1:0] write_ptr;
+      write_ptr = write_r[PTR_W-1:0] + PTR_W'(k);
+      if (i_push[k]) begin
+        bank_we[write_ptr[BANK_W-1:0]] = 1'b1;
+        bank_waddr[write_ptr[BANK_W-1:0]] = write_ptr[PTR_W-1:BANK_W];
+        bank_wdata[write_ptr[BANK_W-1:0]] = i_push_desc[k];
+      end
+    end
+    for (int k = 0; k < DISPATCH; k++) begin
+      logic [PTR_W-1:0] read_ptr;
+      read_ptr = read_r[PTR_W-1:0] + PTR_W'(k);
+      if (DISPATCH_W'(k) < read_count) begin
+        bank_re[read_ptr[BANK_W-1:0]] = 1'b1;
+        bank_raddr[read_ptr[BANK_W-1:0]] = read_ptr[PTR_W-1:BANK_W];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    eam_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(ROAD_DESC_W)
+    ) u_bank (
+        .i_clk(i_clk),
+        .i_re(bank_re[bank]),
+        .i_raddr(bank_raddr[bank]),
+        .o_rdata(bank_rdata[bank]),
+        .i_we(bank_we[bank]),
+        .i_waddr(bank_waddr[bank]),
+        .i_wdata(bank_wdata[bank])
+    );
+  end
+
+  // ==========================================================================
+  // OUTPUT SKID
+  // ==========================================================================
+  road_desc_t [SKID_DEPTH-1:0] skid_r;
+  logic [SKID_W-1:0] skid_head_r;
+  logic [SKID_W:0] skid_count_r;
+  logic [DISPATCH_W-1:0] fetched_r;
+  logic [BANK_W-1:0] fetched_bank_r;
+  logic [SKID_W:0] skid_room;
+
+  assign skid_room = (SKID_W + 1)'(SKID_DEPTH) - skid_count_r - (SKID_W + 1)'(fetched_r);
+
+  always_comb begin
+    read_count = '0;
+    for (int k = 1; k <= DISPATCH; k++) begin
+      if (stored >= QUEUE_W'(k) && skid_room >= (SKID_W + 1)'(k)) begin
+        read_count = DISPATCH_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r <= '0;
+      read_r <= '0;
+      pop_r <= '0;
+      skid_head_r <= '0;
+      skid_count_r <= '0;
+      fetched_r <= '0;
+      fetched_bank_r <= '0;
+    end else begin
+      write_r <= write_r + QUEUE_W'(push_count);
+      read_r <= read_r + QUEUE_W'(read_count);
+      pop_r <= pop_r + QUEUE_W'(i_pop);
+      skid_head_r <= skid_head_r + SKID_W'(i_pop);
+      skid_count_r <= skid_count_r + (SKID_W + 1)'(fetched_r) - (SKID_W + 1)'(i_pop);
+      fetched_r <= read_count;
+      fetched_bank_r <= read_r[BANK_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < DISPATCH; k++) begin
+      if (DISPATCH_W'(k) < fetched_r) begin
+        skid_r[skid_head_r+SKID_W'(skid_count_r)+SKID_W'(k)] <=
+            bank_rdata[fetched_bank_r+BANK_W'(k)];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < DISPATCH; k++) begin
+      o_head_valid[k] = skid_count_r > (SKID_W + 1)'(k);
+      o_head[k] = skid_r[skid_head_r+SKID_W'(k)];
+    end
+  end
+
+  assign o_free = QUEUE_W'(QUEUE_DEPTH) - (write_r - pop_r);
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) QUEUE_W'(push_count) <= o_free)
+  else $error("road queue overflow");
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop == '0 || o_head_valid[BANK_W'(i_pop-1'b1)])
+  else $error("road queue popped past its head");
+
+  a_push_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push[1] |-> i_push[0])
+  else $error("second push without the first");
+
+  a_skid_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skid_count_r + (SKID_W + 1)'(fetched_r) <= (SKID_W + 1)'(SKID_DEPTH))
+  else $error("skid buffer overflow");
+`endif
+
+endmodule
