@@ -1,0 +1,515 @@
+// Control registers, loader, readback and counters behind the AXI4-Lite port.
+module eam_cfg
+  import eam_pkg::*;
+#(
+    parameter int BANKS = 16,
+    parameter int PATTERNS_PER_BANK = 1024,
+    parameter int LANES = 4,
+    parameter int COMB_CAP = 512
+) (
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    // AXI4-Lite
+    input  logic                                     i_axil_awvalid,
+    output logic                                     o_axil_awready,
+    input  logic           [  AXIL_ADDR_W-1:0]       i_axil_awaddr,
+    input  logic           [              2:0]       i_axil_awprot,
+    input  logic                                     i_axil_wvalid,
+    output logic                                     o_axil_wready,
+    input  logic           [  AXIL_DATA_W-1:0]       i_axil_wdata,
+    input  logic           [AXIL_DATA_W/8-1:0]       i_axil_wstrb,
+    output logic                                     o_axil_bvalid,
+    input  logic                                     i_axil_bready,
+    output logic           [              1:0]       o_axil_bresp,
+    input  logic                                     i_axil_arvalid,
+    output logic                                     o_axil_arready,
+    input  logic           [  AXIL_ADDR_W-1:0]       i_axil_araddr,
+    input  logic           [              2:0]       i_axil_arprot,
+    output logic                                     o_axil_rvalid,
+    input  logic                                     i_axil_rready,
+    output logic           [  AXIL_DATA_W-1:0]       o_axil_rdata,
+    output logic           [              1:0]       o_axil_rresp,
+    // Loader stream
+    input  logic                                     i_ld_tvalid,
+    output logic                                     o_ld_tready,
+    input  logic           [     LOADER_W-1:0]       i_ld_tdata,
+    input  logic                                     i_ld_tlast,
+    // Control
+    output snapshot_t                                o_active,
+    output logic                                     o_run,
+    output logic                                     o_flush,
+    // Tables
+    output table_write_t                             o_table_write,
+    output table_read_t                              o_table_read,
+    input  table_rdata_t                             i_table_rdata,
+    // Slots and counters
+    input  logic           [        SLOTS-1:0]       i_slot_busy,
+    input  slot_status_t   [        SLOTS-1:0]       i_slot_status,
+    input  layer_strobes_t [       LAYERS-1:0]       i_layer_strobe,
+    input  logic           [   EV_STROBES-1:0]       i_event_strobe,
+    input  logic           [    HWM_COUNT-1:0][15:0] i_hwm
+);
+
+  localparam int PATTERNS = BANKS * PATTERNS_PER_BANK;
+  localparam int DATA_W = AXIL_DATA_W;
+  localparam int STRB_W = AXIL_DATA_W / 8;
+  localparam int WORD_W = AXIL_ADDR_W - 2;
+  localparam int DEADLINE_W = 10;
+  localparam int BANK_ENABLE_W = 16;
+  localparam int READBACK_ADDR_W = 4 + LOADER_ADDR_W;
+  localparam int BUSY_COUNT_W = $clog2(SLOTS + 1);
+  localparam int REG_BLOCK_LSB = 7;  // registers sit below 0x080
+
+  localparam logic [BANKS-1:0] RESET_BANK_ENABLE = '1;
+  localparam logic [DATA_W-1:0] BUILD_WORD = {
+    4'd0, 12'(COMB_CAP), 4'($clog2(PATTERNS_PER_BANK)), 4'(LANES), 8'(BANKS)
+  };
+
+  // ==========================================================================
+  // AXI4-LITE SLAVE
+  // ==========================================================================
+  logic wr_valid;
+  logic [AXIL_ADDR_W-1:0] wr_addr;
+  logic [DATA_W-1:0] wr_data;
+  logic [STRB_W-1:0] wr_strb;
+  logic wr_hold;
+  logic rd_valid;
+  logic [AXIL_ADDR_W-1:0] rd_addr;
+  logic rd_data_valid_r;
+  logic [DATA_W-1:0] rd_data;
+
+  eam_cfg_axil u_axil (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr(i_axil_awaddr),
+      .i_axil_wvalid(i_axil_wvalid),
+      .o_axil_wready(o_axil_wready),
+      .i_axil_wdata(i_axil_wdata),
+      .i_axil_wstrb(i_axil_wstrb),
+      .o_axil_bvalid(o_axil_bvalid),
+      .i_axil_bready(i_axil_bready),
+      .o_axil_bresp(o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr(i_axil_araddr),
+      .o_axil_rvalid(o_axil_rvalid),
+      .i_axil_rready(i_axil_rready),
+      .o_axil_rdata(o_axil_rdata),
+      .o_axil_rresp(o_axil_rresp),
+      .o_wr_valid(wr_valid),
+      .o_wr_addr(wr_addr),
+      .o_wr_data(wr_data),
+      .o_wr_strb(wr_strb),
+      .i_wr_hold(wr_hold),
+      .o_rd_valid(rd_valid),
+      .o_rd_addr(rd_addr),
+      .i_rd_valid(rd_data_valid_r),
+      .i_rd_data(rd_data)
+  );
+
+  // PROT, TLAST and the byte offset carry no meaning here
+  logic unused_inputs;
+  assign unused_inputs = ^{i_axil_awprot, i_axil_arprot, i_ld_tlast, wr_addr[1:0], rd_addr[1:0]};
+
+  // ==========================================================================
+  // WRITE DECODE
+  // ==========================================================================
+  logic [WORD_W-1:0] wr_word;
+  logic [DATA_W-1:0] wr_mask;
+  logic [DATA_W-1:0] wr_ones;
+
+  assign wr_word = wr_addr[AXIL_ADDR_W-1:2];
+
+  always_comb begin
+    for (int lane = 0; lane < STRB_W; lane++) begin
+      wr_mask[8*lane+:8] = {8{wr_strb[lane]}};
+    end
+  end
+
+  // Bits written as one, for the pulse and write-one-to-clear fields
+  assign wr_ones = wr_data & wr_mask;
+
+  // Byte-lane merge of a register whose fields start at bit 0
+  function automatic logic [DATA_W-1:0] merge(
+      input logic [DATA_W-1:0] old, input logic [DATA_W-1:0] data, input logic [DATA_W-1:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic hit(input logic [WORD_W-1:0] word,
+                               input logic [AXIL_ADDR_W-1:0] reg_addr);
+    return {word, 2'b00} == reg_addr;
+  endfunction
+
+  // ==========================================================================
+  // THRESHOLD REGISTERS AND CONTROL
+  // ==========================================================================
+  logic run_r;
+  logic [2:0] majority_r;
+  logic [LAYERS-1:0] dead_layers_r;
+  logic [BANKS-1:0] bank_enable_r;
+  logic [FIT_W-1:0] chi2_cut_r;
+  logic [2:0] dup_threshold_r;
+  logic [DEADLINE_W-1:0] out_latency_r;
+  logic [DEADLINE_W-1:0] input_deadline_r;
+  logic [DEADLINE_W-1:0] enc_deadline_r;
+  logic [DEADLINE_W-1:0] comb_deadline_r;
+  logic [DEADLINE_W-1:0] dup_deadline_r;
+  logic flush_r;
+  logic clear_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+      majority_r <= RESET_MAJORITY;
+      dead_layers_r <= '0;
+      bank_enable_r <= RESET_BANK_ENABLE;
+      chi2_cut_r <= RESET_CHI2_CUT;
+      dup_threshold_r <= RESET_DUP_THRESHOLD;
+      out_latency_r <= RESET_OUT_LATENCY;
+      input_deadline_r <= RESET_INPUT_DEADLINE;
+      enc_deadline_r <= RESET_ENC_DEADLINE;
+      comb_deadline_r <= RESET_COMB_DEADLINE;
+      dup_deadline_r <= RESET_DUP_DEADLINE;
+      flush_r <= 1'b0;
+      clear_r <= 1'b0;
+    end else begin
+      flush_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_FLUSH];
+      clear_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_COUNTER_CLEAR];
+      if (wr_valid) begin
+        if (hit(wr_word, REG_CTRL) && wr_strb[0]) begin
+          run_r <= wr_data[CTRL_RUN];
+        end
+        if (hit(wr_word, REG_MAJORITY)) begin
+          majority_r <= 3'(merge(DATA_W'(majority_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_DEAD_LAYERS)) begin
+          dead_layers_r <= LAYERS'(merge(DATA_W'(dead_layers_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_BANK_ENABLE)) begin
+          bank_enable_r <= BANKS'(merge(DATA_W'(bank_enable_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_CHI2_CUT)) begin
+          chi2_cut_r <= FIT_W'(merge(DATA_W'(chi2_cut_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_DUP_THRESHOLD)) begin
+          dup_threshold_r <= 3'(merge(DATA_W'(dup_threshold_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_OUT_LATENCY)) begin
+          out_latency_r <= DEADLINE_W'(merge(DATA_W'(out_latency_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_INPUT_DEADLINE)) begin
+          input_deadline_r <= DEADLINE_W'(merge(DATA_W'(input_deadline_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_ENC_DEADLINE)) begin
+          enc_deadline_r <= DEADLINE_W'(merge(DATA_W'(enc_deadline_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_COMB_DEADLINE)) begin
+          comb_deadline_r <= DEADLINE_W'(merge(DATA_W'(comb_deadline_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_DUP_DEADLINE)) begin
+          dup_deadline_r <= DEADLINE_W'(merge(DATA_W'(dup_deadline_r), wr_data, wr_mask));
+        end
+      end
+    end
+  end
+
+  assign o_run   = run_r;
+  assign o_flush = flush_r;
+
+  logic [BANK_ENABLE_W-1:0] bank_enable_wide;
+
+  always_comb begin
+    bank_enable_wide = '0;
+    bank_enable_wide[BANKS-1:0] = bank_enable_r;
+  end
+
+  assign o_active = '{
+          majority: majority_r,
+          dead_layers: dead_layers_r,
+          bank_enable: bank_enable_wide,
+          chi2_cut: chi2_cut_r,
+          dup_threshold: dup_threshold_r,
+          out_latency: out_latency_r,
+          input_deadline: input_deadline_r,
+          enc_deadline: enc_deadline_r,
+          comb_deadline: comb_deadline_r,
+          dup_deadline: dup_deadline_r
+      };
+
+  // ==========================================================================
+  // LOADER
+  // ==========================================================================
+  logic loader_discard;
+  logic loader_waiting;
+  logic [15:0] loader_written;
+  logic discard_flag_r;
+
+  eam_cfg_loader #(
+      .PATTERNS(PATTERNS)
+  ) u_loader (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ld_tvalid(i_ld_tvalid),
+      .o_ld_tready(o_ld_tready),
+      .i_ld_tdata(i_ld_tdata),
+      .i_run(run_r),
+      .i_slot_busy(i_slot_busy),
+      .i_count_clear(clear_r),
+      .o_table_write(o_table_write),
+      .o_discard(loader_discard),
+      .o_waiting(loader_waiting),
+      .o_written(loader_written)
+  );
+
+  // A discard in the cycle of a write-one-to-clear leaves the flag set
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_flag_r <= 1'b0;
+    end else if (loader_discard) begin
+      discard_flag_r <= 1'b1;
+    end else if (wr_valid && hit(wr_word, REG_LOADER_STATUS) && wr_ones[0]) begin
+      discard_flag_r <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // READBACK
+  // ==========================================================================
+  // One readback is in flight at a time. A second write to READBACK_ADDR is
+  // held on the bus until the first answer has arrived, so every answer
+  // belongs to the address currently in the register.
+  logic [READBACK_ADDR_W-1:0] readback_addr_r;
+  logic [READBACK_ADDR_W-1:0] readback_addr_nxt;
+  logic readback_start;
+  logic readback_in_range;
+  logic readback_pending_r;
+  logic readback_valid_r;
+  logic readback_local_r;
+  logic readback_answer;
+  logic [LOADER_DATA_W-1:0] readback_data_r;
+  table_read_t table_read_r;
+
+  assign readback_start = wr_valid && hit(wr_word, REG_READBACK_ADDR);
+  assign wr_hold = hit(wr_word, REG_READBACK_ADDR) && readback_pending_r;
+  assign readback_addr_nxt = READBACK_ADDR_W'(merge(DATA_W'(readback_addr_r), wr_data, wr_mask));
+
+  eam_cfg_table_range #(
+      .PATTERNS(PATTERNS)
+  ) u_readback_range (
+      .i_target(readback_addr_nxt[LOADER_ADDR_W+:4]),
+      .i_addr(readback_addr_nxt[LOADER_ADDR_W-1:0]),
+      .o_in_range(readback_in_range)
+  );
+
+  // An address outside the build is answered here with zero data
+  assign readback_answer = readback_pending_r && (i_table_rdata.valid || readback_local_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readback_addr_r <= '0;
+      readback_pending_r <= 1'b0;
+      readback_valid_r <= 1'b0;
+      readback_local_r <= 1'b0;
+      readback_data_r <= '0;
+      table_read_r <= '0;
+    end else begin
+      readback_local_r   <= readback_start && !readback_in_range;
+      table_read_r.valid <= readback_start && readback_in_range;
+      if (readback_start) begin
+        readback_addr_r <= readback_addr_nxt;
+        table_read_r.target <= readback_addr_nxt[LOADER_ADDR_W+:4];
+        table_read_r.addr <= readback_addr_nxt[LOADER_ADDR_W-1:0];
+        readback_pending_r <= 1'b1;
+        readback_valid_r <= 1'b0;
+      end else if (readback_answer) begin
+        readback_pending_r <= 1'b0;
+        readback_valid_r <= 1'b1;
+        readback_data_r <= readback_local_r ? '0 : i_table_rdata.data;
+      end
+    end
+  end
+
+  assign o_table_read = table_read_r;
+
+  // ==========================================================================
+  // LAST OPENED EVENT
+  // ==========================================================================
+  // Slots open in round-robin order, so among slots that turn busy in one
+  // cycle the newest is the one furthest after the last slot opened.
+  logic [SLOTS-1:0] busy_prev_r;
+  logic [SLOTS-1:0] opened;
+  logic [SLOT_W-1:0] newest_slot;
+  logic [SLOT_W-1:0] last_slot_r;
+  logic any_opened_r;
+  logic [EVENT_ID_W-1:0] last_event_id_r;
+
+  assign opened = i_slot_busy & ~busy_prev_r;
+
+  always_comb begin
+    newest_slot = last_slot_r;
+    for (int step = 1; step <= SLOTS; step++) begin
+      if (opened[last_slot_r+SLOT_W'(step)]) begin
+        newest_slot = last_slot_r + SLOT_W'(step);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_prev_r <= '0;
+      last_slot_r <= SLOT_W'(SLOTS - 1);
+      any_opened_r <= 1'b0;
+      last_event_id_r <= '0;
+    end else begin
+      busy_prev_r <= i_slot_busy;
+      last_slot_r <= newest_slot;
+      if (opened != '0) begin
+        any_opened_r <= 1'b1;
+      end
+      // Follow the slot while it is busy, because a restored ID can change it after the opening
+      if (any_opened_r && i_slot_busy[last_slot_r]) begin
+        last_event_id_r <= i_slot_status[last_slot_r].event_id;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COUNTERS
+  // ==========================================================================
+  logic [EV_STROBES-1:0] event_strobe;
+  logic [DATA_W-1:0] counter_data;
+
+  always_comb begin
+    event_strobe = i_event_strobe;
+    event_strobe[EV_LOADER_DISCARD] = i_event_strobe[EV_LOADER_DISCARD] | loader_discard;
+  end
+
+  eam_cfg_counters u_counters (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_layer_strobe(i_layer_strobe),
+      .i_event_strobe(event_strobe),
+      .i_hwm(i_hwm),
+      .i_clear(clear_r),
+      .i_rd_valid(rd_valid),
+      .i_rd_addr(rd_addr),
+      .o_rd_data(counter_data)
+  );
+
+  // ==========================================================================
+  // READ MUX
+  // ==========================================================================
+  logic [WORD_W-1:0] rd_word;
+  logic [BUSY_COUNT_W-1:0] busy_count;
+  logic [DATA_W-1:0] reg_word;
+  logic [DATA_W-1:0] reg_word_r;
+  logic reg_block_r;
+
+  assign rd_word = rd_addr[AXIL_ADDR_W-1:2];
+
+  always_comb begin
+    busy_count = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      busy_count = busy_count + BUSY_COUNT_W'(i_slot_busy[slot]);
+    end
+  end
+
+  always_comb begin
+    reg_word = '0;
+    case (rd_word)
+      REG_CTRL[AXIL_ADDR_W-1:2]: reg_word[CTRL_RUN] = run_r;
+      REG_STATUS[AXIL_ADDR_W-1:2]: begin
+        reg_word[BUSY_COUNT_W-1:0] = busy_count;
+        reg_word[4] = run_r;
+        reg_word[5] = !run_r && (i_slot_busy == '0);
+      end
+      REG_MAJORITY[AXIL_ADDR_W-1:2]: reg_word[2:0] = majority_r;
+      REG_DEAD_LAYERS[AXIL_ADDR_W-1:2]: reg_word[LAYERS-1:0] = dead_layers_r;
+      REG_BANK_ENABLE[AXIL_ADDR_W-1:2]: reg_word[BANKS-1:0] = bank_enable_r;
+      REG_CHI2_CUT[AXIL_ADDR_W-1:2]: reg_word[FIT_W-1:0] = chi2_cut_r;
+      REG_DUP_THRESHOLD[AXIL_ADDR_W-1:2]: reg_word[2:0] = dup_threshold_r;
+      REG_OUT_LATENCY[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = out_latency_r;
+      REG_INPUT_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = input_deadline_r;
+      REG_ENC_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = enc_deadline_r;
+      REG_COMB_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = comb_deadline_r;
+      REG_DUP_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = dup_deadline_r;
+      REG_LOADER_STATUS[AXIL_ADDR_W-1:2]: begin
+        reg_word[0] = discard_flag_r;
+        reg_word[1] = loader_waiting;
+        reg_word[31:16] = loader_written;
+      end
+      REG_READBACK_ADDR[AXIL_ADDR_W-1:2]: reg_word[READBACK_ADDR_W-1:0] = readback_addr_r;
+      REG_READBACK_STATUS[AXIL_ADDR_W-1:2]: reg_word[0] = readback_valid_r;
+      REG_READBACK_DATA0[AXIL_ADDR_W-1:2]: reg_word = readback_data_r[0+:DATA_W];
+      REG_READBACK_DATA1[AXIL_ADDR_W-1:2]: reg_word = readback_data_r[DATA_W+:DATA_W];
+      REG_READBACK_DATA2[AXIL_ADDR_W-1:2]: reg_word = readback_data_r[2*DATA_W+:DATA_W];
+      REG_BUILD[AXIL_ADDR_W-1:2]: reg_word = BUILD_WORD;
+      REG_VERSION[AXIL_ADDR_W-1:2]: reg_word = VERSION_ID;
+      REG_LAST_EVENT_ID[AXIL_ADDR_W-1:2]: reg_word[EVENT_ID_W-1:0] = last_event_id_r;
+      default: reg_word = '0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_data_valid_r <= 1'b0;
+    end else begin
+      rd_data_valid_r <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid) begin
+      reg_word_r  <= reg_word;
+      reg_block_r <= (rd_addr[AXIL_ADDR_W-1:REG_BLOCK_LSB] == '0);
+    end
+  end
+
+  assign rd_data = reg_block_r ? reg_word_r : counter_data;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Armed one cycle after reset, so no attempt starts on the reset edge
+  logic check_armed_r;
+  always_ff @(posedge i_clk) check_armed_r <= i_rst_n;
+
+  localparam int AGE_W = 7;
+  localparam logic [AGE_W-1:0] READBACK_TIMEOUT = AGE_W'(64);
+
+  logic [AGE_W-1:0] readback_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !readback_pending_r) begin
+      readback_age_r <= '0;
+    end else if (readback_age_r != READBACK_TIMEOUT) begin
+      readback_age_r <= readback_age_r + 1'b1;
+    end
+  end
+
+  a_readback_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) readback_age_r != READBACK_TIMEOUT);
+
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      i_table_rdata.valid |-> readback_pending_r && !readback_local_r);
+
+  a_table_read_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_table_read.valid |=> !o_table_read.valid);
+
+  a_flush_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_flush |=> !o_flush);
+
+  a_active_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) !wr_valid |=> $stable(
+      o_active
+  ));
+
+  a_readback_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) readback_start |-> !readback_pending_r);
+`endif
+
+endmodule

@@ -1,0 +1,54 @@
+// Tells whether a loader or readback address names an entry of this build.
+module eam_cfg_table_range
+  import eam_pkg::*;
+#(
+    parameter int PATTERNS = MAX_PATTERNS
+) (
+    input  logic [              3:0] i_target,
+    input  logic [LOADER_ADDR_W-1:0] i_addr,
+    output logic                     o_in_range
+);
+
+  localparam int MAP_LAYER_LSB = 12;
+  localparam int CONST_SET_LSB = 6;
+  localparam int CONST_ROW_LSB = 2;
+  localparam int ROW_W = 4;
+  localparam logic [ROAD_ID_W:0] PATTERN_LIMIT = (ROAD_ID_W + 1)'(PATTERNS);
+  localparam logic [LAYER_W-1:0] LAST_LAYER = LAYER_W'(LAYERS - 1);
+  localparam logic [SET_W-1:0] LAST_SET = SET_W'(FIT_SETS - 1);
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(FIT_ROWS - 1);
+
+  logic [ROAD_ID_W-1:0] road;
+  logic [LAYER_W-1:0] layer;
+  logic [SET_W-1:0] set;
+  logic [ROW_W-1:0] row;
+
+  assign road  = i_addr[ROAD_ID_W-1:0];
+  assign layer = i_addr[MAP_LAYER_LSB+:LAYER_W];
+  assign set   = i_addr[CONST_SET_LSB+:SET_W];
+  assign row   = i_addr[CONST_ROW_LSB+:ROW_W];
+
+  // Bits outside the named fields are ignored
+  logic unused_high;
+  assign unused_high = ^i_addr[LOADER_ADDR_W-1:MAP_LAYER_LSB+LAYER_W];
+
+  always_comb begin
+    case (loader_target_e'(i_target))
+      TGT_PATTERN:    o_in_range = {1'b0, road} < PATTERN_LIMIT;
+      TGT_MODULE_MAP: o_in_range = layer <= LAST_LAYER;
+      TGT_HOT_MASK:   o_in_range = layer <= LAST_LAYER;
+      TGT_FIT_CONST:  o_in_range = (set <= LAST_SET) && (row <= LAST_ROW);
+      default:        o_in_range = 1'b0;
+    endcase
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  if (PATTERNS < 1 || PATTERNS > MAX_PATTERNS) begin : g_bad_patterns
+    $error("eam_cfg_table_range: PATTERNS out of range");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,161 @@
+#ifndef EAM_REGS_H
+#define EAM_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS */
+#define EAM_REG_CTRL              0x000u
+#define EAM_REG_STATUS            0x004u
+#define EAM_REG_MAJORITY          0x008u
+#define EAM_REG_DEAD_LAYERS       0x00Cu
+#define EAM_REG_BANK_ENABLE       0x010u
+#define EAM_REG_CHI2_CUT          0x014u
+#define EAM_REG_DUP_THRESHOLD     0x018u
+#define EAM_REG_OUT_LATENCY       0x01Cu
+#define EAM_REG_INPUT_DEADLINE    0x020u
+#define EAM_REG_ENC_DEADLINE      0x024u
+#define EAM_REG_COMB_DEADLINE     0x028u
+#define EAM_REG_DUP_DEADLINE      0x02Cu
+#define EAM_REG_LOADER_STATUS     0x030u
+#define EAM_REG_READBACK_ADDR     0x034u
+#define EAM_REG_READBACK_STATUS   0x038u
+#define EAM_REG_READBACK_DATA0    0x03Cu
+#define EAM_REG_READBACK_DATA1    0x040u
+#define EAM_REG_READBACK_DATA2    0x044u
+#define EAM_REG_BUILD             0x048u
+#define EAM_REG_VERSION           0x04Cu
+#define EAM_REG_LAST_EVENT_ID     0x050u
+
+/* Layer counter of class c on layer l, and event counter i */
+#define EAM_REG_LAYER_COUNTER(l, c) (0x100u + 0x80u * (uint32_t)(l) + 4u * (uint32_t)(c))
+#define EAM_REG_EVENT_COUNTER(i)    (0x400u + 4u * (uint32_t)(i))
+
+/* CTRL */
+#define EAM_CTRL_RUN              (1u << 0)
+#define EAM_CTRL_FLUSH            (1u << 1) /* write 1 pulses, reads 0 */
+#define EAM_CTRL_COUNTER_CLEAR    (1u << 2) /* write 1 pulses, reads 0 */
+
+/* STATUS */
+#define EAM_STATUS_BUSY_SLOTS_MASK  0x0000000Fu
+#define EAM_STATUS_BUSY_SLOTS_SHIFT 0
+#define EAM_STATUS_RUN              (1u << 4)
+#define EAM_STATUS_LOADER_MAY_WRITE (1u << 5)
+
+/* Threshold fields */
+#define EAM_MAJORITY_MASK         0x00000007u
+#define EAM_DEAD_LAYERS_MASK      0x0000003Fu
+#define EAM_BANK_ENABLE_MASK      0x0000FFFFu /* bits of absent banks read 0 */
+#define EAM_CHI2_CUT_MASK         0x0003FFFFu
+#define EAM_DUP_THRESHOLD_MASK    0x00000007u
+#define EAM_CYCLES_MASK           0x000003FFu /* latency and deadlines */
+
+/* LOADER_STATUS */
+#define EAM_LOADER_DISCARDED      (1u << 0) /* sticky, write 1 to clear */
+#define EAM_LOADER_WAITING        (1u << 1)
+#define EAM_LOADER_WRITTEN_MASK   0xFFFF0000u
+#define EAM_LOADER_WRITTEN_SHIFT  16
+
+/* READBACK_ADDR and READBACK_STATUS */
+#define EAM_READBACK_TARGET_MASK  0x0F000000u
+#define EAM_READBACK_TARGET_SHIFT 24
+#define EAM_READBACK_ADDR_MASK    0x00FFFFFFu
+#define EAM_READBACK_VALID        (1u << 0)
+#define EAM_READBACK_WORD(target, addr)                                         \
+  ((((uint32_t)(target) << EAM_READBACK_TARGET_SHIFT) & EAM_READBACK_TARGET_MASK) \
+   | ((uint32_t)(addr) & EAM_READBACK_ADDR_MASK))
+
+/* BUILD */
+#define EAM_BUILD_BANKS_MASK            0x000000FFu
+#define EAM_BUILD_BANKS_SHIFT           0
+#define EAM_BUILD_LANES_MASK            0x00000F00u
+#define EAM_BUILD_LANES_SHIFT           8
+#define EAM_BUILD_LOG2_PATTERNS_MASK    0x0000F000u
+#define EAM_BUILD_LOG2_PATTERNS_SHIFT   12
+#define EAM_BUILD_COMB_CAP_MASK         0x0FFF0000u
+#define EAM_BUILD_COMB_CAP_SHIFT        16
+
+#define EAM_VERSION_ID            0x00010000u
+#define EAM_LAST_EVENT_ID_MASK    0x0000FFFFu
+
+/* RESET VALUES */
+#define EAM_RESET_CTRL            0x00000000u
+#define EAM_RESET_MAJORITY        5u
+#define EAM_RESET_DEAD_LAYERS     0u
+#define EAM_RESET_BANK_ENABLE(banks) ((uint32_t)((1ull << (banks)) - 1u))
+#define EAM_RESET_CHI2_CUT        0x0003FFFFu
+#define EAM_RESET_DUP_THRESHOLD   3u
+#define EAM_RESET_OUT_LATENCY     576u
+#define EAM_RESET_INPUT_DEADLINE  256u
+#define EAM_RESET_ENC_DEADLINE    420u
+#define EAM_RESET_COMB_DEADLINE   436u
+#define EAM_RESET_DUP_DEADLINE    446u
+
+/* LOADER BEAT (128 bits) */
+#define EAM_LOADER_TARGET_SHIFT   124 /* bits 127:124 */
+#define EAM_LOADER_ADDR_SHIFT     96  /* bits 119:96 */
+#define EAM_LOADER_DATA_BITS      96  /* bits 95:0 */
+
+enum eam_target {
+  EAM_TGT_PATTERN    = 0, /* address: road ID; data [71:0] words, [72] loaded */
+  EAM_TGT_MODULE_MAP = 1, /* address [14:12] layer, [11:0] module; data [47:0] */
+  EAM_TGT_HOT_MASK   = 2, /* address [14:12] layer, [3:0] word; data [63:0] */
+  EAM_TGT_FIT_CONST  = 3  /* address [8:6] set, [5:2] row, [1:0] group */
+};
+
+#define EAM_MAP_ADDR(layer, module) ((((uint32_t)(layer) & 7u) << 12) | ((uint32_t)(module) & 0xFFFu))
+#define EAM_HOT_ADDR(layer, word)   ((((uint32_t)(layer) & 7u) << 12) | ((uint32_t)(word) & 0xFu))
+#define EAM_CONST_ADDR(set, row, group) \
+  ((((uint32_t)(set) & 7u) << 6) | (((uint32_t)(row) & 0xFu) << 2) | ((uint32_t)(group) & 3u))
+
+/* LAYER COUNTER CLASSES */
+enum eam_layer_class {
+  EAM_CLS_CRC             = 0,
+  EAM_CLS_COUNT           = 1,
+  EAM_CLS_MISSING_TRAILER = 2,
+  EAM_CLS_DUP_HEADER      = 3,
+  EAM_CLS_STALE_HEADER    = 4,
+  EAM_CLS_ID_MISMATCH     = 5,
+  EAM_CLS_REFUSED_HEADER  = 6,
+  EAM_CLS_OVERLONG        = 7,
+  EAM_CLS_OUTSIDE_EVENT   = 8,
+  EAM_CLS_LATE_BEAT       = 9,
+  EAM_CLS_BAD_BEAT        = 10,
+  EAM_CLS_DROP_SECTOR     = 11,
+  EAM_CLS_DROP_HOT        = 12,
+  EAM_CLS_DROP_DUPLICATE  = 13,
+  EAM_CLS_DROP_SS_CAP     = 14,
+  EAM_CLS_FIFO_OVERFLOW   = 15,
+  EAM_CLS_SKIPPED         = 16,
+  EAM_CLS_DEAD_HEADER     = 17,
+  EAM_LAYER_CLASSES_USED  = 18
+};
+
+/* EVENT COUNTERS AND HIGH-WATER MARKS */
+enum eam_event_counter {
+  EAM_EV_ACCEPTED         = 0,
+  EAM_EV_OUTPUT           = 1,
+  EAM_EV_REFUSED          = 2,
+  EAM_EV_ROAD_CAP         = 3,
+  EAM_EV_ROAD_COMB_CAP    = 4,
+  EAM_EV_COMB_CAP         = 5,
+  EAM_EV_TRACK_CAP        = 6,
+  EAM_EV_ENC_DEADLINE     = 7,
+  EAM_EV_COMB_DEADLINE    = 8,
+  EAM_EV_DUP_DEADLINE     = 9,
+  EAM_EV_INPUT_DEADLINE   = 10,
+  EAM_EV_LATE             = 11,
+  EAM_EV_FLUSHED          = 12,
+  EAM_EV_ID_JUMP          = 13,
+  EAM_EV_UNFITTABLE_ROAD  = 14,
+  EAM_EV_LOADER_DISCARD   = 15,
+  EAM_HWM_SLOTS           = 16,
+  EAM_HWM_FIFO            = 17,
+  EAM_HWM_ROADS           = 18,
+  EAM_HWM_COMBS           = 19,
+  EAM_HWM_LATENCY         = 20,
+  EAM_EVENT_COUNTERS      = 21
+};
+
+#define EAM_LAYERS 6u
+
+#endif /* EAM_REGS_H */
