@@ -25,7 +25,7 @@ include tools/tools.mk
 # linted. RTL files carry no timescale, so they take the testbench's.
 VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assign unique \
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
-VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2
+VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
 .PHONY: lint test elab clean check-tools
 
@@ -38,8 +38,13 @@ lint-verilator-%:
 	$(VERILATOR) --lint-only --quiet -Wall $(RTL)/lint_waivers.vlt -F $(RTL)/build_$*.f \
 	  --top-module $(TOP)
 
+# Waived: width casts that are no-ops at some parameter values (useless-cast), and default arms
+# kept in unique case statements so that an unknown selector still drives known values
+# (case-redundant-default).
+SLANG_WAIVERS := -Wno-useless-cast -Wno-case-redundant-default
+
 lint-slang-%:
-	$(SLANG) -q -Wextra -Werror --top $(TOP) -F $(RTL)/build_$*.f
+	$(SLANG) -q -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) -F $(RTL)/build_$*.f
 
 # ============================================================================
 # TEST

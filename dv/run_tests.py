@@ -40,10 +40,13 @@ class Test:
         self.build = build
         self.timeout = DEFAULT_TIMEOUT
         self.flags = {}
+        self.args = []
         for option in options:
             key, _, value = option.partition("=")
             if key == "timeout":
                 self.timeout = int(value)
+            elif key == "args":
+                self.args = value.split(",")
             else:
                 self.flags[key] = value.split(",")
 
@@ -130,7 +133,7 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--run", action="append", default=[], metavar="SIM=COMMAND",
-                        help="a simulator's run command: {files} {top} {seed} {flags} {objdir}")
+                        help="a simulator's run command: {files} {top} {seed} {flags} {args} {objdir}")
     parser.add_argument("--build", action="append", default=[], metavar="SIM=COMMAND",
                         help="build command of a simulator that builds once for all seeds")
     args = parser.parse_args()
@@ -181,6 +184,7 @@ def main():
             "top": test.top,
             "seed": str(seed),
             "flags": " ".join(shlex.quote(flag) for flag in test.flags.get(sim, [])),
+            "args": " ".join(shlex.quote(arg) for arg in test.args),
             "objdir": shlex.quote(str(objdir)),
         }
 

@@ -1,13 +1,36 @@
 eam_pkg.sv
+eam_link_rx_pkg.sv
+eam_comb_pkg.sv
 eam_ram_1p.sv
 eam_ram_1r1w.sv
+eam_link_rx_crc.sv
+eam_link_rx_frame.sv
+eam_link_rx_fifo.sv
 eam_link_rx.sv
+eam_ssid_map_cam.sv
+eam_ssid_map_lane.sv
 eam_ssid_map.sv
+eam_data_org_fifo.sv
+eam_data_org_lane.sv
+eam_data_org_bcast.sv
 eam_data_org.sv
 eam_evt_mgr.sv
+eam_cfg_table_range.sv
+eam_cfg_axil.sv
+eam_cfg_loader.sv
+eam_cfg_counters.sv
 eam_cfg.sv
 eam_am_bank.sv
+eam_road_enc_prefix.sv
+eam_road_enc_count.sv
+eam_road_enc_lane.sv
 eam_road_enc.sv
+eam_comb_count.sv
+eam_comb_grant.sv
+eam_comb_queue.sv
+eam_comb_lane.sv
+eam_comb_pool.sv
+eam_comb_enum.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv
