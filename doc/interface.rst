@@ -228,6 +228,9 @@ After reset no layer has a last ID and there is no last opening. The first
 header that reaches rule 5 after reset is taken as carrying the expected ID,
 so the first event opens without the ID-jump bit.
 
+A restore also makes the restored ID the last opened ID and the opening
+layer's last ID.
+
 The window of rule 4 lets a layer that resends its event, or a late layer
 after a flush, be dropped without losing later events. A real jump backwards
 that comes later than 144 cycles after the last opening opens a new event. The
@@ -261,6 +264,11 @@ live layer has left or been skipped.
 
 A layer is valid for an event when it joined, left by a trailer with a right
 count and CRC and no bad beat, and the broadcast of its stubs did not overflow.
+Each layer queues up to 504 stored stubs for the banks, across the events
+waiting to be matched. A stub stored while 504 are queued is not broadcast,
+nor are the layer's later stubs of that event, and the layer is invalid for
+the event (FIFO overflow status bit, broadcast overflow counted once per event
+and layer). Such a stub stays stored, so its stub number is used.
 The trailer's invalid-layer mask holds the live layers that are not valid.
 Dead layers are neither valid nor in the mask. Invalid layers are treated like
 dead layers for the event from the match on.
@@ -560,8 +568,9 @@ Soft flush
 
 A write of 1 to the flush bit ends the work on every busy event whose output
 has not started. Each such event sends its trailer when due, with the flushed
-bit, no records and no deadline bits. Layers inside an event leave it, and
-their beats up to the next header are late beats. Tables, registers, counters
+bit, no records and no deadline bits. The input of every busy event closes, so
+a header of a flushed event that comes later is stale. Layers inside an event
+leave it, and their beats up to the next header are late beats. Tables, registers, counters
 and the ID state keep their values.
 
 Loader
@@ -617,7 +626,10 @@ effect on any table. Other address bits are ignored.
 
 Readback is indirect. A write to READBACK_ADDR reads the table entry at that
 target and address. READBACK_STATUS bit 0 clears with the write and is set
-when DATA0 to DATA2 hold the entry, with unused bits zero. Patterns read back
+when DATA0 to DATA2 hold the entry, with unused bits zero. One readback is in
+flight at a time, so a second write to READBACK_ADDR waits (its B response is
+held) until the first has its data. An address outside the build reads back as
+zero. Patterns read back
 from the copy that comb uses. If a loader write and a readback meet on one
 entry in one cycle, the readback returns the value before the write.
 
@@ -626,7 +638,10 @@ Registers
 
 All registers are 32 bits wide. Unused bits read as zero. Unmapped addresses
 read as zero, and writes to them or to read-only registers are ignored. Every
-response is OKAY.
+response is OKAY. WSTRB is honoured per byte, so the pulse and clear bits of
+CTRL and LOADER_STATUS act only when byte 0 is written. A write takes effect in
+the cycle in which BVALID rises. The slave takes one write and one read at a
+time.
 
 .. list-table::
    :header-rows: 1
@@ -700,7 +715,7 @@ response is OKAY.
      - LOADER_STATUS
      - RW1C, RO
      - 0
-     - [0] discard flag (write 1 clears), [1] loader waiting for the pipeline to drain, [31:16] beats written (wraps)
+     - [0] discard flag (write 1 clears), [1] run clear and a slot busy (loader beats wait), [31:16] beats written (wraps)
    * - 0x034
      - READBACK_ADDR
      - RW
@@ -750,7 +765,15 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate. A write of 1 to the counter clear bit sets
-all of them to zero. A clear and an increment in the same cycle leave zero.
+all of them to zero, and the beats-written field of LOADER_STATUS too. A clear
+and an increment in the same cycle leave zero. A discard in the cycle of a
+write that clears the discard flag leaves the flag set.
+
+Each counter counts once per occurrence as listed, with these details. Refused
+events count once per refused ID, while the layer counter counts every refused
+header. Skipped events count once per layer and cycle in which the layer skips
+one or more events. Events closed by the input deadline and flushed events are
+counted when their trailer leaves.
 
 .. list-table::
    :header-rows: 1
@@ -878,6 +901,8 @@ Requests that meet
      - the deadline wins, the layer is invalid
    * - a header on several layers in one cycle
      - handled in layer order, 0 first
+   * - a trailer, the input deadline, a flush and headers in one cycle
+     - applied in this order: trailers, flush, input deadline, then headers
    * - a soft flush and an opening in one cycle
      - the new event is not flushed
    * - AW and W of one write in any order or together
