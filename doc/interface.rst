@@ -898,7 +898,7 @@ Requests that meet
    * - a readback and a loader write of the same entry in one cycle
      - the readback returns the value before the write
    * - a trailer and the input deadline in one cycle on one layer
-     - the deadline wins, the layer is invalid
+     - the trailer counts, as trailers are applied first
    * - a header on several layers in one cycle
      - handled in layer order, 0 first
    * - a trailer, the input deadline, a flush and headers in one cycle
