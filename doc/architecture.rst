@@ -212,7 +212,10 @@ the list to out as a stream of ``track_beat_t`` closed by a beat with
 
 out stores records in its record buffer, sends an event's records once the
 previous trailer has left, and sends the trailer when the slot's due level is
-high. A trailer that could not be presented in the first due cycle is late.
+high. evt_mgr decides an opening two cycles after the header reaches the port,
+so it raises the due level ``DUE_LEAD`` (2) cycles before the slot's age
+reaches the output latency. The trailer then reaches the port exactly at the
+opening plus the latency. A trailer that could not be presented in the first due cycle is late.
 When the trailer has been taken, out pulses the release.
 
 Stage deadlines and flush

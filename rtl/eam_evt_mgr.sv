@@ -596,7 +596,8 @@ module eam_evt_mgr
         age_nxt[slot] = age_step(age_r[slot]);
       end
       input_closed_nxt[slot] = busy_nxt[slot] && &(done_nxt[slot] | snapshot_nxt[slot].dead_layers);
-      due_nxt[slot] = busy_nxt[slot] && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].out_latency);
+      due_nxt[slot] = busy_nxt[slot] && {1'b0, age_nxt[slot]} + (AGE_W + 1)'(DUE_LEAD)
+          >= (AGE_W + 1)'(snapshot_nxt[slot].out_latency);
       input_due_nxt[slot] = busy_nxt[slot]
           && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].input_deadline);
       abort_enc_nxt[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!enc_done_nxt[slot]

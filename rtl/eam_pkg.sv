@@ -316,6 +316,10 @@ package eam_pkg;
   // Header decisions return a fixed number of cycles after the request
   localparam int HDR_LATENCY = 3;
 
+  // The opening is decided two cycles after the header reaches the port, so the due level
+  // rises that much earlier for the trailer to reach the port at the opening plus the latency
+  localparam int DUE_LEAD = 2;
+
   // Bank pipeline, match end in to flag buffer copy
   localparam int BANK_LATENCY = 2;
 

@@ -431,7 +431,7 @@ class evt_model;
 
   // OUTPUT VIEWS, as they stand after the edge
   function bit due(int s);
-    return busy[s] && (age(s) >= snap[s].out_latency);
+    return busy[s] && (age(s) + eam_pkg::DUE_LEAD >= snap[s].out_latency);
   endfunction
 
   function bit stage_abort(int s, int deadline, bit done);
