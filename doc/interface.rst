@@ -515,7 +515,7 @@ combinations granted. The event ID is the agreed ID.
      - a layer's broadcast overflowed (the layer is invalid)
    * - 15
      - link error
-     - a layer had a CRC, count or bad-beat error, or lost its trailer
+     - a layer had a CRC, count or bad-beat error, or left the event by a header without its trailer (a layer closed by the input deadline sets bit 4 only)
 
 Truncation happens only past a cap or at a deadline, and always sets its
 status bit.
