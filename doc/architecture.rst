@@ -183,9 +183,9 @@ comb takes road beats and, per road, reads the six pattern words from one of
 its two pattern copies and the head rows of the superstrips, counts the usable
 stubs per layer and decides the road's combinations (see ``interface.rst``).
 Grants against the event cap happen in road order. Granted roads go into a
-queue of up to one event of roads and from it into a shared pool of road
-buffers, reserved in road order, so a lane that walks a long list does not
-hold back the lanes behind it. The enumerator issues up to four combinations
+queue of up to one event of roads (256 entries) and from it into a shared pool
+of road buffers, reserved in road order, so a lane that walks a long list does
+not hold back the lanes behind it. The enumerator issues up to four combinations
 per cycle from up to four roads, in order. Combination ``g`` of the event
 (counting from 0) goes to lane ``g mod LANES``. After the last combination
 comb sends a beat with ``last`` set and ``valid`` low on lane 0, in a cycle of
@@ -193,7 +193,17 @@ its own, and reports its counts and caps.
 
 Head rows and stubs are read from data_org with ``head_read_t`` and
 ``stub_read_t``; the data comes ``DO_READ_LATENCY`` cycles later. A row that
-the event has not written reads as empty.
+the event has not written reads as empty. The slot is part of every RAM
+address. The head table has three copies written together, one read by the
+input's read-modify-write and two by comb, so the input never competes with
+comb for a read port. Row-valid bits per slot and layer are kept in flops and
+cleared when the event starts.
+
+A lane walks a list in steps of two cycles. The next request is a mux between
+the pointer that data_org returns and a list head staged one cycle ahead, so
+each layer of a lane interleaves two walks and its read port is busy in every
+cycle. The pool holds 64 road buffers. With 32 the review cases of heavy and
+light roads took 150 to 167 cycles per event.
 
 Fit, duplicates and output
 --------------------------
@@ -245,16 +255,16 @@ Memories
      - 4,096 x 48 bits
      - 1 read, loader write when stopped
      - 6
-   * - head table, per slot
+   * - head table
      - data_org
-     - 256 rows x 4 x 11 bits
-     - 1 read and 1 write (input), 2 reads (comb)
-     - 6 x 8, two copies
-   * - stub store, per slot
+     - 8 slots x 256 rows x 4 x 11 bits
+     - 1 write (input); 1 read on copy A (input), 1 read each on copies B and C (comb)
+     - 6 x 3 copies
+   * - stub store
      - data_org
-     - 128 x 34 bits
-     - 1 write (input), 1 read per lane
-     - 6 x 8, one copy per lane
+     - 8 slots x 128 x 34 bits
+     - 1 write (input), 1 read (lane)
+     - 6 x one copy per lane
    * - broadcast FIFO
      - data_org
      - 512 x 14 bits
