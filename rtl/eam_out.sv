@@ -408,7 +408,7 @@ module eam_out
 
   a_event_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_push |-> 32'(event_write_r - event_read_r) < EVENT_DEPTH)
+      event_push |-> (EVENT_PTR_W + 1)'(event_write_r - event_read_r) < (EVENT_PTR_W + 1)'(EVENT_DEPTH))
   else $error("more than %0d events waiting for output", EVENT_DEPTH);
 
   a_event_count :
