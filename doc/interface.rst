@@ -241,7 +241,9 @@ Opening and refusal
 ~~~~~~~~~~~~~~~~~~~
 
 An opening takes the next slot in round-robin order. The header is refused
-instead when that slot is still busy or the run bit is clear. A refused header
+instead when that slot is still busy or the run bit is clear. A slot is busy
+from its opening up to and including the cycle in which its trailer is taken,
+so a header can open an event in it from the next cycle on. A refused header
 is counted (refused header on the layer, refused events), the layer drops
 beats until its next header, the expected ID becomes the ID plus one, and the
 ID becomes the last refused ID. A later header with the last refused ID is

@@ -506,7 +506,9 @@ module eam_evt_mgr
         // Opening or refusal
         if (do_open) begin
           repeat_refusal = refused_hit[layer] && !(|(open_events & agreed_hit[layer]));
-          if (busy_nxt[next_slot_nxt] || !run_s2_r || repeat_refusal) begin
+          // A slot released in this cycle is still busy for an opening, so a slot
+          // is free for at least one cycle between two events
+          if (busy_r[next_slot_nxt] || busy_nxt[next_slot_nxt] || !run_s2_r || repeat_refusal) begin
             layer_strobe_nxt[layer][CLS_REFUSED_HEADER] = 1'b1;
             event_strobe_nxt[EV_REFUSED] = event_strobe_nxt[EV_REFUSED] | !repeat_refusal;
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};

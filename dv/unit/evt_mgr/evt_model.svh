@@ -15,6 +15,7 @@ class evt_model;
 
   // EVENTS
   bit busy[SLOTS];
+  bit freed_now[SLOTS];  // released in this cycle, not yet free for an opening
   int event_id[SLOTS];
   longint t_open[SLOTS];
   snapshot_t snap[SLOTS];
@@ -166,7 +167,7 @@ class evt_model;
       if (input_open(order[k]) && event_id[order[k]] == id) id_open = 1;
     end
     again = last_refused == id && !id_open;
-    if (busy[s] || !run || again) begin
+    if (busy[s] || freed_now[s] || !run || again) begin
       layer_strobe[l][CLS_REFUSED_HEADER] = 1;
       if (!again) event_strobe[EV_REFUSED] = 1;
       expected = (id + 1) % 65536;
@@ -387,6 +388,7 @@ class evt_model;
 
   function void release_slot(int s);
     if (!busy[s]) return;
+    freed_now[s] = 1;
     hwm_latency = age(s) > 65535 ? 65535 : age(s);
     if (flushed[s]) event_strobe[EV_FLUSHED] = 1;
     if (status[s][ST_INPUT_DEADLINE]) event_strobe[EV_INPUT_DEADLINE] = 1;
@@ -411,6 +413,7 @@ class evt_model;
     clear_outputs();
     pipe.push_back(now_inputs);
     if (pipe.size() > DECIDE_DELAY) b = pipe.pop_front();
+    foreach (freed_now[s]) freed_now[s] = 0;
     if (release_delayed) release_slot(release_slot_delayed);
     for (int l = 0; l < LAYERS; l++) begin
       if (b.close[l].valid) close(l, b.close[l]);
