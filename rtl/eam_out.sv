@@ -406,10 +406,30 @@ module eam_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(BUFFER_DEPTH))
   else $error("record buffer holds %0d records", used_r);
 
+  // The difference is cast at pointer width, because a wider cast extends the
+  // pointers before the subtraction and fails once the write pointer wraps.
   a_event_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_push |-> (EVENT_PTR_W + 1)'(event_write_r - event_read_r) < (EVENT_PTR_W + 1)'(EVENT_DEPTH))
+      event_push |-> (EVENT_PTR_W + 1)'(event_write_r - event_read_r)
+          < (EVENT_PTR_W + 1)'(EVENT_DEPTH))
   else $error("more than %0d events waiting for output", EVENT_DEPTH);
+
+  // Slots open in round-robin order from slot 0, so each event end from dup
+  // must carry the slot after the previous one.
+  logic [SLOT_W-1:0] end_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_slot_r <= '0;
+    end else if (event_push) begin
+      end_slot_r <= i_track.track.slot + 1'b1;
+    end
+  end
+
+  a_event_slot_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_push |-> i_track.track.slot == end_slot_r)
+  else $error("event end of slot %0d out of slot order", i_track.track.slot);
 
   a_event_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
