@@ -9,4 +9,7 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
+``top_errors``                  A duplicated header right before the count beat makes the link
+                                receiver fail the event's CRC, so a valid layer is reported
+                                invalid with a link error and a CRC count.
 ==============================  ================================================================

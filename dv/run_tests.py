@@ -41,12 +41,15 @@ class Test:
         self.timeout = DEFAULT_TIMEOUT
         self.flags = {}
         self.args = []
+        self.shared = name
         for option in options:
             key, _, value = option.partition("=")
             if key == "timeout":
                 self.timeout = int(value)
             elif key == "args":
                 self.args = value.split(",")
+            elif key == "shared":
+                self.shared = value
             else:
                 self.flags[key] = value.split(",")
 
@@ -82,6 +85,9 @@ def read_manifest(path, simulators, problems):
             problems.append(f"{where}: build must be one of {', '.join(BUILDS)}")
         elif any(test.name == other.name for other in tests):
             problems.append(f"{where}: test {test.name} is listed twice")
+        elif any(test.shared == other.shared and (test.filelist, test.top, test.build, test.flags)
+                 != (other.filelist, other.top, other.build, other.flags) for other in tests):
+            problems.append(f"{where}: test {test.name} shares a build with a different one")
         else:
             tests.append(test)
     return tests
@@ -189,7 +195,7 @@ def main():
         }
 
     def build(test, sim):
-        objdir = (args.out / f"{test.name}-{sim}-build").resolve()
+        objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
         error = setup_error(test, sim)
         if error:
             return error
@@ -207,7 +213,7 @@ def main():
     def run(test, sim, seed, build_future):
         run_id = f"{test.name}-{sim}-{seed}"
         folder = (args.out / run_id).resolve()
-        objdir = (args.out / f"{test.name}-{sim}-build").resolve()
+        objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
         start = time.monotonic()
         error = build_future.result() if build_future else setup_error(test, sim)
         if not error:
@@ -245,10 +251,10 @@ def main():
         builds = {}
         for test in tests:
             for sim in test.simulators:
-                if sim in build_commands:
-                    builds[(test.name, sim)] = pool.submit(build, test, sim)
+                if sim in build_commands and (test.shared, sim) not in builds:
+                    builds[(test.shared, sim)] = pool.submit(build, test, sim)
         # Builds are queued first, so a run waiting on its build never holds up that build
-        runs = [pool.submit(run, test, sim, seed, builds.get((test.name, sim)))
+        runs = [pool.submit(run, test, sim, seed, builds.get((test.shared, sim)))
                 for test in tests for sim in test.simulators for seed in test.seeds]
         for future in runs:
             future.result()

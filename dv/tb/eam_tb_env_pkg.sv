@@ -1,0 +1,1086 @@
+// Drivers, monitors, scoreboard and coverage of the top-level testbench.
+package eam_tb_env_pkg;
+  import eam_tb_pkg::*;
+  import eam_tb_model_pkg::*;
+
+  localparam int HANDSHAKE_LIMIT = 2000;
+  localparam int READBACK_LIMIT = 200;
+  localparam int MISMATCH_PRINT_LIMIT = 40;
+  localparam int RESET_CYCLES = 8;
+
+  // ==========================================================================
+  // COVERAGE
+  // ==========================================================================
+  class tb_coverage;
+    int status_bit;
+    int rule;
+    int layer;
+    int error_kind;
+    int roads;
+    int combs;
+    int tracks;
+    int invalid_layers;
+
+    covergroup status_cg;
+      coverpoint status_bit {bins set[] = {[0 : STATUS_W - 1]};}
+    endgroup
+
+    covergroup rule_cg;
+      coverpoint rule {bins rules[] = {[RULE_DEAD : RULE_REFUSED]};}
+      coverpoint layer {bins layers[] = {[0 : LAYERS - 1]};}
+      rule_by_layer: cross rule, layer;
+    endgroup
+
+    covergroup error_cg;
+      coverpoint error_kind {bins kinds[] = {[ERR_BAD_CRC : ERR_RESEND]};}
+      coverpoint layer {bins layers[] = {[0 : LAYERS - 1]};}
+      error_by_layer: cross error_kind, layer;
+    endgroup
+
+    covergroup size_cg;
+      coverpoint roads {
+        bins none = {0}; bins some = {[1 : ROAD_CAP - 1]}; bins at_cap = {ROAD_CAP};
+      }
+      coverpoint combs {
+        bins none = {0};
+        bins some = {[1 : 255]};
+        bins small_cap = {256};
+        bins more = {[257 : 511]};
+        bins large_cap = {512};
+      }
+      coverpoint tracks {
+        bins none = {0}; bins some = {[1 : TRACK_CAP - 1]}; bins at_cap = {TRACK_CAP};
+      }
+      coverpoint invalid_layers {
+        bins none = {0}; bins one = {1, 2, 4, 8, 16, 32}; bins more = default;
+      }
+    endgroup
+
+    function new();
+      status_cg = new();
+      rule_cg   = new();
+      error_cg  = new();
+      size_cg   = new();
+    endfunction
+
+    function void sample_trailer(logic [63:0] trailer);
+      for (int i = 0; i < STATUS_W; i++) begin
+        if (trailer[48+i]) begin
+          status_bit = i;
+          status_cg.sample();
+        end
+      end
+      tracks = int'(trailer[22:16]);
+      roads = int'(trailer[31:23]);
+      combs = int'(trailer[41:32]);
+      invalid_layers = int'(trailer[47:42]);
+      size_cg.sample();
+    endfunction
+
+    function void sample_rule(int rule, int layer);
+      this.rule  = rule;
+      this.layer = layer;
+      rule_cg.sample();
+    endfunction
+
+    function void sample_error(error_e kind, int layer);
+      error_kind = int'(kind);
+      this.layer = layer;
+      error_cg.sample();
+    endfunction
+
+    function void report();
+      $display("COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%%",
+               status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
+               size_cg.get_coverage());
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // STIMULUS OBJECTS
+  // ==========================================================================
+  // A straight-through track: one module, strip and z strip per layer
+  class tb_track;
+    int module_id[LAYERS];
+    int strip[LAYERS];
+    int zstrip[LAYERS];
+    int ss[LAYERS];
+
+    function logic [31:0] stub(int layer);
+      return stub_word(module_id[layer], strip[layer], zstrip[layer], $urandom % 32);
+    endfunction
+
+    function logic [71:0] words(int code[LAYERS]);
+      logic [71:0] result;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        result[12*layer+:12] = {2'(code[layer]), 10'(ss[layer])};
+      end
+      return result;
+    endfunction
+
+    function logic [71:0] exact_words();
+      int code[LAYERS];
+      foreach (code[layer]) code[layer] = 0;
+      return words(code);
+    endfunction
+  endclass
+
+  // Module maps of the sector
+  class tb_geometry;
+    int module_id[LAYERS][$];
+    logic [47:0] entry[LAYERS][$];
+    int outside_module[LAYERS];
+
+    function void build(int per_layer);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        bit used[int];
+        module_id[layer].delete();
+        entry[layer].delete();
+        while (module_id[layer].size() < per_layer + 1) begin
+          int id = $urandom % MODULES;
+          int phi_shift = 2 + $urandom % 3;
+          int z_shift = 3 + $urandom % 5;  // 6 and 7 act as 5
+          int zbits = 5 - (z_shift > 5 ? 5 : z_shift);
+          int width = 128 + $urandom % 384;
+          int phi_low = $urandom % (1024 - width);
+          int span = (((width - 1) >> phi_shift) << zbits) + (31 >> (z_shift > 5 ? 5 : z_shift));
+          int ss_base = span >= SS_MAX ? 0 : $urandom % (SS_MAX - span + 1);
+          bit in_sector = module_id[layer].size() < per_layer;
+          if (used.exists(id)) continue;
+          used[id] = 1;
+          if (!in_sector) outside_module[layer] = id;
+          module_id[layer].push_back(id);
+          entry[layer].push_back(map_entry(
+                                 in_sector,
+                                 phi_low,
+                                 phi_low + width - 1,
+                                 ss_base,
+                                 phi_shift,
+                                 z_shift,
+                                 $urandom % 64,
+                                 $urandom % 32
+                                 ));
+        end
+      end
+    endfunction
+
+    function void map_beats(ref logic [127:0] beats[$]);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        foreach (module_id[layer][i])
+        beats.push_back(map_beat(layer, module_id[layer][i], entry[layer][i]));
+      end
+    endfunction
+
+    // A stub inside the window of a random module of the sector
+    function logic [31:0] random_stub(int layer, output int ss);
+      int phi;
+      int z;
+      forever begin
+        int index = $urandom % (module_id[layer].size() - 1);
+        logic [47:0] map = entry[layer][index];
+        int low = int'(map[46:37]);
+        int high = int'(map[36:27]);
+        logic [31:0] word = stub_word(
+            module_id[layer][index], low + $urandom % (high - low + 1), $urandom % 32, $urandom % 32
+        );
+        if (map_stub(map, word, ss, phi, z)) return word;
+      end
+    endfunction
+
+    // A stub that the sector window discards
+    function logic [31:0] sector_stub(int layer);
+      if ($urandom % 2) begin
+        return stub_word(outside_module[layer], $urandom % 1024, $urandom % 32, $urandom % 32);
+      end else begin
+        logic [47:0] map = entry[layer][0];
+        int low = int'(map[46:37]);
+        int high = int'(map[36:27]);
+        int strip = low > 0 ? $urandom % low : high + 1;
+        if (strip > 1023) strip = 0;
+        return stub_word(module_id[layer][0], strip, $urandom % 32, $urandom % 32);
+      end
+    endfunction
+
+    function tb_track random_track();
+      tb_track track = new();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        int ss;
+        logic [31:0] word = random_stub(layer, ss);
+        track.module_id[layer] = int'(word[31:20]);
+        track.strip[layer] = int'(word[19:10]);
+        track.zstrip[layer] = int'(word[9:5]);
+        track.ss[layer] = ss;
+      end
+      return track;
+    endfunction
+  endclass
+
+  // One event on all six layers, with the start cycle of each layer
+  class tb_event;
+    logic [15:0] id;
+    link_event layer[LAYERS];
+    int skew[LAYERS];
+    error_e error[LAYERS];
+
+    function new(logic [15:0] id);
+      this.id = id;
+      for (int i = 0; i < LAYERS; i++) begin
+        layer[i] = new(id);
+        skew[i]  = 0;
+        error[i] = ERR_NONE;
+      end
+    endfunction
+
+    function void shuffle_stubs();
+      for (int i = 0; i < LAYERS; i++) if (layer[i] != null) layer[i].stubs.shuffle();
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // ENVIRONMENT
+  // ==========================================================================
+  class tb_env;
+    virtual eam_tb_if vif;
+    int banks;
+    int patterns_per_bank;
+    int lanes;
+    int comb_cap;
+    string test_name;
+
+    tb_tables tables;
+    ref_model model;
+    tb_coverage coverage;
+    tb_geometry geometry;
+    bit axil_busy;
+
+    longint now;
+    longint watchdog_limit;
+    int failures;
+    int compared;
+    int backpressure_percent;
+    bit timing_checks;
+    int loader_gap_percent;
+    bit check_counters_at_end;
+
+    bit road_taken[int];
+    link_beat_t stub_queue[LAYERS][$];
+    logic [127:0] loader_queue[$];
+    bit loader_held;
+
+    // Output monitor state
+    logic [63:0] out_beats[$];
+    bit out_held;
+    logic [66:0] out_held_beat;
+    bit trailer_seen;
+    longint trailer_first;
+    logic [15:0] trailer_ids[$];
+    int trailers_late;
+
+    // Internal stream observations per slot
+    stream_item road_obs[SLOTS][$];
+    stream_item comb_obs[SLOTS][$];
+    stream_item track_obs[SLOTS][$];
+
+    function new(virtual eam_tb_if vif, int banks, int patterns_per_bank, int lanes, int comb_cap,
+                 string test_name);
+      this.vif = vif;
+      this.banks = banks;
+      this.patterns_per_bank = patterns_per_bank;
+      this.lanes = lanes;
+      this.comb_cap = comb_cap;
+      this.test_name = test_name;
+      tables = new(banks, patterns_per_bank);
+      model = new(tables, banks, patterns_per_bank, lanes, comb_cap);
+      coverage = new();
+      geometry = new();
+      axil_busy = 0;
+      now = 0;
+      watchdog_limit = 200_000;
+      failures = 0;
+      compared = 0;
+      backpressure_percent = 0;
+      timing_checks = 1;
+      loader_gap_percent = 0;
+      check_counters_at_end = 0;
+      loader_held = 0;
+      out_held = 0;
+      trailer_seen = 0;
+      trailers_late = 0;
+      reset_seen = 0;
+    endfunction
+
+    function void fail(string text);
+      failures++;
+      if (failures <= MISMATCH_PRINT_LIMIT) $display("MISMATCH at cycle %0d: %s", now, text);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // CLOCK LOOP
+    // ------------------------------------------------------------------------
+    task run_clock();
+      forever begin
+        @(posedge vif.clk);
+        now++;
+        sample_cycle();
+        @(negedge vif.clk);
+        drive_cycle();
+      end
+    endtask
+
+    bit stub_moved[LAYERS];
+    bit loader_moved;
+    bit reset_seen;
+
+    function void sample_cycle();
+      foreach (stub_moved[layer]) stub_moved[layer] = 0;
+      loader_moved = 0;
+      if (now > watchdog_limit) begin
+        fail($sformatf("watchdog: test still running after %0d cycles", watchdog_limit));
+        finish();
+      end
+      if (!vif.rst_n) begin
+        // Outputs settle at the first reset edge
+        if (!reset_seen) begin
+          reset_seen = 1;
+          return;
+        end
+        if (vif.stub_tready !== '0 || vif.ld_tready !== 1'b0 || vif.trk_tvalid !== 1'b0
+            || vif.axil_awready !== 1'b0 || vif.axil_wready !== 1'b0
+            || vif.axil_arready !== 1'b0 || vif.axil_bvalid !== 1'b0
+            || vif.axil_rvalid !== 1'b0) begin
+          fail("a ready or valid output is not low during reset");
+        end
+        return;
+      end
+      reset_seen = 0;
+      if (vif.stub_tready !== {LAYERS{1'b1}}) begin
+        fail($sformatf("stub TREADY %b outside reset", vif.stub_tready));
+      end
+
+      model.begin_cycle();
+
+      // Loader
+      if (vif.ld_tvalid && vif.ld_tready === 1'b1) begin
+        string problem = model.loader_beat(vif.ld_tdata);
+        if (problem != "") fail(problem);
+        loader_moved = 1;
+      end
+
+      // Output
+      sample_output();
+
+      // Input: trailers and other beats, then the input deadline, then headers in layer order
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (vif.stub_tvalid[layer] && vif.stub_tready[layer]) begin
+          stub_moved[layer] = 1;
+          if (vif.stub_tuser[layer] != BEAT_HEADER) begin
+            model.beat(now, layer, vif.stub_tuser[layer], vif.stub_tdata[layer],
+                       vif.stub_tlast[layer]);
+          end
+        end
+      end
+      model.deadlines(now);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (stub_moved[layer] && vif.stub_tuser[layer] == BEAT_HEADER) begin
+          model.beat(now, layer, vif.stub_tuser[layer], vif.stub_tdata[layer],
+                     vif.stub_tlast[layer]);
+        end
+      end
+      while (model.rule_log.size() > 0) begin
+        coverage.sample_rule(int'(model.rule_log.pop_front()), model.rule_layer_log.pop_front());
+      end
+      while (model.problems.size() > 0) fail({"stimulus: ", model.problems.pop_front()});
+
+      drain_streams();
+    endfunction
+
+    task drive_cycle();
+      if (!vif.rst_n) begin
+        vif.stub_tvalid = '0;
+        vif.ld_tvalid   = 1'b0;
+        vif.trk_tready  = 1'b0;
+        return;
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (stub_moved[layer]) void'(stub_queue[layer].pop_front());
+        if (stub_queue[layer].size() > 0 && stub_queue[layer][0].cycle <= now) begin
+          vif.stub_tvalid[layer] = 1'b1;
+          vif.stub_tdata[layer]  = stub_queue[layer][0].data;
+          vif.stub_tuser[layer]  = stub_queue[layer][0].kind;
+          vif.stub_tlast[layer]  = stub_queue[layer][0].last;
+        end else begin
+          vif.stub_tvalid[layer] = 1'b0;
+          vif.stub_tdata[layer]  = 32'($urandom);
+          vif.stub_tuser[layer]  = 2'($urandom);
+          vif.stub_tlast[layer]  = 1'($urandom);
+        end
+      end
+      if (loader_moved) begin
+        void'(loader_queue.pop_front());
+        loader_held = 0;
+      end
+      if (loader_queue.size() > 0
+          && (loader_held || loader_gap_percent == 0 || ($urandom % 100) >= loader_gap_percent))
+      begin
+        vif.ld_tvalid = 1'b1;
+        vif.ld_tdata  = loader_queue[0];
+        vif.ld_tlast  = 1'($urandom);
+        loader_held   = 1;
+      end else begin
+        vif.ld_tvalid = 1'b0;
+      end
+      vif.trk_tready = backpressure_percent == 0 || ($urandom % 100) >= backpressure_percent;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RESET
+    // ------------------------------------------------------------------------
+    task reset();
+      @(negedge vif.clk);
+      vif.rst_n = 1'b0;
+      repeat (RESET_CYCLES) @(negedge vif.clk);
+      model.reset();
+      foreach (stub_queue[layer]) stub_queue[layer].delete();
+      loader_queue.delete();
+      loader_held = 0;
+      out_beats.delete();
+      out_held = 0;
+      trailer_seen = 0;
+      foreach (road_obs[slot]) begin
+        road_obs[slot].delete();
+        comb_obs[slot].delete();
+        track_obs[slot].delete();
+      end
+      vif.rst_n = 1'b1;
+    endtask
+
+    // ------------------------------------------------------------------------
+    // AXI4-LITE DRIVER
+    // ------------------------------------------------------------------------
+    task axil_write(logic [11:0] address, logic [31:0] data);
+      bit aw_done = 0;
+      bit w_done = 0;
+      int aw_delay = $urandom % 3;
+      int w_delay = $urandom % 3;
+      int cycles = 0;
+      bit applied = 0;
+      while (axil_busy) @(posedge vif.clk);
+      axil_busy = 1;
+      @(negedge vif.clk);
+      vif.axil_awaddr = address;
+      vif.axil_awprot = 3'($urandom);
+      vif.axil_wdata  = data;
+      vif.axil_wstrb  = 4'hF;
+      while (!(aw_done && w_done)) begin
+        if (!aw_done) vif.axil_awvalid = aw_delay == 0;
+        if (!w_done) vif.axil_wvalid = w_delay == 0;
+        if (aw_delay > 0) aw_delay--;
+        if (w_delay > 0) w_delay--;
+        @(posedge vif.clk);
+        if (vif.axil_awvalid && vif.axil_awready) aw_done = 1;
+        if (vif.axil_wvalid && vif.axil_wready) w_done = 1;
+        @(negedge vif.clk);
+        if (aw_done) vif.axil_awvalid = 1'b0;
+        if (w_done) vif.axil_wvalid = 1'b0;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          fail($sformatf("AXI write to 0x%03h not taken", address));
+          break;
+        end
+      end
+      forever begin
+        vif.axil_bready = ($urandom % 4) != 0;
+        @(posedge vif.clk);
+        if (vif.axil_bvalid && !applied) begin
+          model.reg_write(address, data, now);
+          applied = 1;
+        end
+        if (vif.axil_bvalid && vif.axil_bready) begin
+          if (vif.axil_bresp != 2'b00) fail($sformatf("write response %0d", vif.axil_bresp));
+          break;
+        end
+        @(negedge vif.clk);
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          fail($sformatf("AXI write response for 0x%03h missing", address));
+          break;
+        end
+      end
+      if (!applied) model.reg_write(address, data, now);
+      @(negedge vif.clk);
+      vif.axil_bready = 1'b0;
+      axil_busy = 0;
+    endtask
+
+    task axil_read(logic [11:0] address, output logic [31:0] data);
+      int delay = $urandom % 3;
+      int cycles = 0;
+      while (axil_busy) @(posedge vif.clk);
+      axil_busy = 1;
+      data = '0;
+      @(negedge vif.clk);
+      vif.axil_araddr = address;
+      vif.axil_arprot = 3'($urandom);
+      forever begin
+        vif.axil_arvalid = delay == 0;
+        if (delay > 0) delay--;
+        @(posedge vif.clk);
+        if (vif.axil_arvalid && vif.axil_arready) break;
+        @(negedge vif.clk);
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          fail($sformatf("AXI read of 0x%03h not taken", address));
+          break;
+        end
+      end
+      @(negedge vif.clk);
+      vif.axil_arvalid = 1'b0;
+      forever begin
+        vif.axil_rready = ($urandom % 4) != 0;
+        @(posedge vif.clk);
+        if (vif.axil_rvalid && vif.axil_rready) begin
+          data = vif.axil_rdata;
+          if (vif.axil_rresp != 2'b00) fail($sformatf("read response %0d", vif.axil_rresp));
+          break;
+        end
+        @(negedge vif.clk);
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          fail($sformatf("AXI read data for 0x%03h missing", address));
+          break;
+        end
+      end
+      @(negedge vif.clk);
+      vif.axil_rready = 1'b0;
+      axil_busy = 0;
+    endtask
+
+    task expect_read(logic [11:0] address, logic [31:0] expected, string what);
+      logic [31:0] data;
+      axil_read(address, data);
+      compared++;
+      if (data !== expected) begin
+        fail($sformatf(
+             "%s: register 0x%03h reads 0x%08h, expected 0x%08h", what, address, data, expected));
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LOADER
+    // ------------------------------------------------------------------------
+    task load(logic [127:0] beats[$]);
+      int idle = 0;
+      foreach (beats[i]) loader_queue.push_back(beats[i]);
+      while (loader_queue.size() > 0) begin
+        @(posedge vif.clk);
+        if (++idle > 4 * HANDSHAKE_LIMIT + 2 * beats.size() + 4000) begin
+          fail("loader beats not taken");
+          loader_queue.delete();
+        end
+      end
+      repeat (4) @(posedge vif.clk);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // OUTPUT MONITOR AND SCOREBOARD
+    // ------------------------------------------------------------------------
+    function void sample_output();
+      logic [66:0] beat = {vif.trk_tuser, vif.trk_tlast, vif.trk_tdata};
+      if (out_held && (!vif.trk_tvalid || beat !== out_held_beat)) begin
+        fail("track stream beat dropped or changed before it was taken");
+      end
+      out_held = 0;
+      if (vif.trk_tvalid !== 1'b1) return;
+      if (model.busy.size() > 0) model.busy[0].output_started = 1;
+      if (vif.trk_tuser == OUT_TRAILER && !trailer_seen) begin
+        trailer_seen  = 1;
+        trailer_first = now;
+      end
+      if (!vif.trk_tready) begin
+        out_held = 1;
+        out_held_beat = beat;
+        return;
+      end
+      case (vif.trk_tuser)
+        OUT_FIRST, OUT_SECOND: begin
+          if (vif.trk_tlast) fail("TLAST on a record beat");
+          if (vif.trk_tuser != (out_beats.size() % 2 == 0 ? OUT_FIRST : OUT_SECOND)) begin
+            fail($sformatf("record beat of type %0d out of order", vif.trk_tuser));
+          end
+          out_beats.push_back(vif.trk_tdata);
+        end
+        OUT_TRAILER: begin
+          if (!vif.trk_tlast) fail("trailer without TLAST");
+          check_trailer(vif.trk_tdata);
+          out_beats.delete();
+          trailer_seen = 0;
+        end
+        default: fail("track beat of type 3");
+      endcase
+    endfunction
+
+    function string trailer_text(logic [63:0] trailer);
+      return $sformatf(
+          "ID 0x%04h tracks %0d roads %0d combs %0d invalid %b status %b",
+          trailer[15:0],
+          trailer[22:16],
+          trailer[31:23],
+          trailer[41:32],
+          trailer[47:42],
+          trailer[63:48]
+      );
+    endfunction
+
+    function void check_trailer(logic [63:0] trailer);
+      ref_event ev;
+      logic [63:0] expected;
+      logic [63:0] care = '1;
+      bit late = trailer[48+ST_LATE];
+      compared++;
+      coverage.sample_trailer(trailer);
+      foreach (trailer_ids[i]) begin
+        if (trailer_ids[i] == trailer[15:0] && trailer_ids.size() - i <= 8) begin
+          fail($sformatf("event ID 0x%04h sent twice", trailer[15:0]));
+        end
+      end
+      trailer_ids.push_back(trailer[15:0]);
+      if (model.busy.size() == 0) begin
+        fail({"trailer with no accepted event: ", trailer_text(trailer)});
+        return;
+      end
+      ev = model.busy[0];
+      if (ev.input_open) fail({ev.name(), ": trailer while the event input is still open"});
+
+      // Trailer fields
+      if (ev.flushed) begin
+        expected = '0;
+        expected[15:0] = ev.id;
+        expected[48+ST_FLUSHED] = 1;
+        care = '0;
+        care[15:0] = '1;
+        care[22:16] = '1;
+        care[48+ST_FLUSHED] = 1;
+        care[48+ST_ENC_DEADLINE] = 1;
+        care[48+ST_COMB_DEADLINE] = 1;
+        care[48+ST_DUP_DEADLINE] = 1;
+      end else begin
+        expected = ev.trailer_word();
+      end
+      care[48+ST_LATE] = 0;
+      $display("%0d: %s trailer %s", now, ev.name(), trailer_text(trailer));
+      if ((trailer & care) !== (expected & care)) begin
+        fail($sformatf(
+             "%s trailer\n    got      %s\n    expected %s",
+             ev.name(),
+             trailer_text(
+                 trailer
+             ),
+             trailer_text(
+                 expected
+             )
+             ));
+      end
+
+      // Records
+      if (!ev.flushed || out_beats.size() > 0) begin
+        int records = ev.flushed ? 0 : ev.records.size();
+        if (out_beats.size() != records) begin
+          fail($sformatf("%s: %0d record beats, expected %0d", ev.name(), out_beats.size(), records
+               ));
+        end
+        for (int i = 0; i < out_beats.size() && i < records; i++) begin
+          if (out_beats[i] !== ev.records[i]) begin
+            fail($sformatf(
+                 "%s: record %0d beat %0d is 0x%016h, expected 0x%016h (%s)",
+                 ev.name(),
+                 i / 2,
+                 i % 2,
+                 out_beats[i],
+                 ev.records[i],
+                 ev.kept[i/2].track_text()
+                 ));
+          end
+        end
+      end
+
+      // Timing
+      if (late) trailers_late++;
+      if (timing_checks) begin
+        if (late) fail({ev.name(), ": late bit set"});
+        if (trailer_first != ev.due()) begin
+          fail($sformatf(
+               "%s: trailer presented at %0d, due at %0d", ev.name(), trailer_first, ev.due()));
+        end
+        if (ev.any_trailer && trailer_first - ev.last_trailer_cycle > LATENCY_BOUND) begin
+          fail($sformatf(
+               "%s: trailer %0d cycles after the last input trailer",
+               ev.name(),
+               trailer_first - ev.last_trailer_cycle
+               ));
+        end
+      end else if (late != (trailer_first > ev.due())) begin
+        fail($sformatf(
+             "%s: late bit %0d, presented at %0d, due at %0d",
+             ev.name(),
+             late,
+             trailer_first,
+             ev.due()
+             ));
+      end
+
+      // Internal streams of the event must be complete by now
+      if (!ev.flushed) begin
+        if (!ev.roads_checked) fail({ev.name(), ": road stream never closed the event"});
+        if (!ev.combs_checked) fail({ev.name(), ": combination stream never closed the event"});
+        if (!ev.tracks_checked) fail({ev.name(), ": fitter stream never closed the event"});
+      end
+      road_obs[ev.slot].delete();
+      comb_obs[ev.slot].delete();
+      track_obs[ev.slot].delete();
+      model.release_oldest();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // INTERNAL STREAMS
+    // ------------------------------------------------------------------------
+    function ref_event stream_event(int slot, string stream);
+      ref_event ev = model.slot_event[slot];
+      if (ev == null) begin
+        fail($sformatf("%s stream ends an event in free slot %0d", stream, slot));
+      end else if (!ev.computed && !ev.flushed) begin
+        fail($sformatf("%s: %s stream ends the event before its input closed", ev.name(), stream));
+        ev = null;
+      end
+      return ev;
+    endfunction
+
+    function void drain_streams();
+      while (stream_sink::roads.size() > 0) begin
+        stream_item item = stream_sink::roads.pop_front();
+        if (item.slot >= SLOTS) continue;
+        if (!item.last) road_obs[item.slot].push_back(item);
+        else check_roads(item.slot);
+      end
+      while (stream_sink::combs.size() > 0) begin
+        stream_item item = stream_sink::combs.pop_front();
+        if (!item.last) comb_obs[item.slot].push_back(item);
+        else check_combs(item.slot, 0);
+      end
+      while (stream_sink::tracks.size() > 0) begin
+        stream_item item = stream_sink::tracks.pop_front();
+        if (!item.last) track_obs[item.slot].push_back(item);
+        else check_combs(item.slot, 1);
+      end
+    endfunction
+
+    function void check_roads(int slot);
+      ref_event ev = stream_event(slot, "road");
+      stream_item seen[$] = road_obs[slot];
+      road_obs[slot].delete();
+      if (ev == null) return;
+      if (ev.flushed) return;
+      compared++;
+      ev.roads_checked = 1;
+      if (seen.size() != ev.roads.size()) begin
+        fail($sformatf("%s: %0d roads, expected %0d", ev.name(), seen.size(), ev.roads.size()));
+      end
+      for (int i = 0; i < seen.size() && i < ev.roads.size(); i++) begin
+        logic [5:0] care = ev.road_care[i];
+        if (seen[i].road != ev.roads[i].road
+            || (seen[i].matched & care) !== (ev.roads[i].matched & care)) begin
+          fail($sformatf(
+               "%s: road %0d is %0d matched %b, expected %0d matched %b (care %b)",
+               ev.name(),
+               i,
+               seen[i].road,
+               seen[i].matched,
+               ev.roads[i].road,
+               ev.roads[i].matched,
+               care
+               ));
+          break;
+        end
+      end
+    endfunction
+
+    function bit same_combo(stream_item seen, stream_item expected, bit with_fit);
+      if (seen.road != expected.road || seen.index != expected.index || seen.set != expected.set
+          || seen.left_out != expected.left_out || seen.present !== expected.present) begin
+        return 0;
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (!expected.present[layer]) continue;
+        if (seen.stub[layer] != expected.stub[layer]) return 0;
+        if (!with_fit && (seen.phi[layer] != expected.phi[layer]
+            || seen.z[layer] != expected.z[layer])) begin
+          return 0;
+        end
+      end
+      if (with_fit) begin
+        for (int k = 0; k < FIT_PARAMS; k++) if (seen.param[k] != expected.param[k]) return 0;
+        if (seen.chi2 != expected.chi2 || seen.pass != expected.pass) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void check_combs(int slot, bit with_fit);
+      string stream = with_fit ? "fitter" : "combination";
+      ref_event ev = stream_event(slot, stream);
+      stream_item seen[$];
+      if (with_fit) begin
+        seen = track_obs[slot];
+        track_obs[slot].delete();
+      end else begin
+        seen = comb_obs[slot];
+        comb_obs[slot].delete();
+      end
+      if (ev == null) return;
+      if (ev.flushed) return;
+      compared++;
+      if (with_fit) ev.tracks_checked = 1;
+      else ev.combs_checked = 1;
+      if (seen.size() != ev.combs.size()) begin
+        fail($sformatf(
+             "%s: %0d items on the %s stream, expected %0d",
+             ev.name(),
+             seen.size(),
+             stream,
+             ev.combs.size()
+             ));
+      end
+      for (int lane = 0; lane < lanes; lane++) begin
+        stream_item seen_lane[$];
+        stream_item expected_lane[$];
+        foreach (seen[i]) if (seen[i].lane == lane) seen_lane.push_back(seen[i]);
+        foreach (ev.combs[i]) if (ev.combs[i].lane == lane) expected_lane.push_back(ev.combs[i]);
+        for (int i = 0; i < seen_lane.size() && i < expected_lane.size(); i++) begin
+          if (!same_combo(seen_lane[i], expected_lane[i], with_fit)) begin
+            fail($sformatf(
+                 "%s: %s lane %0d item %0d\n    got      %s\n    expected %s",
+                 ev.name(),
+                 stream,
+                 lane,
+                 i,
+                 with_fit ? seen_lane[i].track_text() : seen_lane[i].combo_text(),
+                 with_fit ? expected_lane[i].track_text() : expected_lane[i].combo_text()
+                 ));
+            break;
+          end
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // SETUP HELPERS
+    // ------------------------------------------------------------------------
+    function void constant_beats(ref logic [127:0] beats[$], input int style);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int row = 0; row < FIT_ROWS; row++) begin
+          for (int group = 0; group < FIT_GROUPS; group++) begin
+            logic [95:0] data = '0;
+            if (group == FIT_GROUPS - 1) begin
+              longint offset = row < FIT_PARAMS ? $signed(
+                  $urandom
+              ) <<< 3 : longint'($signed(
+                  $urandom % 2_000_001
+              )) - 1_000_000;
+              data[35:0] = 36'(offset);
+            end else begin
+              for (int i = 0; i < GROUP_COEFS; i++) begin
+                longint coef;
+                if (style == 0)
+                  coef = row < FIT_PARAMS ? longint'($signed(
+                      $urandom % 8193
+                  )) - 4096 : longint'($urandom % 7) - 3;
+                else if (style == 1) coef = longint'($signed($urandom)) >>> 14;
+                else coef = longint'($urandom % 5) - 2;
+                data[18*i+:18] = 18'(coef);
+              end
+            end
+            beats.push_back(const_beat(set, row, group, data));
+          end
+        end
+      end
+    endfunction
+
+    function void hot_beats(ref logic [127:0] beats[$], int hot_per_layer);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        logic [63:0] mask[HOT_WORDS];
+        foreach (mask[w]) mask[w] = '0;
+        for (int i = 0; i < hot_per_layer; i++) begin
+          int ss;
+          void'(geometry.random_stub(layer, ss));
+          mask[ss/HOT_WORD_W][ss%HOT_WORD_W] = 1'b1;
+        end
+        for (int w = 0; w < HOT_WORDS; w++) beats.push_back(hot_beat(layer, w, mask[w]));
+      end
+    endfunction
+
+    // Reset, load maps, hot masks and constants, and set run
+    task setup(int modules_per_layer, int hot_per_layer, int constant_style);
+      logic [127:0] beats[$];
+      reset();
+      repeat (4) @(posedge vif.clk);
+      geometry.build(modules_per_layer);
+      geometry.map_beats(beats);
+      hot_beats(beats, hot_per_layer);
+      constant_beats(beats, constant_style);
+      load(beats);
+    endtask
+
+    task set_run(bit run);
+      axil_write(REG_CTRL, {31'd0, run});
+    endtask
+
+    function int random_road();
+      return $urandom % (banks * patterns_per_bank);
+    endfunction
+
+    task load_patterns(tb_track tracks[$], ref int roads[$], input int code_mix);
+      logic [127:0] beats[$];
+      roads.delete();
+      foreach (tracks[i]) begin
+        int road;
+        int code [LAYERS];
+        do road = random_road(); while (road_taken.exists(road));
+        road_taken[road] = 1;
+        foreach (code[layer]) begin
+          int pick = $urandom % 100;
+          code[layer] = pick < code_mix ? 1 + $urandom % 2 : 0;
+        end
+        roads.push_back(road);
+        beats.push_back(pattern_beat(road, tracks[i].words(code), 1'b1));
+      end
+      load(beats);
+    endtask
+
+    function bit hot(int layer, int ss);
+      return tables.hot_strip(layer, ss);
+    endfunction
+
+    // Stubs of the tracks on every layer, noise stubs, and no stub in a hot strip
+    function tb_event make_event(logic [15:0] id, tb_track tracks[$], int noise, int skew_max);
+      tb_event ev = new(id);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        foreach (tracks[i]) begin
+          if (!hot(layer, tracks[i].ss[layer]))
+            ev.layer[layer].stubs.push_back(tracks[i].stub(layer));
+        end
+        for (int i = 0; i < noise; i++) begin
+          int ss;
+          logic [31:0] word = geometry.random_stub(layer, ss);
+          if (!hot(layer, ss)) ev.layer[layer].stubs.push_back(word);
+        end
+        ev.skew[layer] = skew_max > 0 ? $urandom % (skew_max + 1) : 0;
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
+    // Queues the beats of every layer, starting at start + skew
+    function void send(tb_event ev, longint start);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        link_beat_t beats[$];
+        longint first = start + ev.skew[layer];
+        if (ev.layer[layer] == null) continue;
+        if (stub_queue[layer].size() > 0 && stub_queue[layer][$].cycle >= first) begin
+          first = stub_queue[layer][$].cycle + 1;
+        end
+        void'(ev.layer[layer].build(first, beats));
+        foreach (beats[i]) stub_queue[layer].push_back(beats[i]);
+        if (ev.error[layer] != ERR_NONE) begin
+          coverage.sample_error(ev.error[layer], layer);
+          $display("%0d: ID 0x%04h layer %0d sends %s from cycle %0d", now, ev.id, layer,
+                   ev.error[layer].name(), first);
+        end
+      end
+    endfunction
+
+    function bit inputs_idle();
+      foreach (stub_queue[layer]) if (stub_queue[layer].size() > 0) return 0;
+      return 1;
+    endfunction
+
+    task wait_until(longint cycle);
+      while (now < cycle) @(posedge vif.clk);
+    endtask
+
+    task wait_inputs();
+      while (!inputs_idle()) @(posedge vif.clk);
+    endtask
+
+    // Waits until the inputs are sent and every accepted event has its trailer
+    task drain(int extra = 50);
+      int idle = 0;
+      wait_inputs();
+      while (model.busy.size() > 0) begin
+        @(posedge vif.clk);
+        if (++idle > 20_000) begin
+          fail($sformatf(
+               "%0d events never sent their trailer, oldest %s",
+               model.busy.size(),
+               model.busy[0].name()
+               ));
+          break;
+        end
+      end
+      repeat (extra) @(posedge vif.clk);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // COUNTERS
+    // ------------------------------------------------------------------------
+    task check_counters();
+      logic [31:0] value;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int c = 0; c < LAYER_CLASSES; c++) begin
+          if (model.layer_uncertain[layer][c] || c == LC_OVERFLOW) continue;
+          axil_read(REG_LAYER_COUNTERS + 12'(layer) * REG_LAYER_STRIDE + 12'(4 * c), value);
+          compared++;
+          if (longint'(value) != model.layer_counter[layer][c]) begin
+            fail($sformatf(
+                 "layer %0d counter %0d is %0d, expected %0d",
+                 layer,
+                 c,
+                 value,
+                 model.layer_counter[layer][c]
+                 ));
+          end
+        end
+      end
+      foreach (model.event_counter[c]) begin
+        if (model.event_uncertain[c] || c == EC_LATE || c >= 16) continue;
+        axil_read(REG_EVENT_COUNTERS + 12'(4 * c), value);
+        compared++;
+        if (longint'(value) != model.event_counter[c]) begin
+          fail($sformatf("event counter %0d is %0d, expected %0d", c, value, model.event_counter[c]
+               ));
+        end
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // END OF TEST
+    // ------------------------------------------------------------------------
+    function void finish();
+      foreach (road_obs[slot]) begin
+        if (road_obs[slot].size() > 0 || comb_obs[slot].size() > 0 || track_obs[slot].size() > 0)
+        begin
+          fail($sformatf("slot %0d has stream items of no event", slot));
+        end
+      end
+      if (model.busy.size() > 0) fail($sformatf("%0d events without trailer", model.busy.size()));
+      if (stream_sink::assertion_failures > 0) begin
+        fail($sformatf("%0d testbench assertions failed", stream_sink::assertion_failures));
+      end
+      if (!inputs_idle()) fail("stimulus not sent");
+      coverage.report();
+      $display("%s: %0d items compared, %0d mismatches, %0d late trailers", test_name, compared,
+               failures, trailers_late);
+      if (failures == 0 && compared > 0) begin
+        $display("TEST PASSED");
+      end else begin
+        if (compared == 0) $display("nothing was compared");
+        $error("TEST FAILED");
+      end
+      $finish;
+    endfunction
+  endclass
+
+endpackage

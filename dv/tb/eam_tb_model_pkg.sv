@@ -1,0 +1,957 @@
+// Transaction-level reference model of the block, from the interface specification.
+package eam_tb_model_pkg;
+  import eam_tb_pkg::*;
+
+  typedef enum int {
+    LAYER_OUTSIDE,
+    LAYER_INSIDE,
+    LAYER_DROPPING,
+    LAYER_ABORTED
+  } layer_mode_e;
+
+  typedef enum int {
+    RULE_DEAD,
+    RULE_DUPLICATE,
+    RULE_LEAVE,
+    RULE_JOIN,
+    RULE_RESTORE,
+    RULE_STALE,
+    RULE_NEXT,
+    RULE_CORRUPTED,
+    RULE_JUMP,
+    RULE_REFUSED
+  } rule_e;
+
+  class ref_stub;
+    int number;
+    int ss;
+    int phi;
+    int z;
+
+    function new(int number, int ss, int phi, int z);
+      this.number = number;
+      this.ss = ss;
+      this.phi = phi;
+      this.z = z;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // EVENT
+  // ==========================================================================
+  class ref_event;
+    int serial;
+    int slot;
+    logic [15:0] id;
+    longint t_open;
+    regs_t snap;
+    bit jump;
+    logic [15:0] expected_before_jump;
+    int opening_layer;
+    int joined_count;
+    bit input_open;
+
+    // Per layer
+    bit joined[LAYERS];
+    bit left[LAYERS];
+    bit by_trailer[LAYERS];
+    bit closed[LAYERS];
+    bit bad[LAYERS];
+    bit count_ok[LAYERS];
+    bit crc_ok[LAYERS];
+    bit mismatch[LAYERS];
+    bit overlong[LAYERS];
+    logic [15:0] entered_id[LAYERS];
+    bit saw_count[LAYERS];
+    int stub_count[LAYERS];
+    int count_value[LAYERS];
+    logic [31:0] crc[LAYERS];
+    logic [31:0] words[LAYERS][$];
+
+    logic [15:0] status;
+    longint last_trailer_cycle;
+    bit any_trailer;
+    bit flushed;
+    bit output_started;
+    bit computed;
+
+    // Results
+    logic [5:0] valid_mask;
+    logic [5:0] invalid_mask;
+    stream_item roads[$];
+    logic [5:0] road_care[$];
+    stream_item combs[$];
+    stream_item kept[$];
+    logic [63:0] records[$];
+    int flags_set;
+    int granted;
+    int unfittable;
+    int roads_at_cap;
+    bit roads_checked;
+    bit combs_checked;
+    bit tracks_checked;
+
+    function new(int serial);
+      this.serial = serial;
+      status = '0;
+      any_trailer = 0;
+      flushed = 0;
+      output_started = 0;
+      computed = 0;
+      joined_count = 0;
+      roads_checked = 0;
+      combs_checked = 0;
+      tracks_checked = 0;
+      foreach (joined[layer]) begin
+        joined[layer] = 0;
+        left[layer] = 0;
+        by_trailer[layer] = 0;
+        closed[layer] = 0;
+        bad[layer] = 0;
+        count_ok[layer] = 0;
+        crc_ok[layer] = 0;
+        mismatch[layer] = 0;
+        overlong[layer] = 0;
+      end
+    endfunction
+
+    function bit awaits(int layer);
+      return input_open && !snap.dead[layer] && !joined[layer] && !closed[layer];
+    endfunction
+
+    function longint due();
+      return t_open + longint'(snap.out_latency);
+    endfunction
+
+    function logic [63:0] trailer_word();
+      return {status, invalid_mask, 10'(granted), 9'(roads.size()), 7'(kept.size()), id};
+    endfunction
+
+    function string name();
+      return $sformatf("event %0d (ID 0x%04h, slot %0d, opened at %0d)", serial, id, slot, t_open);
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // MODEL
+  // ==========================================================================
+  class ref_model;
+    tb_tables tables;
+    int banks;
+    int patterns_per_bank;
+    int lanes;
+    int comb_cap;
+    regs_t regs;
+
+    // ID state
+    bit expected_valid;
+    logic [15:0] expected;
+    bit last_open_valid;
+    logic [15:0] last_open_id;
+    longint last_open_cycle;
+    bit refused_valid;
+    logic [15:0] last_refused;
+    bit last_id_valid[LAYERS];
+    logic [15:0] last_id[LAYERS];
+    longint last_skip_cycle[LAYERS];
+    int pending_release[$];
+
+    layer_mode_e mode[LAYERS];
+    ref_event layer_event[LAYERS];
+    ref_event slot_event[SLOTS];
+    int next_slot;
+    ref_event open_events[$];
+    ref_event busy[$];
+    ref_event all_events[$];
+    int serial;
+
+    longint layer_counter[LAYERS][LAYER_CLASSES];
+    longint event_counter[EVENT_CLASSES];
+    bit layer_uncertain[LAYERS][LAYER_CLASSES];
+    bit event_uncertain[EVENT_CLASSES];
+
+    rule_e rule_log[$];
+    int rule_layer_log[$];
+    string problems[$];
+
+    function new(tb_tables tables, int banks, int patterns_per_bank, int lanes, int comb_cap);
+      this.tables = tables;
+      this.banks = banks;
+      this.patterns_per_bank = patterns_per_bank;
+      this.lanes = lanes;
+      this.comb_cap = comb_cap;
+      serial = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      regs = reset_regs(banks);
+      expected_valid = 0;
+      expected = '0;
+      last_open_valid = 0;
+      last_open_id = '0;
+      last_open_cycle = 0;
+      refused_valid = 0;
+      last_refused = '0;
+      next_slot = 0;
+      open_events.delete();
+      busy.delete();
+      pending_release.delete();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        last_id_valid[layer] = 0;
+        last_skip_cycle[layer] = -1;
+        mode[layer] = LAYER_OUTSIDE;
+        layer_event[layer] = null;
+      end
+      foreach (slot_event[slot]) slot_event[slot] = null;
+      clear_counters();
+      tables.reset();
+    endfunction
+
+    function void clear_counters();
+      foreach (layer_counter[layer, class_index]) begin
+        layer_counter[layer][class_index]   = 0;
+        layer_uncertain[layer][class_index] = 0;
+      end
+      foreach (event_counter[class_index]) begin
+        event_counter[class_index]   = 0;
+        event_uncertain[class_index] = 0;
+      end
+    endfunction
+
+    local function void count(int layer, int class_index);
+      layer_counter[layer][class_index]++;
+    endfunction
+
+    local function void log_rule(rule_e rule, int layer);
+      rule_log.push_back(rule);
+      rule_layer_log.push_back(layer);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // REGISTERS AND LOADER
+    // ------------------------------------------------------------------------
+    function void reg_write(logic [11:0] address, logic [31:0] data, longint now);
+      case (address)
+        REG_CTRL: begin
+          regs.run = data[CTRL_RUN];
+          if (data[CTRL_FLUSH]) flush(now);
+          if (data[CTRL_CLEAR]) clear_counters();
+        end
+        REG_MAJORITY: regs.majority = data[2:0];
+        REG_DEAD_LAYERS: regs.dead = data[5:0];
+        REG_BANK_ENABLE: regs.bank_enable = data[15:0] & 16'((32'd1 << banks) - 1);
+        REG_CHI2_CUT: regs.chi2_cut = data[17:0];
+        REG_DUP_THRESHOLD: regs.dup_threshold = data[2:0];
+        REG_OUT_LATENCY: regs.out_latency = data[9:0];
+        REG_INPUT_DEADLINE: regs.input_deadline = data[9:0];
+        REG_ENC_DEADLINE: regs.enc_deadline = data[9:0];
+        REG_COMB_DEADLINE: regs.comb_deadline = data[9:0];
+        REG_DUP_DEADLINE: regs.dup_deadline = data[9:0];
+        default: ;
+      endcase
+    endfunction
+
+    function bit slot_busy();
+      return busy.size() > 0;
+    endfunction
+
+    // Returns a problem text when the beat should not have moved
+    function string loader_beat(logic [127:0] beat);
+      if (regs.run) begin
+        event_counter[EC_LOADER_DISCARD]++;
+        return "";
+      end
+      if (slot_busy())
+        return $sformatf("loader beat taken with run clear while %0d events are busy", busy.size());
+      if (!tables.write(beat)) event_counter[EC_LOADER_DISCARD]++;
+      return "";
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // FLUSH, DEADLINES, RELEASE
+    // ------------------------------------------------------------------------
+    function void flush(longint now);
+      foreach (busy[i]) begin
+        ref_event ev = busy[i];
+        if (ev.output_started || ev.flushed) continue;
+        ev.flushed = 1;
+        event_counter[EC_FLUSHED]++;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          // Stub classes of a cut event depend on how far the pipeline got
+          layer_uncertain[layer][LC_SECTOR] = 1;
+          layer_uncertain[layer][LC_HOT] = 1;
+          layer_uncertain[layer][LC_DUP_STUB] = 1;
+          layer_uncertain[layer][LC_SS_CAP] = 1;
+          layer_uncertain[layer][LC_LATE_BEAT] = 1;
+          if (layer_event[layer] == ev) begin
+            ev.left[layer] = 1;
+            mode[layer] = LAYER_ABORTED;
+            layer_event[layer] = null;
+          end
+        end
+        if (ev.input_open) begin
+          ev.input_open = 0;
+          remove_open(ev);
+        end
+      end
+    endfunction
+
+    local function void remove_open(ref_event ev);
+      foreach (open_events[i]) begin
+        if (open_events[i] == ev) begin
+          open_events.delete(i);
+          return;
+        end
+      end
+    endfunction
+
+    function void deadlines(longint now);
+      ref_event due_events[$];
+      foreach (open_events[i]) begin
+        if (now >= open_events[i].t_open + longint'(open_events[i].snap.input_deadline)) begin
+          due_events.push_back(open_events[i]);
+        end
+      end
+      foreach (due_events[i]) begin
+        ref_event ev = due_events[i];
+        bit hit = 0;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (ev.snap.dead[layer]) continue;
+          if (ev.joined[layer] && !ev.left[layer]) begin
+            ev.left[layer]   = 1;
+            ev.closed[layer] = 1;
+            count(layer, LC_MISSING_TRAILER);
+            mode[layer] = LAYER_ABORTED;
+            layer_event[layer] = null;
+            hit = 1;
+          end else if (!ev.joined[layer] && !ev.closed[layer]) begin
+            ev.closed[layer] = 1;
+            skip_count(now, layer);
+            hit = 1;
+          end
+        end
+        if (hit) begin
+          ev.status[ST_INPUT_DEADLINE] = 1;
+          event_counter[EC_INPUT_DEADLINE]++;
+        end
+        ev.input_open = 0;
+        remove_open(ev);
+        compute(ev);
+      end
+    endfunction
+
+    // The trailer of the oldest busy event was taken
+    // The slot stays busy through the cycle in which the trailer is taken
+    function void release_oldest();
+      ref_event ev = busy.pop_front();
+      pending_release.push_back(ev.slot);
+      event_counter[EC_TRAILERS]++;
+    endfunction
+
+    function void begin_cycle();
+      while (pending_release.size() > 0) slot_event[pending_release.pop_front()] = null;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // LAYER BEATS
+    // ------------------------------------------------------------------------
+    function void beat(longint now, int layer, logic [1:0] kind, logic [31:0] data, logic last);
+      if (kind == BEAT_HEADER) begin
+        header(now, layer, data);
+        return;
+      end
+      case (mode[layer])
+        LAYER_OUTSIDE: count(layer, LC_OUTSIDE);
+        LAYER_ABORTED: count(layer, LC_LATE_BEAT);
+        LAYER_INSIDE: inside_beat(now, layer, kind, data, last);
+        default: ;
+      endcase
+    endfunction
+
+    local function void bad_beat(ref_event ev, int layer);
+      ev.bad[layer] = 1;
+      ev.status[ST_LINK_ERROR] = 1;
+      count(layer, LC_BAD_BEAT);
+    endfunction
+
+    local function void inside_beat(longint now, int layer, logic [1:0] kind, logic [31:0] data,
+                                    logic last);
+      ref_event ev = layer_event[layer];
+      case (kind)
+        BEAT_STUB: begin
+          if (ev.saw_count[layer] || last) begin
+            bad_beat(ev, layer);
+          end else begin
+            ev.stub_count[layer]++;
+            ev.crc[layer] = crc_update(ev.crc[layer], data);
+            if (ev.words[layer].size() < MAX_STUBS) begin
+              ev.words[layer].push_back(data);
+            end else if (!ev.overlong[layer]) begin
+              ev.overlong[layer] = 1;
+              ev.status[ST_OVERLONG] = 1;
+              count(layer, LC_OVERLONG);
+            end
+          end
+        end
+        BEAT_COUNT: begin
+          if (ev.saw_count[layer] || last) begin
+            bad_beat(ev, layer);
+          end else begin
+            ev.saw_count[layer] = 1;
+            ev.count_value[layer] = int'(data[15:0]);
+            ev.crc[layer] = crc_update(ev.crc[layer], data);
+          end
+        end
+        default: begin
+          if (!ev.saw_count[layer] || !last) begin
+            bad_beat(ev, layer);
+          end else begin
+            ev.count_ok[layer] = ev.count_value[layer] == ev.stub_count[layer];
+            ev.crc_ok[layer]   = data == crc_final(ev.crc[layer]);
+            if (!ev.count_ok[layer]) count(layer, LC_COUNT);
+            if (!ev.crc_ok[layer]) count(layer, LC_CRC);
+            if (!ev.count_ok[layer] || !ev.crc_ok[layer]) ev.status[ST_LINK_ERROR] = 1;
+            ev.left[layer] = 1;
+            ev.by_trailer[layer] = 1;
+            ev.any_trailer = 1;
+            ev.last_trailer_cycle = now;
+            mode[layer] = LAYER_OUTSIDE;
+            layer_event[layer] = null;
+            check_close(ev);
+          end
+        end
+      endcase
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // HEADER RULES
+    // ------------------------------------------------------------------------
+    local function void join_layer(ref_event ev, int layer, logic [31:0] header, bit mismatch);
+      ev.joined[layer] = 1;
+      ev.entered_id[layer] = header[15:0];
+      ev.joined_count++;
+      ev.saw_count[layer] = 0;
+      ev.stub_count[layer] = 0;
+      ev.crc[layer] = crc_update(CRC_INIT, header);
+      mode[layer] = LAYER_INSIDE;
+      layer_event[layer] = ev;
+      last_id[layer] = ev.id;
+      last_id_valid[layer] = 1;
+      if (mismatch) begin
+        ev.mismatch[layer] = 1;
+        ev.status[ST_ID_MISMATCH] = 1;
+        count(layer, LC_ID_MISMATCH);
+      end
+    endfunction
+
+    local function void skip(ref_event ev, int layer, longint now);
+      ev.closed[layer] = 1;
+      skip_count(now, layer);
+    endfunction
+
+    // Skipped events count once per layer and cycle
+    local function void skip_count(longint now, int layer);
+      if (last_skip_cycle[layer] == now) return;
+      last_skip_cycle[layer] = now;
+      count(layer, LC_SKIPPED);
+    endfunction
+
+    local function void check_close(ref_event ev);
+      if (!ev.input_open) return;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (ev.snap.dead[layer]) continue;
+        if (!((ev.joined[layer] && ev.left[layer]) || ev.closed[layer])) return;
+      end
+      ev.input_open = 0;
+      remove_open(ev);
+      compute(ev);
+    endfunction
+
+    local function bit stale(longint now, int layer, logic [15:0] id);
+      if (last_id_valid[layer] && id == last_id[layer]) return 1;
+      if (last_open_valid && now - last_open_cycle < STALE_WINDOW
+          && 16'(last_open_id - id) <= 16'(STALE_DEPTH)) begin
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    local function void open_event(longint now, int layer, logic [31:0] header, bit jump);
+      logic [15:0] id = header[15:0];
+      bit refuse = !regs.run || slot_event[next_slot] != null;
+      ref_event ev;
+      if (refused_valid && id == last_refused) refuse = 1;
+      if (refuse) begin
+        count(layer, LC_REFUSED);
+        if (!refused_valid || id != last_refused) event_counter[EC_REFUSED]++;
+        mode[layer] = LAYER_DROPPING;
+        layer_event[layer] = null;
+        expected = id + 16'd1;
+        expected_valid = 1;
+        last_refused = id;
+        refused_valid = 1;
+        log_rule(RULE_REFUSED, layer);
+        return;
+      end
+      ev = new(serial++);
+      ev.slot = next_slot;
+      next_slot = (next_slot + 1) % SLOTS;
+      slot_event[ev.slot] = ev;
+      ev.id = id;
+      ev.t_open = now;
+      ev.snap = regs;
+      ev.jump = jump;
+      ev.expected_before_jump = expected;
+      ev.opening_layer = layer;
+      ev.input_open = 1;
+      if (jump) begin
+        ev.status[ST_ID_JUMP] = 1;
+        event_counter[EC_ID_JUMP]++;
+      end
+      open_events.push_back(ev);
+      busy.push_back(ev);
+      all_events.push_back(ev);
+      expected = id + 16'd1;
+      expected_valid = 1;
+      last_open_valid = 1;
+      last_open_id = id;
+      last_open_cycle = now;
+      event_counter[EC_ACCEPTED]++;
+      join_layer(ev, layer, header, 0);
+      check_close(ev);
+    endfunction
+
+    function void header(longint now, int layer, logic [31:0] data);
+      logic [15:0] id = data[15:0];
+      ref_event ev;
+      ref_event awaiting[$];
+
+      // Rule 0
+      if (regs.dead[layer]) begin
+        count(layer, LC_DEAD_HEADER);
+        mode[layer] = LAYER_DROPPING;
+        log_rule(RULE_DEAD, layer);
+        return;
+      end
+
+      // Rule 1
+      if (mode[layer] == LAYER_INSIDE) begin
+        ev = layer_event[layer];
+        if (id == ev.id || id == ev.entered_id[layer]) begin
+          count(layer, LC_DUP_HEADER);
+          log_rule(RULE_DUPLICATE, layer);
+          return;
+        end
+        ev.left[layer] = 1;
+        ev.status[ST_LINK_ERROR] = 1;
+        count(layer, LC_MISSING_TRAILER);
+        mode[layer] = LAYER_OUTSIDE;
+        layer_event[layer] = null;
+        log_rule(RULE_LEAVE, layer);
+        check_close(ev);
+      end
+
+      foreach (open_events[i]) if (open_events[i].awaits(layer)) awaiting.push_back(open_events[i]);
+
+      // Rule 2
+      foreach (awaiting[i]) begin
+        if (awaiting[i].id == id) begin
+          for (int older = 0; older < i; older++) skip(awaiting[older], layer, now);
+          join_layer(awaiting[i], layer, data, 0);
+          log_rule(RULE_JOIN, layer);
+          for (int older = 0; older < i; older++) check_close(awaiting[older]);
+          return;
+        end
+      end
+
+      // Rule 3
+      if (open_events.size() > 0) begin
+        ev = open_events[$];
+        if (ev.jump && ev.joined_count == 1 && ev.awaits(
+                layer
+            ) && id == ev.expected_before_jump) begin
+          int opener = ev.opening_layer;
+          ev.id = id;
+          ev.jump = 0;
+          ev.status[ST_ID_JUMP] = 0;
+          ev.mismatch[opener] = 1;
+          ev.status[ST_ID_MISMATCH] = 1;
+          layer_uncertain[opener][LC_ID_MISMATCH] = 1;
+          event_uncertain[EC_ID_JUMP] = 1;
+          last_id[opener] = id;
+          expected = id + 16'd1;
+          last_open_id = id;
+          join_layer(ev, layer, data, 0);
+          log_rule(RULE_RESTORE, layer);
+          return;
+        end
+      end
+
+      // Rule 4
+      if (stale(now, layer, id)) begin
+        count(layer, LC_STALE);
+        mode[layer] = LAYER_DROPPING;
+        log_rule(RULE_STALE, layer);
+        return;
+      end
+
+      // Rule 5
+      if (!expected_valid || id == expected) begin
+        if (!(awaiting.size() > 0 && last_open_valid && now - last_open_cycle < NEXT_GUARD)) begin
+          foreach (awaiting[i]) skip(awaiting[i], layer, now);
+          log_rule(RULE_NEXT, layer);
+          open_event(now, layer, data, 0);
+          foreach (awaiting[i]) check_close(awaiting[i]);
+          return;
+        end
+      end
+
+      // Rule 6
+      if (awaiting.size() > 0) begin
+        join_layer(awaiting[0], layer, data, 1);
+        log_rule(RULE_CORRUPTED, layer);
+        return;
+      end
+
+      // Rule 7
+      log_rule(RULE_JUMP, layer);
+      open_event(now, layer, data, 1);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // DATA PATH
+    // ------------------------------------------------------------------------
+    local function void used_superstrips(logic [11:0] word, ref int list[$]);
+      int ss = int'(word[9:0]);
+      list.delete();
+      case (word[11:10])
+        2'd0: list.push_back(ss);
+        2'd1: begin
+          list.push_back(ss & ~1);
+          list.push_back(ss | 1);
+        end
+        2'd2: for (int i = 0; i < 4; i++) list.push_back((ss & ~3) + i);
+        default: ;
+      endcase
+    endfunction
+
+    local function longint sat18(longint value);
+      if (value > FIT_MAX) return FIT_MAX;
+      if (value < FIT_MIN) return FIT_MIN;
+      return value;
+    endfunction
+
+    function void fit(stream_item item, regs_t snap);
+      longint x[FIT_COORDS];
+      longint v[FIT_ROWS];
+      longint chi2 = 0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        x[2*layer]   = item.present[layer] ? longint'(item.phi[layer]) : 0;
+        x[2*layer+1] = item.present[layer] ? longint'(item.z[layer]) : 0;
+      end
+      for (int row = 0; row < FIT_ROWS; row++) begin
+        longint acc;
+        for (int group = 0; group < FIT_GROUPS; group++) begin
+          if (!tables.const_known[item.set][row][group]) begin
+            problems.push_back(
+                $sformatf(
+                "fit constants of set %0d row %0d group %0d not loaded", item.set, row, group));
+          end
+        end
+        acc = tables.offset[item.set][row];
+        for (int j = 0; j < FIT_COORDS; j++) acc += tables.coef[item.set][row][j] * x[j];
+        v[row] = sat18((acc + FIT_ROUND) >>> FIT_SHIFT);
+      end
+      for (int k = 0; k < FIT_PARAMS; k++) item.param[k] = v[k];
+      for (int k = 0; k < CHI_TERMS; k++) chi2 += v[FIT_PARAMS+k] * v[FIT_PARAMS+k];
+      item.chi2 = chi2 > CHI2_MAX ? CHI2_MAX : chi2;
+      item.pass = item.chi2 <= longint'(snap.chi2_cut);
+    endfunction
+
+    local function int shared_stubs(stream_item a, stream_item b);
+      int shared = 0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (a.present[layer] && b.present[layer] && a.stub[layer] == b.stub[layer]) shared++;
+      end
+      return shared;
+    endfunction
+
+    // Odometer over the given layers, highest layer fastest
+    local function void enumerate(stream_item road, logic [5:0] use_layers, int set, bit left_out,
+                                  ref ref_stub usable[LAYERS][$], ref stream_item order[$],
+                                  input int limit);
+      int position[LAYERS];
+      int layers[$];
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        position[layer] = 0;
+        if (use_layers[layer]) layers.push_back(layer);
+      end
+      while (order.size() < limit) begin
+        int digit;
+        stream_item item = new();
+        item.road = road.road;
+        item.set = set;
+        item.left_out = left_out;
+        item.present = use_layers;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          item.stub[layer] = 0;
+          item.phi[layer] = 0;
+          item.z[layer] = 0;
+          if (use_layers[layer]) begin
+            ref_stub stub = usable[layer][position[layer]];
+            item.stub[layer] = stub.number;
+            item.phi[layer] = stub.phi;
+            item.z[layer] = stub.z;
+          end
+        end
+        order.push_back(item);
+        digit = layers.size() - 1;
+        while (digit >= 0) begin
+          position[layers[digit]]++;
+          if (position[layers[digit]] < usable[layers[digit]].size()) break;
+          position[layers[digit]] = 0;
+          digit--;
+        end
+        if (digit < 0) break;
+      end
+    endfunction
+
+    function void compute(ref_event ev);
+      ref_stub stored[LAYERS][$];
+      bit present_ss[LAYERS][SUPERSTRIPS];
+      logic [5:0] live;
+      logic [5:0] valid;
+      bit full_passed[int];
+      int threshold;
+      bit road_comb_cap = 0;
+
+      if (ev.computed || ev.flushed) return;
+      ev.computed = 1;
+
+      // Validity
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        live[layer] = !ev.snap.dead[layer];
+        valid[layer] = live[layer] && ev.joined[layer] && ev.by_trailer[layer] && !ev.bad[layer]
+            && ev.count_ok[layer] && ev.crc_ok[layer] && !ev.mismatch[layer];
+      end
+      ev.valid_mask   = valid;
+      ev.invalid_mask = live & ~valid;
+
+      // Superstrips, hot strips, duplicates, superstrip cap
+      foreach (present_ss[layer, ss]) present_ss[layer][ss] = 0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        int ss_count[int];
+        bit seen[logic [31:0]];
+        if (!ev.joined[layer]) continue;
+        foreach (ev.words[layer][i]) begin
+          logic [31:0] word = ev.words[layer][i];
+          int key = layer * MODULES + int'(word[31:20]);
+          int ss;
+          int phi;
+          int z;
+          if (!tables.module_map.exists(key)) begin
+            problems.push_back(
+                $sformatf(
+                "stub 0x%08h on layer %0d uses a module map entry never loaded", word, layer));
+            continue;
+          end
+          if (!map_stub(tables.module_map[key], word, ss, phi, z)) begin
+            count(layer, LC_SECTOR);
+            continue;
+          end
+          if (!tables.hot_known[layer][ss/HOT_WORD_W]) begin
+            problems.push_back($sformatf("hot-strip mask of layer %0d never loaded", layer));
+          end
+          if (tables.hot_strip(layer, ss)) begin
+            count(layer, LC_HOT);
+            continue;
+          end
+          if (seen.exists(word)) begin
+            count(layer, LC_DUP_STUB);
+            continue;
+          end
+          seen[word] = 1;
+          if (!ss_count.exists(ss)) ss_count[ss] = 0;
+          if (ss_count[ss] >= SS_CAP) begin
+            count(layer, LC_SS_CAP);
+            ev.status[ST_SS_CAP] = 1;
+            continue;
+          end
+          ss_count[ss]++;
+          begin
+            ref_stub stub = new(stored[layer].size(), ss, phi, z);
+            stored[layer].push_back(stub);
+          end
+          if (valid[layer]) present_ss[layer][ss] = 1;
+        end
+      end
+
+      // Matching and roads
+      ev.flags_set = 0;
+      foreach (tables.pattern[road]) begin
+        logic [72:0] pattern = tables.pattern[road];
+        logic [5:0] matched = '0;
+        logic [5:0] care = '0;
+        int hits = 0;
+        if (!pattern[72]) continue;
+        if (!ev.snap.bank_enable[road/patterns_per_bank]) continue;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          logic [11:0] word = pattern[12*layer+:12];
+          int list[$];
+          care[layer] = valid[layer] || stored[layer].size() == 0 || word[11:10] == 2'd3;
+          if (word[11:10] == 2'd3) begin
+            matched[layer] = 1;
+          end else if (valid[layer]) begin
+            used_superstrips(word, list);
+            foreach (list[i]) if (present_ss[layer][list[i]]) matched[layer] = 1;
+          end
+          if (matched[layer] && valid[layer]) hits++;
+        end
+        if (hits < int'(ev.snap.majority)) continue;
+        ev.flags_set++;
+        if (ev.roads.size() < ROAD_CAP) begin
+          stream_item item = new();
+          item.slot = ev.slot;
+          item.road = road;
+          item.matched = matched;
+          ev.roads.push_back(item);
+          ev.road_care.push_back(care);
+        end
+      end
+      if (ev.flags_set > ROAD_CAP) begin
+        ev.status[ST_ROAD_CAP] = 1;
+        event_counter[EC_ROAD_CAP]++;
+      end
+
+      // Combinations
+      ev.granted = 0;
+      ev.unfittable = 0;
+      ev.roads_at_cap = 0;
+      foreach (ev.roads[r]) begin
+        stream_item road = ev.roads[r];
+        logic [72:0] pattern = tables.pattern[road.road];
+        ref_stub usable[LAYERS][$];
+        longint counted[LAYERS];
+        logic [5:0] present = '0;
+        int missing = 0;
+        int missing_layer = 0;
+        longint total;
+        int wanted;
+        int take;
+        stream_item order[$];
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          logic [11:0] word = pattern[12*layer+:12];
+          int list[$];
+          int found = 0;
+          counted[layer] = 0;
+          if (!ev.snap.dead[layer] && valid[layer] && word[11:10] != 2'd3) begin
+            used_superstrips(word, list);
+            foreach (list[i]) begin
+              for (int s = stored[layer].size() - 1; s >= 0; s--) begin
+                if (stored[layer][s].ss == list[i]) begin
+                  if (found < USABLE_STUBS) usable[layer].push_back(stored[layer][s]);
+                  found++;
+                end
+              end
+            end
+          end
+          if (found == 0) begin
+            missing++;
+            missing_layer = layer;
+          end else begin
+            present[layer] = 1;
+            counted[layer] = found > COUNTED_STUBS ? COUNTED_STUBS : found;
+          end
+        end
+        if (missing >= 2) begin
+          ev.unfittable++;
+          continue;
+        end
+        total = 1;
+        for (int layer = 0; layer < LAYERS; layer++) if (present[layer]) total *= counted[layer];
+        if (missing == 0 && ev.snap.majority < 6) begin
+          for (int out = 0; out < LAYERS; out++) begin
+            longint product = 1;
+            for (int layer = 0; layer < LAYERS; layer++) begin
+              if (layer != out) product *= counted[layer];
+            end
+            total += product;
+          end
+        end
+        wanted = total > ROAD_COMB_CAP ? ROAD_COMB_CAP : int'(total);
+        if (total > ROAD_COMB_CAP) begin
+          road_comb_cap = 1;
+          ev.roads_at_cap++;
+        end
+        enumerate(road, present, missing == 0 ? 0 : 1 + missing_layer, 0, usable, order, wanted);
+        if (missing == 0 && ev.snap.majority < 6) begin
+          for (int out = 0; out < LAYERS; out++) begin
+            enumerate(road, present & ~(6'd1 << out), 1 + out, 1, usable, order, wanted);
+          end
+        end
+        take = wanted;
+        if (ev.granted + take > comb_cap) begin
+          take = comb_cap - ev.granted;
+          ev.status[ST_COMB_CAP] = 1;
+        end
+        for (int i = 0; i < take; i++) begin
+          stream_item item = order[i];
+          item.slot  = ev.slot;
+          item.index = i;
+          item.lane  = (ev.granted + i) % lanes;
+          fit(item, ev.snap);
+          ev.combs.push_back(item);
+        end
+        ev.granted += take;
+      end
+      if (road_comb_cap) ev.status[ST_ROAD_COMB_CAP] = 1;
+      if (ev.status[ST_COMB_CAP]) event_counter[EC_COMB_CAP]++;
+      event_counter[EC_ROAD_COMB_CAP] += ev.roads_at_cap;
+      event_counter[EC_UNFITTABLE] += ev.unfittable;
+
+      // Duplicate removal
+      threshold = int'(ev.snap.dup_threshold);
+      foreach (ev.combs[c]) begin
+        stream_item track = ev.combs[c];
+        bit drop = 0;
+        if (!track.pass) continue;
+        if (!track.left_out) full_passed[track.road] = 1;
+        else if (full_passed.exists(track.road)) continue;
+        if (threshold != 0) begin
+          foreach (ev.kept[k]) begin
+            if (shared_stubs(ev.kept[k], track) >= threshold && ev.kept[k].chi2 <= track.chi2) begin
+              drop = 1;
+            end
+          end
+          if (drop) continue;
+          for (int k = ev.kept.size() - 1; k >= 0; k--) begin
+            if (shared_stubs(ev.kept[k], track) >= threshold) ev.kept.delete(k);
+          end
+        end
+        if (ev.kept.size() >= TRACK_CAP) begin
+          ev.status[ST_TRACK_CAP] = 1;
+          continue;
+        end
+        ev.kept.push_back(track);
+      end
+      if (ev.status[ST_TRACK_CAP]) event_counter[EC_TRACK_CAP]++;
+
+      // Records
+      foreach (ev.kept[k]) begin
+        stream_item track = ev.kept[k];
+        ev.records.push_back({10'd0, 18'(track.param[2]), 18'(track.param[1]), 18'(track.param[0])
+                             });
+        ev.records.push_back({
+                             7'd0,
+                             3'(track.set),
+                             4'(track.index),
+                             14'(track.road),
+                             18'(track.chi2),
+                             18'(track.param[3])
+                             });
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,150 @@
+// Top-level testbench of Etsch-AM: drivers, reference model and scoreboard around eam_top.
+module tb_eam_top;
+  import eam_tb_pkg::*;
+  import eam_tb_env_pkg::*;
+  import eam_tb_tests_pkg::*;
+
+  parameter int BANKS = 16;
+  parameter int PATTERNS_PER_BANK = 1024;
+  parameter int LANES = 4;
+  parameter int COMB_CAP = 512;
+  parameter string TEST = "top_one_track";  // +TEST=name overrides
+
+  // ==========================================================================
+  // CLOCK AND PORTS
+  // ==========================================================================
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  eam_tb_if port_if (.clk(clk));
+
+  initial begin
+    port_if.rst_n = 1'b0;
+    port_if.stub_tvalid = '0;
+    port_if.stub_tdata = '0;
+    port_if.stub_tuser = '0;
+    port_if.stub_tlast = '0;
+    port_if.trk_tready = 1'b0;
+    port_if.ld_tvalid = 1'b0;
+    port_if.ld_tdata = '0;
+    port_if.ld_tlast = 1'b0;
+    port_if.axil_awvalid = 1'b0;
+    port_if.axil_awaddr = '0;
+    port_if.axil_awprot = '0;
+    port_if.axil_wvalid = 1'b0;
+    port_if.axil_wdata = '0;
+    port_if.axil_wstrb = '0;
+    port_if.axil_bready = 1'b0;
+    port_if.axil_arvalid = 1'b0;
+    port_if.axil_araddr = '0;
+    port_if.axil_arprot = '0;
+    port_if.axil_rready = 1'b0;
+  end
+
+  // ==========================================================================
+  // DESIGN
+  // ==========================================================================
+  eam_top #(
+      .BANKS(BANKS),
+      .PATTERNS_PER_BANK(PATTERNS_PER_BANK),
+      .LANES(LANES),
+      .COMB_CAP(COMB_CAP)
+  ) dut (
+      .i_clk(clk),
+      .i_rst_n(port_if.rst_n),
+      .i_stub_tvalid(port_if.stub_tvalid),
+      .o_stub_tready(port_if.stub_tready),
+      .i_stub_tdata(port_if.stub_tdata),
+      .i_stub_tuser(port_if.stub_tuser),
+      .i_stub_tlast(port_if.stub_tlast),
+      .o_trk_tvalid(port_if.trk_tvalid),
+      .i_trk_tready(port_if.trk_tready),
+      .o_trk_tdata(port_if.trk_tdata),
+      .o_trk_tuser(port_if.trk_tuser),
+      .o_trk_tlast(port_if.trk_tlast),
+      .i_ld_tvalid(port_if.ld_tvalid),
+      .o_ld_tready(port_if.ld_tready),
+      .i_ld_tdata(port_if.ld_tdata),
+      .i_ld_tlast(port_if.ld_tlast),
+      .i_axil_awvalid(port_if.axil_awvalid),
+      .o_axil_awready(port_if.axil_awready),
+      .i_axil_awaddr(port_if.axil_awaddr),
+      .i_axil_awprot(port_if.axil_awprot),
+      .i_axil_wvalid(port_if.axil_wvalid),
+      .o_axil_wready(port_if.axil_wready),
+      .i_axil_wdata(port_if.axil_wdata),
+      .i_axil_wstrb(port_if.axil_wstrb),
+      .o_axil_bvalid(port_if.axil_bvalid),
+      .i_axil_bready(port_if.axil_bready),
+      .o_axil_bresp(port_if.axil_bresp),
+      .i_axil_arvalid(port_if.axil_arvalid),
+      .o_axil_arready(port_if.axil_arready),
+      .i_axil_araddr(port_if.axil_araddr),
+      .i_axil_arprot(port_if.axil_arprot),
+      .o_axil_rvalid(port_if.axil_rvalid),
+      .i_axil_rready(port_if.axil_rready),
+      .o_axil_rdata(port_if.axil_rdata),
+      .o_axil_rresp(port_if.axil_rresp)
+  );
+
+  bind eam_top eam_tb_stream_monitor #(
+      .LANES(LANES)
+  ) u_stream_monitor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_road(road),
+      .i_road_valid(road_valid),
+      .i_road_ready(road_ready),
+      .i_comb(comb),
+      .i_fitted(fitted)
+  );
+
+  // ==========================================================================
+  // TEST
+  // ==========================================================================
+  initial begin
+    tb_env   env;
+    tb_tests tests;
+    string   name;
+    if (!$value$plusargs("TEST=%s", name)) name = TEST;
+    $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
+             PATTERNS_PER_BANK, LANES, COMB_CAP);
+    env   = new(port_if, BANKS, PATTERNS_PER_BANK, LANES, COMB_CAP, name);
+    tests = new(env);
+    fork
+      env.run_clock();
+    join_none
+    tests.run(name);
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+  stub_ready_outside_reset :
+  assert property (@(posedge clk) port_if.rst_n |-> port_if.stub_tready == {LAYERS{1'b1}})
+  else begin
+    stream_sink::assertion_failures++;
+    $error("stub TREADY low outside reset");
+  end
+
+  track_beat_held :
+  assert property (@(posedge clk) disable iff (!port_if.rst_n)
+      port_if.trk_tvalid && !port_if.trk_tready |=> port_if.trk_tvalid
+      && $stable(
+      {port_if.trk_tdata, port_if.trk_tuser, port_if.trk_tlast}
+  ))
+  else begin
+    stream_sink::assertion_failures++;
+    $error("track beat changed before it was taken");
+  end
+
+  loader_ready_low_in_reset :
+  assert property (@(posedge clk) !port_if.rst_n && $past(
+      !port_if.rst_n
+  ) |-> !port_if.ld_tready && !port_if.trk_tvalid)
+  else begin
+    stream_sink::assertion_failures++;
+    $error("loader ready or track valid high during reset");
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+-F ../../rtl/eam.f
+-GBANKS=16
+-GPATTERNS_PER_BANK=1024
+-GLANES=4
+-GCOMB_CAP=512
+eam_tb_pkg.sv
+eam_tb_model_pkg.sv
+eam_tb_env_pkg.sv
+eam_tb_tests_pkg.sv
+eam_tb_if.sv
+eam_tb_stream_monitor.sv
+tb_eam_top.sv
