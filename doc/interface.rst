@@ -145,7 +145,9 @@ beat.
 
 The CRC is CRC-32 of IEEE 802.3 in its usual reflected form (initial value
 0xFFFFFFFF, final XOR 0xFFFFFFFF, the same as ``zlib.crc32``). Each beat enters
-as four bytes, least significant byte first.
+as four bytes, least significant byte first. It covers the header that
+started the event, the stub beats before the count and the count beat.
+Duplicate headers and dropped framing errors are not part of it.
 
 Framing
 ~~~~~~~
@@ -229,7 +231,8 @@ header that reaches rule 5 after reset is taken as carrying the expected ID,
 so the first event opens without the ID-jump bit.
 
 A restore also makes the restored ID the last opened ID and the opening
-layer's last ID.
+layer's last ID. It counts an ID mismatch on the opening layer, and the ID
+jump counted at the opening stays counted.
 
 The window of rule 4 lets a layer that resends its event, or a late layer
 after a flush, be dropped without losing later events. A real jump backwards
@@ -373,7 +376,8 @@ event, and yields no combinations.
 
 The road ID is ``bank * PATTERNS_PER_BANK + index``. Roads are reported in
 ascending road ID, each with its matched-layer mask (all six layers, enabled
-or not). At most 256 roads are reported per event. If more flags are set, the
+or not). The mask bits of a layer that is invalid for the event are not
+specified. At most 256 roads are reported per event. If more flags are set, the
 first 256 are reported and the road-cap status bit is set.
 
 Combinations
@@ -569,8 +573,10 @@ Soft flush
 ~~~~~~~~~~
 
 A write of 1 to the flush bit ends the work on every busy event whose output
-has not started. Each such event sends its trailer when due, with the flushed
-bit, no records and no deadline bits. The input of every busy event closes, so
+has not started. Each such event sends its trailer when due, with its event
+ID, the flushed bit, no records, a track count of zero and no deadline bits.
+Its other counts, invalid-layer mask and status bits show how far the event
+had come and are not specified. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
 leave it, and their beats up to the next header are late beats. Tables, registers, counters
 and the ID state keep their values.
