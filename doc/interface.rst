@@ -540,7 +540,9 @@ refused.
 
 With the default registers and one event every 144 cycles, every trailer
 leaves exactly at ``T_open + 576``, which is within 600 cycles of the event's
-last input trailer, at every cap.
+last input trailer, at every cap. An output latency below the stage deadlines
+gives no such guarantee: a trailer waits for its event's records, and if it
+cannot be presented in its due cycle it is late.
 
 Deadlines
 ~~~~~~~~~
@@ -578,7 +580,8 @@ ID, the flushed bit, no records, a track count of zero and no deadline bits.
 Its other counts, invalid-layer mask and status bits show how far the event
 had come and are not specified. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
-leave it, and their beats up to the next header are late beats. Tables, registers, counters
+leave it, and their beats up to the next header are late beats. A flush
+counts no missing trailer and no skipped event. Tables, registers, counters
 and the ID state keep their values.
 
 Loader
@@ -638,7 +641,9 @@ when DATA0 to DATA2 hold the entry, with unused bits zero. One readback is in
 flight at a time, so a second write to READBACK_ADDR waits (its B response is
 held) until the first has its data. An address outside the build reads back as
 zero. Patterns read back
-from the copy that comb uses. If a loader write and a readback meet on one
+from the copy that comb uses, with the loaded bit as the loader last wrote it.
+Reset clears the banks' loaded bits only, so after a reset a pattern can read
+back as loaded and still match nothing until it is written again. If a loader write and a readback meet on one
 entry in one cycle, the readback returns the value before the write.
 
 Registers
