@@ -124,6 +124,9 @@ module eam_evt_mgr
   logic [SLOTS-1:0] input_closed_r, input_closed_nxt;
   logic [SLOTS-1:0] input_due_r, input_due_nxt;  // age has reached the input deadline
 
+  // Headers decided in the last cycles that were not duplicates, newest in bit 1
+  logic [LAYERS-1:0][CLOSE_FRAMES-1:1] restart_r, restart_nxt;
+
   // Registered outputs
   hdr_rsp_t [LAYERS-1:0] rsp_r, rsp_nxt;
   logic [LAYERS-1:0] layer_abort_r, layer_abort_nxt;
@@ -153,6 +156,9 @@ module eam_evt_mgr
   logic [SLOT_W-1:0] target;
   logic [SLOT_W-1:0] restore_slot;
   logic [LAYER_W-1:0] opener;
+  logic [LAYERS-1:0] trailer_valid;
+  logic [LAYERS-1:0] trailer_good;
+  logic [LAYERS-1:0] trailer_overlong;
   logic leave;
   logic decided;
   logic do_open;
@@ -242,6 +248,36 @@ module eam_evt_mgr
   end
 
   // ==========================================================================
+  // TRAILER FRAMES
+  // ==========================================================================
+  // A close left link_rx before the headers just ahead of it were decided. Those decisions
+  // were made here in the last cycles, so the newest of them that was not a duplicate picks
+  // the frame whose verdict applies.
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      trailer_valid[layer] = close_s2_r[layer].valid[0];
+      trailer_good[layer] = close_s2_r[layer].good[0];
+      trailer_overlong[layer] = close_s2_r[layer].overlong[0];
+      for (int frame = CLOSE_FRAMES - 1; frame >= 1; frame--) begin
+        if (restart_r[layer][frame]) begin
+          trailer_valid[layer] = close_s2_r[layer].valid[frame];
+          trailer_good[layer] = close_s2_r[layer].good[frame];
+          trailer_overlong[layer] = close_s2_r[layer].overlong[frame];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      restart_nxt[layer] = {
+        restart_r[layer][CLOSE_FRAMES-2:1],
+        rsp_nxt[layer].valid && rsp_nxt[layer].action != HDR_DUPLICATE
+      };
+    end
+  end
+
+  // ==========================================================================
   // SLOT TABLE UPDATE
   // ==========================================================================
   always_comb begin
@@ -323,14 +359,14 @@ module eam_evt_mgr
     // Trailers
     for (int layer = 0; layer < LAYERS; layer++) begin
       current = layer_slot_r[layer];
-      if (close_s2_r[layer].valid && in_event_r[layer]) begin
+      if (trailer_valid[layer] && in_event_r[layer]) begin
         in_event_nxt[layer] = 1'b0;
         done_nxt[current][layer] = 1'b1;
-        good_nxt[current][layer] = close_s2_r[layer].good;
-        if (!close_s2_r[layer].good) begin
+        good_nxt[current][layer] = trailer_good[layer];
+        if (!trailer_good[layer]) begin
           status_nxt[current][ST_LINK_ERROR] = 1'b1;
         end
-        if (close_s2_r[layer].overlong) begin
+        if (trailer_overlong[layer]) begin
           status_nxt[current][ST_OVERLONG] = 1'b1;
         end
       end
@@ -651,6 +687,7 @@ module eam_evt_mgr
       input_closed_r <= '0;
       input_due_r <= '0;
       rsp_r <= '0;
+      restart_r <= '0;
       layer_abort_r <= '0;
       layer_strobe_r <= '0;
       event_strobe_r <= '0;
@@ -695,6 +732,7 @@ module eam_evt_mgr
       input_closed_r <= input_closed_nxt;
       input_due_r <= input_due_nxt;
       rsp_r <= rsp_nxt;
+      restart_r <= restart_nxt;
       layer_abort_r <= layer_abort_nxt;
       layer_strobe_r <= layer_strobe_nxt;
       event_strobe_r <= event_strobe_nxt;
@@ -763,7 +801,16 @@ module eam_evt_mgr
     // A layer sends one beat per cycle
     a_one_message :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(i_hdr_req[layer].valid && i_close[layer].valid));
+        !(i_hdr_req[layer].valid && |i_close[layer].valid));
+
+    // A close has a verdict for a restarted frame only after that frame's header
+    for (genvar frame = 1; frame < CLOSE_FRAMES; frame++) begin : g_frame_checks
+      a_frame_after_header :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_close[layer].valid[frame] |-> $past(
+          i_hdr_req[layer].valid, frame
+      ));
+    end
 
     // A layer inside an event is joined to a busy slot whose input it holds open
     a_layer_in_busy_slot :

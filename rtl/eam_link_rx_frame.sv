@@ -18,8 +18,9 @@ module eam_link_rx_frame
 
   // A header may turn out a duplicate, which leaves the current frame untouched. Until
   // its decision returns, every header keeps a frame of its own beside the frame it
-  // would replace, and each beat updates all of them. A CRC beat is judged against
-  // the newest frame, and every frame follows the close that was sent.
+  // would replace, and each beat updates all of them. A CRC beat is judged in each of
+  // these frames and the close carries every verdict. evt_mgr and the decision point
+  // below pick the verdict of the frame that the header decisions leave in place.
 
   // ==========================================================================
   // SIGNALS
@@ -28,14 +29,13 @@ module eam_link_rx_frame
   logic is_header;
   logic [PENDING:1] pending;
 
-  beat_t [PENDING:1] pipe_r;
-  beat_t [PENDING:1] pipe_nxt;
+  pipe_beat_t [PENDING:1] pipe_r;
+  pipe_beat_t [PENDING:1] pipe_nxt;
   frame_ctx_t [PENDING:1] header_ctx_r;
   frame_ctx_t [PENDING:1] header_ctx_nxt;
   frame_ctx_t base_r;
   frame_ctx_t base_nxt;
   frame_ctx_t base_decided;
-  frame_ctx_t newest;
   frame_ctx_t fresh;
 
   // Frames that see this beat: the decided one first, then headers 1 to PENDING - 1
@@ -44,9 +44,16 @@ module eam_link_rx_frame
   logic [PENDING-1:0][CRC_W-1:0] live_crc;
   logic [CRC_W-1:0] fresh_crc;
 
-  logic close_valid;
-  logic crc_ok;
-  logic unused_newest;
+  // Verdicts of a CRC beat, frame 0 the decided one and frame k that of the header k cycles back
+  logic [PENDING-1:0] frame_open;
+  logic [PENDING-1:0] close_valid;
+  verdict_t [PENDING-1:0] verdict;
+
+  // Headers decided in the last cycles that were not duplicates, newest in bit 1
+  logic [PENDING-1:1] restart_r;
+  logic [PENDING-1:1] restart_nxt;
+  verdict_t decide_verdict;
+  logic unused_stubs;
 
   assign kind = beat_type_e'(i_tuser);
   assign is_header = kind == BEAT_HEADER;
@@ -77,29 +84,27 @@ module eam_link_rx_frame
     end
   end
 
-  // Youngest pending header wins
-  always_comb begin
-    newest = base_decided;
-    for (int stage = PENDING - 1; stage >= 1; stage--) begin
-      if (pending[stage]) begin
-        newest = header_ctx_r[stage];
-      end
-    end
-  end
-
   // ==========================================================================
   // CLOSE
   // ==========================================================================
-  assign crc_ok = (newest.crc ^ CRC_XOR_OUT) == i_tdata;
-  assign close_valid = i_take && kind == BEAT_CRC && beat_fits(newest.state, kind, i_tlast);
-
-  assign o_close = '{
-          valid: close_valid,
-          good: close_valid && crc_ok && newest.count_ok && !newest.bad,
-          overlong: close_valid && newest.overlong
+  always_comb begin
+    unused_stubs = 1'b0;
+    for (int frame = 0; frame < PENDING; frame++) begin
+      frame_open[frame] = frame == 0 || pending[frame];
+      close_valid[frame] = i_take && kind == BEAT_CRC && frame_open[frame] &&
+          beat_fits(live_ctx[frame].state, kind, i_tlast);
+      verdict[frame] = '{
+          close: close_valid[frame],
+          crc_ok: (live_ctx[frame].crc ^ CRC_XOR_OUT) == i_tdata,
+          count_ok: live_ctx[frame].count_ok
       };
-
-  assign unused_newest = ^newest.stubs;
+      o_close.valid[frame] = close_valid[frame];
+      o_close.good[frame] = close_valid[frame] && verdict[frame].crc_ok
+          && live_ctx[frame].count_ok && !live_ctx[frame].bad;
+      o_close.overlong[frame] = close_valid[frame] && live_ctx[frame].overlong;
+      unused_stubs = unused_stubs ^ (^live_ctx[frame].stubs);
+    end
+  end
 
   assign o_hdr_req = '{valid: i_take && is_header, id: i_tdata[EVENT_ID_W-1:0]};
 
@@ -150,7 +155,7 @@ module eam_link_rx_frame
             end
           end
           BEAT_CRC: begin
-            if (close_valid) begin
+            if (fits) begin
               live_nxt[index].state = FRAME_OUTSIDE;
             end else if (in_frame) begin
               live_nxt[index].bad = 1'b1;
@@ -183,15 +188,7 @@ module eam_link_rx_frame
   // BEAT PIPE
   // ==========================================================================
   always_comb begin
-    pipe_nxt[1] = '{
-        valid: i_take,
-        kind: kind,
-        last: i_tlast,
-        data: i_tdata,
-        close: close_valid,
-        crc_ok: crc_ok,
-        count_ok: newest.count_ok
-    };
+    pipe_nxt[1] = '{valid: i_take, kind: kind, last: i_tlast, data: i_tdata, verdict: verdict};
     for (int stage = 1; stage < PENDING; stage++) begin
       pipe_nxt[stage+1] = pipe_r[stage];
     end
@@ -202,28 +199,57 @@ module eam_link_rx_frame
       base_r <= '0;
       header_ctx_r <= '0;
       pipe_r <= '0;
+      restart_r <= '0;
     end else begin
       base_r <= base_nxt;
       header_ctx_r <= header_ctx_nxt;
       pipe_r <= pipe_nxt;
+      restart_r <= restart_nxt;
     end
   end
 
-  assign o_decide_beat = pipe_r[PENDING];
+  // ==========================================================================
+  // FRAME AT THE DECISION POINT
+  // ==========================================================================
+  // The headers that were pending at a CRC beat are decided in the cycles before it reaches
+  // this point, so the newest of them that was not a duplicate picks the verdict, as in evt_mgr.
+  always_comb begin
+    restart_nxt = {restart_r[PENDING-2:1], pending[PENDING] && !i_duplicate};
+    decide_verdict = pipe_r[PENDING].verdict[0];
+    for (int frame = PENDING - 1; frame >= 1; frame--) begin
+      if (restart_r[frame]) begin
+        decide_verdict = pipe_r[PENDING].verdict[frame];
+      end
+    end
+  end
+
+  assign o_decide_beat = '{
+          valid: pipe_r[PENDING].valid,
+          kind: pipe_r[PENDING].kind,
+          last: pipe_r[PENDING].last,
+          data: pipe_r[PENDING].data,
+          close: decide_verdict.close,
+          crc_ok: decide_verdict.crc_ok,
+          count_ok: decide_verdict.count_ok
+      };
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
   a_req_or_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_req.valid && o_close.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_req.valid && |o_close.valid));
 
   a_close_on_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_close.valid |-> i_tlast);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_close.valid |-> i_tlast);
 
   a_good_only_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_close.good || o_close.overlong) |-> o_close.valid);
+      ((o_close.good | o_close.overlong) & ~o_close.valid) == '0);
+
+  // Frame 1 has seen no count beat yet
+  a_no_close_after_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_close.valid[1]);
 
   a_outside_after_abort :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> base_r.state == FRAME_OUTSIDE);

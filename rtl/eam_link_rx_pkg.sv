@@ -33,7 +33,23 @@ package eam_link_rx_pkg;
     logic bad;
   } frame_ctx_t;
 
-  // A beat on its way to the header decision
+  // A CRC beat judged in one frame
+  typedef struct packed {
+    logic close;  // the beat closes the frame
+    logic crc_ok;
+    logic count_ok;
+  } verdict_t;
+
+  // A beat on its way to the header decision, judged in every frame it may belong to
+  typedef struct packed {
+    logic valid;
+    beat_type_e kind;
+    logic last;
+    logic [STUB_W-1:0] data;
+    verdict_t [CLOSE_FRAMES-1:0] verdict;
+  } pipe_beat_t;
+
+  // A beat at the header decision, judged in its own frame
   typedef struct packed {
     logic valid;
     beat_type_e kind;

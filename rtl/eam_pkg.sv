@@ -340,11 +340,17 @@ package eam_pkg;
     logic [SLOT_W-1:0] slot;
   } hdr_rsp_t;
 
-  // A layer closes its event by a trailer: good when count and CRC are right
+  // A layer closes its event by a trailer: good when count and CRC are right. The CRC beat can
+  // arrive before the headers ahead of it are decided, so the close has a verdict for each frame
+  // it may belong to. Frame k (1 and up) was started by the header k cycles before the close,
+  // and frame 0 is the one decided before them. The newest of those headers that is not a
+  // duplicate picks its frame, and frame 0 applies when there is none.
+  localparam int CLOSE_FRAMES = HDR_LATENCY;
+
   typedef struct packed {
-    logic valid;
-    logic good;
-    logic overlong;  // stubs past the 128 cap were dropped
+    logic [CLOSE_FRAMES-1:0] valid;
+    logic [CLOSE_FRAMES-1:0] good;
+    logic [CLOSE_FRAMES-1:0] overlong;  // stubs past the 128 cap were dropped
   } layer_close_t;
 
   // ==========================================================================

@@ -50,6 +50,7 @@ class evt_model;
   int last_slot[LAYERS];
   int enter_id[LAYERS];
   int last_id[LAYERS];
+  bit restarted[LAYERS][CLOSE_FRAMES];  // header k steps ago that was not a duplicate
 
   longint now;
   batch_t pipe[$];
@@ -91,6 +92,7 @@ class evt_model;
       last_slot[l] = -1;
       enter_id[l] = -1;
       last_id[l] = -1;
+      foreach (restarted[l][k]) restarted[l][k] = 0;
     end
     now = 0;
     pipe.delete();
@@ -307,15 +309,21 @@ class evt_model;
   endfunction
 
   // OTHER INPUTS
+  // The close counts in the frame of the newest header of the last CLOSE_FRAMES - 1 cycles that
+  // was not a duplicate, or in frame 0 without one
   function void close(int l, layer_close_t c);
     int s;
-    if (!in_event[l]) return;
+    int frame = 0;
+    for (int k = CLOSE_FRAMES - 1; k >= 1; k--) begin
+      if (restarted[l][k]) frame = k;
+    end
+    if (!in_event[l] || !c.valid[frame]) return;
     s = layer_slot[l];
     in_event[l] = 0;
     left[s][l] = 1;
-    good[s][l] = c.good;
-    if (!c.good) status[s][ST_LINK_ERROR] = 1;
-    if (c.overlong) status[s][ST_OVERLONG] = 1;
+    good[s][l] = c.good[frame];
+    if (!c.good[frame]) status[s][ST_LINK_ERROR] = 1;
+    if (c.overlong[frame]) status[s][ST_OVERLONG] = 1;
   endfunction
 
   function void abort_layers(int s);
@@ -389,7 +397,7 @@ class evt_model;
   function void release_slot(int s);
     if (!busy[s]) return;
     freed_now[s] = 1;
-    hwm_latency = age(s) > 65535 ? 65535 : age(s);
+    hwm_latency  = age(s) > 65535 ? 65535 : age(s);
     if (flushed[s]) event_strobe[EV_FLUSHED] = 1;
     if (status[s][ST_INPUT_DEADLINE]) event_strobe[EV_INPUT_DEADLINE] = 1;
     busy[s] = 0;
@@ -416,7 +424,7 @@ class evt_model;
     foreach (freed_now[s]) freed_now[s] = 0;
     if (release_delayed) release_slot(release_slot_delayed);
     for (int l = 0; l < LAYERS; l++) begin
-      if (b.close[l].valid) close(l, b.close[l]);
+      close(l, b.close[l]);
     end
     if (b.flush) flush();
     foreach (busy[s]) input_deadline(s);
@@ -425,6 +433,8 @@ class evt_model;
     end
     for (int l = 0; l < LAYERS; l++) begin
       if (b.req[l].valid) header(l, b.req[l].id, b.run, b.active);
+      for (int k = CLOSE_FRAMES - 1; k >= 2; k--) restarted[l][k] = restarted[l][k-1];
+      restarted[l][1] = b.req[l].valid && rsp[l].action != HDR_DUPLICATE;
     end
     report_delayed = rep;
     release_delayed = rel_valid;

@@ -214,8 +214,7 @@ module tb_eam_evt_mgr;
   typedef struct {
     int kind;
     int id;
-    bit good;
-    bit overlong;
+    layer_close_t verdict;
   } beat_t;
   beat_t plan[LAYERS][longint];
 
@@ -246,8 +245,33 @@ module tb_eam_evt_mgr;
     hdr_req[layer] = '{valid: 1'b1, id: 16'(id)};
   endfunction
 
+  // A trailer with no header in the cycles before it has a verdict for frame 0 only
   function automatic void trailer(int layer, bit good = 1, bit overlong = 0);
-    close[layer] = '{valid: 1'b1, good: good, overlong: overlong};
+    close[layer] = '{
+        valid: CLOSE_FRAMES'(1),
+        good: CLOSE_FRAMES'(good),
+        overlong: CLOSE_FRAMES'(overlong)
+    };
+  endfunction
+
+  // Headers presented in the last cycles, bit k for k cycles before the coming edge
+  bit [CLOSE_FRAMES-1:0] recent_hdr[LAYERS];
+
+  always @(posedge clk) begin
+    for (int l = 0; l < LAYERS; l++) begin
+      recent_hdr[l] = {recent_hdr[l][CLOSE_FRAMES-2:0], hdr_req[l].valid && rst_n};
+    end
+  end
+
+  // A trailer judged in several frames. Frames whose header was not sent are left out.
+  function automatic void trailer_frames(int layer, layer_close_t verdict);
+    bit [CLOSE_FRAMES-1:0] sent;
+    sent = {recent_hdr[layer][CLOSE_FRAMES-2:0], 1'b1};
+    close[layer] = '{
+        valid: verdict.valid & sent,
+        good: verdict.good & verdict.valid & sent,
+        overlong: verdict.overlong & verdict.valid & sent
+    };
   endfunction
 
   function automatic void all_hdr(int id, bit [LAYERS-1:0] mask = '1);
@@ -263,7 +287,7 @@ module tb_eam_evt_mgr;
     for (int l = 0; l < LAYERS; l++) begin
       if (plan[l].exists(next)) begin
         if (plan[l][next].kind == 1) hdr(l, plan[l][next].id);
-        if (plan[l][next].kind == 2) trailer(l, plan[l][next].good, plan[l][next].overlong);
+        if (plan[l][next].kind == 2) trailer_frames(l, plan[l][next].verdict);
         plan[l].delete(next);
       end
     end
@@ -459,6 +483,51 @@ module tb_eam_evt_mgr;
     check(slot_status[s100].invalid_layers == 6'b000100, "layer 2 invalid for 100");
     check(input_closed[s100], "100 closed once layer 2 left");
     expect_event(101, 6'b111111, "join after leave");
+    drain();
+  endtask
+
+  // Trailers right behind a header, each with a verdict per frame. A duplicate leaves frame 0
+  // in place, a header that enters selects its own frame.
+  task automatic test_trailer_window();
+    int s300;
+    int s301;
+    do_reset();
+    clear_seen();
+    all_hdr(300);
+    tick(10);
+    hdr(0, 300);
+    tick(2);
+    trailer_frames(0, '{valid: 3'b101, good: 3'b001, overlong: 3'b100});
+    hdr(1, 300);
+    tick();
+    trailer_frames(1, '{valid: 3'b011, good: 3'b001, overlong: 3'b010});
+    hdr(2, 300);
+    tick();
+    hdr(2, 300);
+    tick();
+    trailer_frames(2, '{valid: 3'b111, good: 3'b001, overlong: 3'b110});
+    hdr(3, 301);
+    tick(2);
+    trailer_frames(3, '{valid: 3'b101, good: 3'b100, overlong: 3'b000});
+    hdr(4, 300);
+    tick();
+    hdr(4, 302);
+    tick();
+    trailer_frames(4, '{valid: 3'b101, good: 3'b001, overlong: 3'b000});
+    tick(6);
+    s300 = slot_of(300);
+    s301 = slot_of(301);
+    check(
+        strobe_seen[0][CLS_DUP_HEADER] == 1 && strobe_seen[1][CLS_DUP_HEADER] == 1
+          && strobe_seen[2][CLS_DUP_HEADER] == 2 && strobe_seen[4][CLS_DUP_HEADER] == 1,
+        "window: duplicates counted");
+    check(s300 != NO_EVENT && slot_status[s300].invalid_layers == 6'b111000,
+          "window: layers 0 to 2 left 300 by good trailers, 3 and 4 by headers");
+    check(s300 != NO_EVENT && !slot_status[s300].status[ST_OVERLONG], "window: 300 not overlong");
+    check(s301 != NO_EVENT && slot_status[s301].invalid_layers == 6'b110111,
+          "window: layer 3 left 301 by a good trailer");
+    check(s301 != NO_EVENT && joined[s301][4] && !input_closed[s301],
+          "window: layer 4 joined 301 and is still inside");
     drain();
   endtask
 
@@ -788,6 +857,7 @@ module tb_eam_evt_mgr;
     longint cursor[LAYERS];
     int base_id;
     int id;
+    layer_close_t verdict;
     start   = cycle + 10;
     base_id = $urandom_range(65535);
     foreach (cursor[l]) cursor[l] = cycle + 2;
@@ -803,22 +873,30 @@ module tb_eam_evt_mgr;
         if (dice < 30) continue;  // silent
         if (dice < 60) id = $urandom_range(65535);
         else if (dice < 90) id = (id + $urandom_range(3) - 1 + 65536) % 65536;
-        plan[l][t] = '{kind: 1, id: id, good: 0, overlong: 0};
+        plan[l][t] = '{kind: 1, id: id, verdict: '0};
         cursor[l]  = t;
         if ($urandom_range(99) < 4) begin
           t += $urandom_range(20, 1);
-          plan[l][t] = '{kind: 1, id: id, good: 0, overlong: 0};
+          plan[l][t] = '{kind: 1, id: id, verdict: '0};
           cursor[l]  = t;
         end
         if ($urandom_range(99) >= 5) begin
-          t += 2 + $urandom_range(mode == 1 ? 200 : 130);
-          plan[l][t] = '{
-              kind: 2,
-              id: 0,
-              good: $urandom_range(99) >= 8,
-              overlong: $urandom_range(99) < 4
-          };
-          cursor[l] = t;
+          // Now and then right behind a header, with a verdict per frame
+          t += $urandom_range(
+              99
+          ) < 10 ? $urandom_range(
+              2, 1
+          ) : 2 + $urandom_range(
+              mode == 1 ? 200 : 130
+          );
+          verdict = '0;
+          for (int frame = 0; frame < CLOSE_FRAMES; frame++) begin
+            verdict.valid[frame] = frame == 0 || $urandom_range(99) < 80;
+            verdict.good[frame] = $urandom_range(99) >= 8;
+            verdict.overlong[frame] = $urandom_range(99) < 4;
+          end
+          plan[l][t] = '{kind: 2, id: 0, verdict: verdict};
+          cursor[l]  = t;
         end
       end
     end
@@ -888,6 +966,7 @@ module tb_eam_evt_mgr;
 
     test_basic();
     test_duplicate_leave_join();
+    test_trailer_window();
     test_restore();
     test_next_guard();
     test_stale_and_jump();

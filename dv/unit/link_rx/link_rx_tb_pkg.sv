@@ -95,6 +95,13 @@ package link_rx_tb_pkg;
       frame_words.push_back(items[items.size()-1].data);
     endfunction
 
+    // A header that the decider answers with action. Its upper half differs from the
+    // frame's header, so the CRC tells which header started the frame.
+    function void repeat_header(input bit [15:0] id, input hdr_action_e action = HDR_DUPLICATE,
+                                input int slot = 0);
+      beat(2'(BEAT_HEADER), {16'(id ^ 16'h5A5A), id}, 0, action, slot);
+    endfunction
+
     // A beat of the current frame, covered by its CRC unless it is a bad beat
     function void framed(input bit [1:0] user, input bit [31:0] data, input bit last = 0,
                          input bit covered = 1);
@@ -178,8 +185,8 @@ package link_rx_tb_pkg;
     endfunction
 
     // Replays the frame begun by the header in cycle start over the beats up to cycle
-    // stop - 1, then judges the CRC beat of cycle stop. Later headers are not part of
-    // the frame, and a CRC beat ends it only if a close was sent for it.
+    // stop - 1, then judges the CRC beat of cycle stop. Later headers are duplicates and
+    // not part of the frame.
     function void judge_crc(const ref cycle_item_t items[$], input int start, input int stop);
       bit [31:0] words[$];
       frame_e state = F_STUBS;
@@ -191,7 +198,7 @@ package link_rx_tb_pkg;
       for (int cycle = start + 1; cycle < stop; cycle++) begin
         if (!items[cycle].valid || items[cycle].user == 2'(BEAT_HEADER)) continue;
         if (items[cycle].user == 2'(BEAT_CRC)) begin
-          if (close[cycle].valid) state = F_OUTSIDE;
+          if (fits(state, items[cycle].user, items[cycle].last)) state = F_OUTSIDE;
           else if (state != F_OUTSIDE) bad = 1;
         end else if (fits(state, items[cycle].user, items[cycle].last)) begin
           words.push_back(items[cycle].data);
@@ -217,31 +224,27 @@ package link_rx_tb_pkg;
       end
     endfunction
 
-    // Arrival: header requests, and closes judged against the newest frame
+    // Arrival: header requests
     function void arrive(const ref cycle_item_t items[$], input int cycle);
-      int start = -1;
       if (items[cycle].user == 2'(BEAT_HEADER)) begin
         req[cycle] = '{valid: 1, id: items[cycle].data[15:0]};
-        return;
       end
-      if (items[cycle].user != 2'(BEAT_CRC)) return;
-      for (int back = 1; back < LATENCY && start < 0; back++) begin
-        if (cycle - back >= 0 && items[cycle-back].valid
-            && items[cycle-back].user == 2'(BEAT_HEADER)) begin
-          start = cycle - back;
+    endfunction
+
+    // A CRC beat belongs to the frame of the newest header before it that was not a
+    // duplicate, so it is judged once the headers ahead of it are decided. An abort
+    // between that header's decision and the CRC beat has ended the frame.
+    function void judge(const ref cycle_item_t items[$], input int cycle);
+      int start = -1;
+      for (int back = cycle - 1; back >= 0 && start < 0; back--) begin
+        if (items[back].valid && items[back].user == 2'(BEAT_HEADER)
+            && decided[back] != HDR_DUPLICATE) begin
+          start = back;
         end
       end
-      if (start < 0) begin
-        for (int back = cycle - LATENCY; back >= 0 && start < 0; back--) begin
-          if (items[back].valid && items[back].user == 2'(BEAT_HEADER)
-              && decided[back] != HDR_DUPLICATE) begin
-            start = back;
-          end
-        end
-        if (start < 0) return;
-        for (int when = start + LATENCY; when <= cycle; when++) begin
-          if (aborted[when]) return;
-        end
+      if (start < 0) return;
+      for (int when = start + LATENCY; when <= cycle; when++) begin
+        if (aborted[when]) return;
       end
       judge_crc(items, start, cycle);
     endfunction
@@ -321,6 +324,7 @@ package link_rx_tb_pkg;
       foreach (decided[cycle]) decided[cycle] = HDR_DROP;
       for (int cycle = 0; cycle < cycles + LATENCY; cycle++) begin
         int decision = cycle - LATENCY;
+        int judged = cycle - LATENCY + 1;
         if (decision >= 0 && decision < cycles && items[decision].valid) begin
           decide(items, decision);
         end
@@ -332,6 +336,10 @@ package link_rx_tb_pkg;
         end
         if (cycle < cycles && items[cycle].valid) begin
           arrive(items, cycle);
+        end
+        if (judged >= 0 && judged < cycles && items[judged].valid
+            && items[judged].user == 2'(BEAT_CRC)) begin
+          judge(items, judged);
         end
       end
     endfunction

@@ -149,6 +149,92 @@ package link_rx_tb_stim;
     script.idle(4);
   endfunction
 
+  // Trailers that arrive while the headers ahead of them are still undecided
+  function automatic void trailer_window(script_builder script);
+    bit [31:0] words[$];
+    int mark;
+
+    // Duplicates two beats and one beat before the CRC, and both
+    script.header(16'd120, HDR_ENTER, 0);
+    script.repeat_header(16'd120);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.trailer_crc();
+    script.header(16'd121, HDR_ENTER, 1);
+    script.framed(2'(BEAT_STUB), 32'h7979_0001);
+    script.framed(2'(BEAT_COUNT), 32'd1);
+    script.repeat_header(16'd121);
+    script.trailer_crc();
+    script.header(16'd122, HDR_ENTER, 2);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.repeat_header(16'd122);
+    script.repeat_header(16'd122);
+    script.trailer_crc();
+
+    // A header that enters two beats before the CRC starts the frame it closes
+    script.header(16'd123, HDR_ENTER, 3);
+    script.framed(2'(BEAT_STUB), 32'h7b7b_0001);
+    script.framed(2'(BEAT_COUNT), 32'd1);
+    script.header(16'd124, HDR_ENTER, 4);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.trailer_crc();
+
+    // A header that enters or drops right before the CRC makes it a bad beat
+    script.header(16'd125, HDR_ENTER, 5);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    words = script.frame_words;
+    script.header(16'd126, HDR_ENTER, 6);
+    script.beat(2'(BEAT_CRC), crc32_words(words), 1);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.trailer_crc();
+    script.header(16'd127, HDR_ENTER, 7);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.repeat_header(16'd127, HDR_DROP);
+    script.trailer_crc();
+
+    // A duplicate and an entering header in the window, in both orders
+    script.header(16'd128, HDR_ENTER, 0);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    words = script.frame_words;
+    script.repeat_header(16'd128);
+    script.header(16'd129, HDR_ENTER, 1);
+    script.beat(2'(BEAT_CRC), crc32_words(words), 1);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.trailer_crc();
+    script.header(16'd130, HDR_ENTER, 2);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    words = script.frame_words;
+    script.header(16'd131, HDR_ENTER, 3);
+    script.repeat_header(16'd131);
+    script.beat(2'(BEAT_CRC), crc32_words(words), 1);
+    script.framed(2'(BEAT_COUNT), 32'd0);
+    script.trailer_crc();
+    script.idle(2);
+
+    // Aborts after the header, the count and the duplicate
+    for (int offset = LATENCY; offset < LATENCY + 3; offset++) begin
+      mark = script.now();
+      script.header(16'(132 + offset), HDR_ENTER, 4);
+      script.framed(2'(BEAT_COUNT), 32'd0);
+      script.repeat_header(16'(132 + offset));
+      script.trailer_crc();
+      script.abort_at(mark + offset);
+      script.idle(2);
+    end
+
+    // Aborts around a header that enters two beats before the CRC
+    for (int offset = LATENCY; offset < LATENCY + 3; offset++) begin
+      mark = script.now();
+      script.header(16'(140 + offset), HDR_ENTER, 5);
+      script.framed(2'(BEAT_COUNT), 32'd0);
+      script.header(16'(150 + offset), HDR_ENTER, 6);
+      script.framed(2'(BEAT_COUNT), 32'd0);
+      script.trailer_crc();
+      script.abort_at(mark + offset + 1);
+      script.idle(2);
+    end
+    script.idle(4);
+  endfunction
+
   // 130 stubs: 128 kept, one overlong count, the trailer still good
   function automatic void overlong(script_builder script);
     script.event_beats(16'd60, 130, 0);
@@ -213,7 +299,7 @@ package link_rx_tb_stim;
         3: beats.delete(position);
         4: beats[position].last = !beats[position].last;
         5: beats = beats[0:position-1];
-        6: beats.insert(position, raw(2'(BEAT_HEADER), 32'(id), 0));
+        6: beats.insert(position, raw(2'(BEAT_HEADER), {16'($urandom), id}, 0));
         default: beats.insert(0, raw(2'($urandom_range(1, 3)), $urandom(), 1'($urandom_range(1))));
       endcase
     end

@@ -92,7 +92,7 @@ module tb_eam_link_rx;
       abort   = 1'b0;
       @(negedge clk);
       check(!tready, "tready high in reset");
-      check(!hdr_req.valid && !close.valid, "request or close in reset");
+      check(!hdr_req.valid && close.valid == '0, "request or close in reset");
       if (cycle > 0) begin
         check(!token.valid && strobe == '0, "token or strobe in reset");
       end
@@ -104,6 +104,25 @@ module tb_eam_link_rx;
   endtask
 
   // ==========================================================================
+  // CLOSES
+  // ==========================================================================
+  // The close of cycle x in the frame that the answers to the headers of cycles x - 1 to
+  // x - LATENCY + 1 select: that of the newest header not answered as a duplicate, or the
+  // frame before them
+  function automatic exp_close_t close_in_frame(input layer_close_t sent[], input bit restarted[],
+                                                input int x);
+    int frame = 0;
+    for (int back = LATENCY - 1; back >= 1; back--) begin
+      if (x - back >= 0 && restarted[x-back]) begin
+        frame = back;
+      end
+    end
+    return
+    '{valid: sent[x].valid[frame], good: sent[x].good[frame], overlong: sent[x].overlong[frame]}
+    ;
+  endfunction
+
+  // ==========================================================================
   // PHASE
   // ==========================================================================
   // The phase starts with a reset. A phase cut short by reset_at checks the
@@ -112,8 +131,11 @@ module tb_eam_link_rx;
     link_model model;
     cycle_item_t items[$];
     hdr_req_t seen_req[];
-    bit seen_close[];
+    layer_close_t seen_close[];
+    bit restarted[];
+    exp_close_t applied;
     bit in_event;
+    int judged;
     int cycles;
     int total;
     int answered;
@@ -127,6 +149,7 @@ module tb_eam_link_rx;
     model.run(items);
     seen_req   = new[total];
     seen_close = new[total];
+    restarted  = new[total];
     in_event   = 1'b0;
     apply_reset($urandom_range(1, 4));
 
@@ -160,9 +183,13 @@ module tb_eam_link_rx;
             action = HDR_DROP;
           end
           in_event = action != HDR_DROP;
-          hdr_rsp  = '{valid: 1'b1, action: action, slot: SLOT_W'(items[answered].slot)};
-        end else if (seen_close[answered]) begin
-          in_event = 1'b0;
+          restarted[answered] = action != HDR_DUPLICATE;
+          hdr_rsp = '{valid: 1'b1, action: action, slot: SLOT_W'(items[answered].slot)};
+        end else begin
+          applied = close_in_frame(seen_close, restarted, answered);
+          if (applied.valid) begin
+            in_event = 1'b0;
+          end
         end
       end
       if (cycle < cycles && items[cycle].abort && in_event) begin
@@ -172,10 +199,10 @@ module tb_eam_link_rx;
 
       @(negedge clk);
       seen_req[cycle]   = hdr_req;
-      seen_close[cycle] = close.valid;
+      seen_close[cycle] = close;
       check(tready, $sformatf("%s: tready low at cycle %0d", name, cycle));
 
-      // Requests and closes, cycle by cycle
+      // Requests cycle by cycle, closes once the headers ahead of them are answered
       if (cycle < cycles) begin
         check(
             hdr_req.valid == model.req[cycle].valid
@@ -189,25 +216,29 @@ module tb_eam_link_rx;
             model.req[cycle].valid,
             model.req[cycle].id
             ));
-        check(
-            close.valid == model.close[cycle].valid && close.good == model.close[cycle].good
-              && close.overlong == model.close[cycle].overlong,
-            $sformatf(
-            "%s: close at cycle %0d: %b%b%b, expected %b%b%b",
-            name,
-            cycle,
-            close.valid,
-            close.good,
-            close.overlong,
-            model.close[cycle].valid,
-            model.close[cycle].good,
-            model.close[cycle].overlong
-            ));
-        if (model.close[cycle].valid) begin
+      end else begin
+        check(!hdr_req.valid && close.valid == '0, $sformatf("%s: message after the script", name));
+      end
+      judged = cycle - LATENCY + 1;
+      if (judged >= 0 && judged < cycles) begin
+        applied = close_in_frame(seen_close, restarted, judged);
+        check(applied == model.close[judged], $sformatf(
+              "%s: close at cycle %0d: %b%b%b (sent %b/%b/%b), expected %b%b%b",
+              name,
+              judged,
+              applied.valid,
+              applied.good,
+              applied.overlong,
+              seen_close[judged].valid,
+              seen_close[judged].good,
+              seen_close[judged].overlong,
+              model.close[judged].valid,
+              model.close[judged].good,
+              model.close[judged].overlong
+              ));
+        if (model.close[judged].valid) begin
           closes_checked++;
         end
-      end else begin
-        check(!hdr_req.valid && !close.valid, $sformatf("%s: message after the script", name));
       end
 
       // Tokens and strobes, in order
@@ -286,6 +317,10 @@ module tb_eam_link_rx;
     script = new();
     header_cases(script);
     run_phase("header cases", script);
+
+    script = new();
+    trailer_window(script);
+    run_phase("trailer window", script);
 
     script = new();
     overlong(script);
