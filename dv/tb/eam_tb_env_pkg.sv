@@ -259,6 +259,7 @@ package eam_tb_env_pkg;
     int compared;
     int backpressure_percent;
     bit timing_checks;
+    bit hold_in_reset;
     int loader_gap_percent;
     bit check_counters_at_end;
 
@@ -300,6 +301,7 @@ package eam_tb_env_pkg;
       compared = 0;
       backpressure_percent = 0;
       timing_checks = 1;
+      hold_in_reset = 0;
       loader_gap_percent = 0;
       check_counters_at_end = 0;
       loader_held = 0;
@@ -339,9 +341,24 @@ package eam_tb_env_pkg;
         finish();
       end
       if (!vif.rst_n) begin
-        // Outputs settle at the first reset edge
+        // Outputs settle at the first reset edge, but no transfer may move in it
         if (!reset_seen) begin
           reset_seen = 1;
+          if ((vif.stub_tvalid & vif.stub_tready) !== '0
+              || (vif.ld_tvalid === 1'b1 && vif.ld_tready === 1'b1)
+              || (vif.trk_tvalid === 1'b1 && vif.trk_tready === 1'b1)
+              || (vif.axil_awvalid === 1'b1 && vif.axil_awready === 1'b1)
+              || (vif.axil_wvalid === 1'b1 && vif.axil_wready === 1'b1)
+              || (vif.axil_arvalid === 1'b1 && vif.axil_arready === 1'b1)) begin
+            fail($sformatf(
+                 "a transfer moved in the first reset cycle (stub %b, loader %b, AW %b, W %b, AR %b)",
+                 vif.stub_tvalid & vif.stub_tready,
+                 vif.ld_tvalid & vif.ld_tready,
+                 vif.axil_awvalid & vif.axil_awready,
+                 vif.axil_wvalid & vif.axil_wready,
+                 vif.axil_arvalid & vif.axil_arready
+                 ));
+          end
           return;
         end
         if (vif.stub_tready !== '0 || vif.ld_tready !== 1'b0 || vif.trk_tvalid !== 1'b0
@@ -395,7 +412,7 @@ package eam_tb_env_pkg;
     endfunction
 
     task drive_cycle();
-      if (!vif.rst_n) begin
+      if (!vif.rst_n && !hold_in_reset) begin
         vif.stub_tvalid = '0;
         vif.ld_tvalid   = 1'b0;
         vif.trk_tready  = 1'b0;
@@ -429,7 +446,8 @@ package eam_tb_env_pkg;
       end else begin
         vif.ld_tvalid = 1'b0;
       end
-      vif.trk_tready = backpressure_percent == 0 || ($urandom % 100) >= backpressure_percent;
+      vif.trk_tready = vif.rst_n
+          && (backpressure_percent == 0 || ($urandom % 100) >= backpressure_percent);
     endtask
 
     // ------------------------------------------------------------------------
@@ -443,6 +461,11 @@ package eam_tb_env_pkg;
       foreach (stub_queue[layer]) stub_queue[layer].delete();
       loader_queue.delete();
       loader_held = 0;
+      forget_outputs();
+      vif.rst_n = 1'b1;
+    endtask
+
+    function void forget_outputs();
       out_beats.delete();
       out_held = 0;
       trailer_seen = 0;
@@ -451,7 +474,24 @@ package eam_tb_env_pkg;
         comb_obs[slot].delete();
         track_obs[slot].delete();
       end
-      vif.rst_n = 1'b1;
+      stream_sink::roads.delete();
+      stream_sink::combs.delete();
+      stream_sink::tracks.delete();
+    endfunction
+
+    // Reset alone in mid-traffic. The link sources are not reset, so they hold their beats
+    // through it. Reset is driven at a rising edge, so it returns in the last cycle of reset
+    // and the caller can queue accesses for the first cycle after it.
+    task reset_in_traffic(int cycles);
+      hold_in_reset = 1;
+      @(posedge vif.clk);
+      vif.rst_n <= 1'b0;
+      repeat (cycles) @(posedge vif.clk);
+      model.reset();
+      loader_queue.delete();
+      loader_held = 0;
+      forget_outputs();
+      vif.rst_n <= 1'b1;
     endtask
 
     // ------------------------------------------------------------------------
@@ -700,6 +740,9 @@ package eam_tb_env_pkg;
       end
 
       // Timing
+      ev.presented = trailer_first;
+      ev.late_seen = late;
+      ev.seen_records = out_beats;
       if (late) trailers_late++;
       if (timing_checks) begin
         if (late) fail({ev.name(), ": late bit set"});

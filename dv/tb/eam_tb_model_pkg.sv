@@ -91,6 +91,11 @@ package eam_tb_model_pkg;
     bit combs_checked;
     bit tracks_checked;
 
+    // Seen at the port
+    longint presented;
+    bit late_seen;
+    logic [63:0] seen_records[$];
+
     function new(int serial);
       this.serial = serial;
       status = '0;

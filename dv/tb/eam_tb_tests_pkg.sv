@@ -75,6 +75,13 @@ package eam_tb_tests_pkg;
         "top_random_small": random_stream(60, 0, 1);
         "top_random_large": random_stream(8, 0, 0);
         "top_errors": random_stream(80, 45, 0);
+        "top_caps_stream": caps_stream(10);
+        "top_caps_large": caps_stream(4);
+        "top_comb_heavy_light": comb_heavy_light(8);
+        "top_full_over_left_out": full_over_left_out(8);
+        "top_latency_change": latency_change();
+        "top_reset": reset_in_traffic();
+        "top_soft_flush": soft_flush();
         default: env.fail({"unknown test ", name});
       endcase
       env.finish();
@@ -164,7 +171,7 @@ package eam_tb_tests_pkg;
       next_id = 16'($urandom);
     endtask
 
-    task readback_check(int target, int address);
+    task readback_check(int target, int address, logic [95:0] care = '1);
       logic [95:0] expected;
       logic [31:0] status;
       logic [31:0] data[3];
@@ -181,7 +188,7 @@ package eam_tb_tests_pkg;
       end
       for (int i = 0; i < 3; i++) env.axil_read(REG_READBACK_DATA0 + 12'(4 * i), data[i]);
       env.compared++;
-      if ({data[2], data[1], data[0]} !== expected) begin
+      if (({data[2], data[1], data[0]} & care) !== (expected & care)) begin
         env.fail($sformatf(
                  "readback of target %0d address 0x%06h is 0x%024h, expected 0x%024h",
                  target,
@@ -747,6 +754,568 @@ package eam_tb_tests_pkg;
       end
       env.drain();
       if (env.check_counters_at_end) env.check_counters();
+    endtask
+    // ------------------------------------------------------------------------
+    // CAPS AND COMB LOAD
+    // ------------------------------------------------------------------------
+    // Every event at every cap: 128 stubs per layer, a road flood, a crowded superstrip
+    task caps_stream(int events);
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int capped = 0;
+      start(16, 0, 0);
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood(300);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+      env.set_run(1);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        tb_event ev = tracks_event(tracks, 8, 0, 4);
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          // Ten distinct words in the flood superstrip, so the ninth and tenth are capped
+          for (int bend = 0; bend < SS_CAP + 2; bend++) begin
+            ev.layer[layer].stubs.push_back(stub_word(
+                                            flood_track.module_id[layer],
+                                            flood_track.strip[layer],
+                                            flood_track.zstrip[layer],
+                                            bend
+                                            ));
+          end
+          while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
+            int ss;
+            ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+          end
+        end
+        ev.shuffle_stubs();
+        env.send(ev, open + i * PERIOD);
+        env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+
+      // Stimulus check: the model must see every cap in every event
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        if (ev.flags_set > ROAD_CAP && ev.status[ST_SS_CAP] && ev.status[ST_ROAD_COMB_CAP]
+            && ev.status[ST_COMB_CAP] && ev.status[ST_TRACK_CAP]) begin
+          capped++;
+        end else begin
+          env.fail(
+              $sformatf(
+              "%s: stimulus missed a cap (flags %0d status %b)", ev.name(), ev.flags_set, ev.status
+              ));
+        end
+      end
+      check_value("events at every cap", capped, events);
+    endtask
+
+    // Heavy and light roads at 6/6, both cases of the comb review, in one stream
+    task comb_heavy_light(int events);
+      localparam int HEAVY_A_SS = 100;
+      localparam int OTHER_A_SS = 110;
+      localparam int LIGHT_A_SS = 120;
+      localparam int LIGHT_A_KINDS = 6;
+      localparam int SINGLE_B_SS = 200;
+      localparam int SINGLE_B_KINDS = 8;
+      localparam int HEAVY_B_SS = 210;
+      localparam int OTHER_B_SS = 220;
+      localparam int HEAVY_A_LAYER = 0;
+      localparam int HEAVY_B_LAYER = 3;
+      int groups = env.comb_cap / (ROAD_COMB_CAP + LIGHT_A_KINDS);
+      int heavy_b = env.comb_cap / (2 * ROAD_COMB_CAP) + 1;
+      int single_b = env.comb_cap - 1 - ROAD_COMB_CAP * heavy_b;
+      int base_b = env.patterns_per_bank - 100;
+      int module_id[LAYERS];
+      logic [127:0] beats[$];
+      logic [71:0] heavy_a;
+      logic [71:0] heavy_b_words;
+      logic [71:0] light_a[LIGHT_A_KINDS];
+      logic [71:0] single_b_words[SINGLE_B_KINDS];
+      longint open;
+      int first;
+      start(8, 0, 0);
+
+      // One module per layer whose superstrip is its strip
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        bit used;
+        do begin
+          module_id[layer] = $urandom % MODULES;
+          used = 0;
+          foreach (env.geometry.module_id[layer][i])
+          if (env.geometry.module_id[layer][i] == module_id[layer]) used = 1;
+        end while (used);
+        beats.push_back(
+            map_beat(
+            layer, module_id[layer], map_entry(1, 0, 1023, 0, 0, 5, $urandom % 64, $urandom % 32)));
+      end
+
+      // Patterns
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        heavy_a[12*layer+:12] = layer == HEAVY_A_LAYER ? {2'd1, 10'(HEAVY_A_SS)} :
+            {2'd0, 10'(OTHER_A_SS)};
+        heavy_b_words[12*layer+:12] = layer == HEAVY_B_LAYER ? {2'd1, 10'(HEAVY_B_SS)} :
+            {2'd0, 10'(OTHER_B_SS)};
+        for (int j = 0; j < LIGHT_A_KINDS; j++)
+        light_a[j][12*layer+:12] = {2'd0, 10'(LIGHT_A_SS + j)};
+        for (int j = 0; j < SINGLE_B_KINDS; j++) begin
+          single_b_words[j][12*layer+:12] = {2'd0, 10'(SINGLE_B_SS + j)};
+        end
+      end
+      for (int g = 0; g < groups; g++) begin
+        beats.push_back(pattern_beat(7 * g, heavy_a, 1'b1));
+        for (int j = 0; j < LIGHT_A_KINDS; j++) begin
+          beats.push_back(pattern_beat(7 * g + 1 + j, light_a[j], 1'b1));
+        end
+      end
+      for (int i = 0; i < single_b; i++) begin
+        beats.push_back(pattern_beat(base_b + i, single_b_words[i%SINGLE_B_KINDS], 1'b1));
+      end
+      for (int h = 0; h < heavy_b; h++) begin
+        beats.push_back(pattern_beat(base_b + single_b + h, heavy_b_words, 1'b1));
+      end
+      env.load(beats);
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.set_run(1);
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        tb_event ev = new(next_id++);
+        bit case_b = i % 2 == 1;
+        int heavy_layer = case_b ? HEAVY_B_LAYER : HEAVY_A_LAYER;
+        int heavy_ss = case_b ? HEAVY_B_SS : HEAVY_A_SS;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          logic [31:0] stubs[$];
+          if (layer == heavy_layer) begin
+            for (int pair = 0; pair < 2; pair++) begin
+              for (int z = 0; z < SS_CAP; z++) begin
+                stubs.push_back(stub_word(module_id[layer], heavy_ss + pair, z, $urandom % 32));
+              end
+            end
+          end else begin
+            stubs.push_back(
+                stub_word(
+                module_id[layer], case_b ? OTHER_B_SS : OTHER_A_SS, $urandom % 32, $urandom % 32));
+          end
+          for (int j = 0; j < (case_b ? SINGLE_B_KINDS : LIGHT_A_KINDS); j++) begin
+            stubs.push_back(stub_word(
+                            module_id[layer],
+                            (case_b ? SINGLE_B_SS : LIGHT_A_SS) + j,
+                            $urandom % 32,
+                            $urandom % 32
+                            ));
+          end
+          ev.layer[layer].stubs = stubs;
+          ev.skew[layer] = $urandom % 4;
+        end
+        ev.shuffle_stubs();
+        env.send(ev, open + i * PERIOD);
+        env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+
+      // Stimulus check: the roads and combinations of the review cases
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        bit case_b = (ev.serial - first) % 2 == 1;
+        if (ev.serial < first) continue;
+        check_value($sformatf("roads of %s", ev.name()), ev.roads.size(),
+                    case_b ? single_b + heavy_b : 7 * groups);
+        check_value($sformatf("combinations of %s", ev.name()), ev.granted,
+                    case_b ? env.comb_cap - 1 : (ROAD_COMB_CAP + LIGHT_A_KINDS) * groups);
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LEFT-OUT RULE
+    // ------------------------------------------------------------------------
+    // Chi-square rows of a few hundred units, so a cut can split the tracks
+    function void mild_constants(ref logic [127:0] beats[$]);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int row = 0; row < FIT_ROWS; row++) begin
+          for (int group = 0; group < FIT_GROUPS; group++) begin
+            logic [95:0] data = '0;
+            if (group == FIT_GROUPS - 1) begin
+              longint offset = row < FIT_PARAMS ? longint'($signed(
+                  $urandom
+              )) <<< 3 : longint'($urandom % 400_001) - 200_000;
+              data[35:0] = 36'(offset);
+            end else begin
+              for (int i = 0; i < GROUP_COEFS; i++) begin
+                longint coef = row < FIT_PARAMS ? longint'($urandom % 8193) - 4096 :
+                    longint'($urandom % 3) - 1;
+                data[18*i+:18] = 18'(coef);
+              end
+            end
+            beats.push_back(const_beat(set, row, group, data));
+          end
+        end
+      end
+    endfunction
+
+    function longint full_chi2(tb_track track);
+      stream_item item = new();
+      item.set = 0;
+      item.present = '1;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        int ss;
+        int phi;
+        int z;
+        logic [31:0] word = track.stub(layer);
+        void'(map_stub(
+            env.tables.module_map[layer*MODULES+track.module_id[layer]], word, ss, phi, z
+        ));
+        item.phi[layer] = phi;
+        item.z[layer]   = z;
+      end
+      env.model.fit(item, env.model.regs);
+      return item.chi2;
+    endfunction
+
+    task full_over_left_out(int events);
+      tb_track tracks[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      longint chi2[$];
+      longint cut;
+      longint open;
+      int first;
+      int full_kept = 0;
+      int left_out_kept = 0;
+      start(8, 0, 0);
+
+      // Tracks apart on every layer, so each has one stub per layer in its road
+      while (tracks.size() < 24) begin
+        tb_track track = env.geometry.random_track();
+        bit clash = 0;
+        foreach (tracks[i]) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            if (tracks[i].ss[layer] == track.ss[layer]) clash = 1;
+          end
+        end
+        if (!clash) tracks.push_back(track);
+      end
+      env.load_patterns(tracks, roads, 0);
+      mild_constants(beats);
+      env.load(beats);
+
+      // Cut at the median full-track chi-square
+      foreach (tracks[i]) chi2.push_back(full_chi2(tracks[i]));
+      chi2.sort();
+      cut = chi2[chi2.size()/2];
+      env.axil_write(REG_CHI2_CUT, 32'(cut));
+      env.axil_write(REG_DUP_THRESHOLD, 32'd5);
+      env.set_run(1);
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        tb_track pool  [$] = tracks;
+        tb_track chosen[$];
+        pool.shuffle();
+        for (int t = 0; t < 6; t++) chosen.push_back(pool[t]);
+        env.send(env.make_event(next_id++, chosen, 0, 4), open + i * PERIOD);
+        if (i == events / 2 - 1) write_midway(open + i * PERIOD, REG_DUP_THRESHOLD, 32'd3);
+        else env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+
+      // A left-out record of a road whose full track passed breaks the rule
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        bit full_passed[int];
+        if (ev.serial < first) continue;
+        foreach (ev.combs[c])
+        if (!ev.combs[c].left_out && ev.combs[c].pass) full_passed[ev.combs[c].road] = 1;
+        for (int r = 1; r < ev.seen_records.size(); r += 2) begin
+          int road = int'(ev.seen_records[r][49:36]);
+          int set = int'(ev.seen_records[r][56:54]);
+          if (set == 0) full_kept++;
+          else left_out_kept++;
+          if (set != 0 && full_passed.exists(road)) begin
+            env.fail($sformatf(
+                     "%s: road %0d sent its left-out fit with set %0d, its full fit passed",
+                     ev.name(),
+                     road,
+                     set
+                     ));
+          end
+        end
+      end
+      $display("full tracks kept %0d, left-out tracks kept %0d, cut %0d", full_kept, left_out_kept,
+               cut);
+      if (full_kept == 0 || left_out_kept == 0)
+        env.fail("stimulus did not keep both kinds of track");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // OUTPUT LATENCY
+    // ------------------------------------------------------------------------
+    // Only the first event after the lower latency falls due before its predecessor
+    task latency_change();
+      localparam int EVENTS = 10;
+      localparam int LOWER_AFTER = 3;
+      localparam int RAISE_AFTER = 7;
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.set_run(1);
+      env.timing_checks = 0;
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        env.send(tracks_event(tracks, 3, 4, 4), open + i * PERIOD);
+        if (i == LOWER_AFTER) write_midway(open + i * PERIOD, REG_OUT_LATENCY, 32'd400);
+        else if (i == RAISE_AFTER) write_midway(open + i * PERIOD, REG_OUT_LATENCY, 32'd576);
+        else env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int index = ev.serial - first;
+        if (index < 0) continue;
+        check_value($sformatf("latency of %s", ev.name()), ev.snap.out_latency,
+                    index > LOWER_AFTER && index <= RAISE_AFTER ? 400 : 576);
+        if (index == LOWER_AFTER + 1) begin
+          check_value($sformatf("late bit of %s", ev.name()), ev.late_seen, 1);
+          if (ev.presented <= env.model.all_events[k-1].presented) begin
+            env.fail($sformatf(
+                     "%s: trailer at %0d, not after its predecessor", ev.name(), ev.presented));
+          end
+        end else begin
+          check_value($sformatf("late bit of %s", ev.name()), ev.late_seen, 0);
+          check_value($sformatf("trailer cycle of %s", ev.name()), ev.presented, ev.due());
+        end
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RESET AND FLUSH
+    // ------------------------------------------------------------------------
+    // AXI4-Lite write and read presented together in the current cycle
+    task write_and_read(logic [11:0] write_address, logic [31:0] write_data,
+                        logic [11:0] read_address, output logic [31:0] read_data);
+      bit aw_done;
+      bit w_done;
+      bit ar_done;
+      bit b_done = 0;
+      bit r_done = 0;
+      bit applied = 0;
+      int cycles = 0;
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = write_address;
+      env.vif.axil_wdata   = write_data;
+      env.vif.axil_wstrb   = 4'hF;
+      env.vif.axil_araddr  = read_address;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      env.vif.axil_rready  = 1'b1;
+      @(posedge env.vif.clk);
+
+      // First cycle after reset: every port must take its transfer
+      aw_done = env.vif.axil_awready === 1'b1;
+      w_done  = env.vif.axil_wready === 1'b1;
+      ar_done = env.vif.axil_arready === 1'b1;
+      check_value("AWREADY in the first cycle", aw_done, 1);
+      check_value("WREADY in the first cycle", w_done, 1);
+      check_value("ARREADY in the first cycle", ar_done, 1);
+      check_value("loader beat in the first cycle", env.vif.ld_tvalid && env.vif.ld_tready === 1'b1,
+                  1);
+      check_value("stub TREADY in the first cycle", env.vif.stub_tready === {LAYERS{1'b1}}, 1);
+      while (!(b_done && r_done)) begin
+        @(negedge env.vif.clk);
+        if (aw_done) env.vif.axil_awvalid = 1'b0;
+        if (w_done) env.vif.axil_wvalid = 1'b0;
+        if (ar_done) env.vif.axil_arvalid = 1'b0;
+        @(posedge env.vif.clk);
+        if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
+        if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
+        if (env.vif.axil_arvalid && env.vif.axil_arready) ar_done = 1;
+        if (env.vif.axil_bvalid === 1'b1 && !b_done) begin
+          if (!applied) env.model.reg_write(write_address, write_data, env.now);
+          applied = 1;
+          b_done  = 1;
+        end
+        if (env.vif.axil_rvalid === 1'b1 && !r_done) begin
+          read_data = env.vif.axil_rdata;
+          r_done = 1;
+        end
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail("write and read after reset not answered");
+          break;
+        end
+      end
+      @(negedge env.vif.clk);
+      env.vif.axil_bready = 1'b0;
+      env.vif.axil_rready = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    task reset_in_traffic();
+      localparam int RESET_LENGTH = 16;
+      localparam int LATE_HEADER = 12;
+      localparam logic [31:0] NEW_CUT = 32'd150000;
+      tb_track tracks[$];
+      tb_track chosen[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      logic [31:0] value;
+      tb_event ev;
+      longint open;
+      int first;
+      int keep;
+      start(8, 2, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd2);
+      env.axil_write(REG_CHI2_CUT, 32'd200000);
+      env.set_run(1);
+
+      // The road loaded in the first cycle after reset has no hot layer
+      keep = 0;
+      foreach (tracks[i]) begin
+        bit clear = 1;
+        for (int layer = 0; layer < LAYERS; layer++)
+        if (env.hot(layer, tracks[i].ss[layer])) clear = 0;
+        if (clear) begin
+          keep = i;
+          break;
+        end
+      end
+
+      // Four events in flight, stubs of the fourth on four links and its header held on two
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < 3; i++) env.send(tracks_event(tracks, 5, 10, 4), open + i * PERIOD);
+      ev = tracks_event(tracks, 5, 30, 0);
+      ev.skew[4] = LATE_HEADER;
+      ev.skew[5] = LATE_HEADER;
+      env.send(ev, open + 3 * PERIOD);
+      env.wait_until(open + 3 * PERIOD + 3);
+      check_value("events busy before reset", env.model.busy.size(), 4);
+      env.reset_in_traffic(RESET_LENGTH);
+
+      // First cycle: a held header, a loader beat with run clear, a write and a read
+      env.loader_queue.push_back(pattern_beat(
+                                 roads[keep], env.tables.pattern[roads[keep]][71:0], 1'b1));
+      write_and_read(REG_CHI2_CUT, NEW_CUT, REG_DUP_THRESHOLD, value);
+      check_value("DUP_THRESHOLD after reset", value, 3);
+      env.wait_inputs();
+      repeat (4) @(posedge env.vif.clk);
+      check_value("refused events after reset", env.model.event_counter[EC_REFUSED], 1);
+
+      // Tables kept: one loaded pattern on old maps, masks and constants
+      env.set_run(1);
+      chosen = '{tracks[keep], tracks[(keep+1)%tracks.size()], tracks[(keep+2)%tracks.size()]};
+      first  = env.model.serial;
+      open   = env.now + LEAD_IN;
+      env.send(env.make_event(next_id++, chosen, 8, 4), open);
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].serial == first) begin
+          check_value("roads of the event after reset", env.model.all_events[k].roads.size(), 1);
+        end
+      end
+
+      // Pattern words kept with their loaded bits cleared, other tables whole
+      env.set_run(0);
+      for (int i = 0; i < 4; i++) begin
+        if (i != keep) readback_check(TARGET_PATTERN, roads[i], {24'd0, {72{1'b1}}});
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        readback_check(TARGET_MAP, (layer << 12) | env.geometry.module_id[layer][0]);
+        readback_check(TARGET_HOT, (layer << 12) | ($urandom % HOT_WORDS));
+      end
+      readback_check(TARGET_CONST, (($urandom % FIT_SETS) << 6) | (($urandom % FIT_ROWS) << 2));
+      readback_check(TARGET_CONST, (($urandom % FIT_SETS) << 6) | (($urandom % FIT_ROWS) << 2) | 3);
+
+      // Loaded bits again, then a stream
+      beats.delete();
+      for (int i = 0; i < roads.size(); i++) begin
+        if (i != keep)
+          beats.push_back(pattern_beat(roads[i], env.tables.pattern[roads[i]][71:0], 1'b1));
+      end
+      env.load(beats);
+      env.set_run(1);
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < 5; i++) env.send(tracks_event(tracks, 5, 10, 4), open + i * PERIOD);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    task soft_flush();
+      localparam int EVENTS = 14;
+      localparam int FIRST_FLUSH = 5;
+      localparam int SECOND_FLUSH = 9;
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int flushed = 0;
+      int after = 0;
+      start(16, 0, 0);
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_CHI2_CUT, 32'd200000);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd2);
+      env.set_run(1);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        tb_event ev = tracks_event(tracks, 4, 10, 4);
+        int fill = i == FIRST_FLUSH ? MAX_STUBS : i == SECOND_FLUSH ? 40 : 0;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          while (ev.layer[layer].stubs.size() < fill) begin
+            int ss;
+            ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+          end
+        end
+
+        // A late layer whose header comes after the second flush
+        if (i == SECOND_FLUSH) ev.skew[5] = 50;
+        env.send(ev, open + i * PERIOD);
+
+        // Flushes with layers inside events, away from openings and output starts
+        if (i == FIRST_FLUSH) begin
+          env.wait_until(open + i * PERIOD + 100);
+          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+        end else if (i == SECOND_FLUSH) begin
+          env.wait_until(open + i * PERIOD + 30);
+          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        if (ev.flushed) flushed++;
+        else if (ev.serial - first > SECOND_FLUSH) after++;
+      end
+      $display("%0d events flushed, %0d compared after the second flush", flushed, after);
+      if (flushed < 6) env.fail($sformatf("only %0d events flushed", flushed));
+      check_value("events after the second flush", after, EVENTS - 1 - SECOND_FLUSH);
+
+      // Registers and tables kept
+      env.expect_read(REG_CHI2_CUT, 32'd200000, "after flush");
+      env.expect_read(REG_DUP_THRESHOLD, 32'd2, "after flush");
+      env.expect_read(REG_CTRL, 32'd1, "after flush");
+      env.set_run(0);
+      for (int i = 0; i < 4; i++) readback_check(TARGET_PATTERN, roads[$urandom%roads.size()]);
+      env.check_counters();
     endtask
   endclass
 
