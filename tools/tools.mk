@@ -6,8 +6,17 @@ SIM_TOOLS = $(SIM) $(SYNTH)
 # {files}, {top}, {seed}, {flags} and the run-time arguments {args}.
 SIM_TEST = $(SIM) sim {files} --top {top} --seed {seed} {flags} {args}
 
+# Compiles one test without running it, so that a build error is told apart from a failed run
+SIM_TEST_BUILD = $(SIM) sim {files} --top {top} {flags} --lint-only
+
 # Reads a build and refuses latches, combinational loops, undriven and multiply driven nets.
 # RAM macros stay black boxes, declared by the stubs made from their Liberty files. $(1) is the
 # build's file list.
 SYNTH_ELAB = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
   --ours $(RAM_MACRO_STUBS) $(addprefix --blackbox ,$(RAM_MACROS)) -F $(1)
+
+# Synthesizes and times one top. $(1) is the top module, $(2) its file list, $(3) its parameters
+# as NAME=VALUE words and $(4) the folder for the netlist, reports and summary.json.
+SYNTH_RUN = $(SYNTH) tools/synth.tcl top=$(1) list=$(2) params='$(3)' out=$(4) \
+  sdc=$(SYNTH_SDC) libs='$(SYNTH_LIBS)' macros='$(SYNTH_MACRO_LIBS)' \
+  dont_use='$(SYNTH_DONT_USE)' threads=$(SYNTH_THREADS)
