@@ -1,0 +1,23 @@
+# The proof is unbounded, by k-induction of depth 3.
+[tasks]
+proof
+cover
+
+[options]
+proof: mode prove
+proof: depth 3
+cover: mode cover
+cover: depth 16
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang eam_pkg.sv eam_evt_mgr.sv eam_evt_mgr_formal.sv --top eam_evt_mgr_formal
+prep -top eam_evt_mgr_formal
+
+[files]
+rtl/eam_pkg.sv
+rtl/eam_evt_mgr.sv
+formal/eam_evt_mgr_formal.sv

@@ -1,0 +1,233 @@
+// Formal harness of the event manager: slots open in ring order and are freed only by release.
+module eam_evt_mgr_formal
+  import eam_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input snapshot_t                  i_active,
+    input logic                       i_run,
+    input logic                       i_flush,
+    input hdr_req_t      [LAYERS-1:0] i_hdr_req,
+    input layer_close_t  [LAYERS-1:0] i_close,
+    input stage_report_t [LAYERS+2:0] i_report,
+    input logic                       i_release
+);
+
+  localparam int REPORTERS = LAYERS + 3;
+
+  // ==========================================================================
+  // RESET
+  // ==========================================================================
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // ==========================================================================
+  // REFERENCE RING
+  // ==========================================================================
+  logic [SLOTS-1:0] ref_busy_r;
+  logic [SLOT_W-1:0] ref_next_r;
+  logic [SLOT_W-1:0] ref_oldest_r;
+  logic pending_valid_r;  // released last cycle, still busy in the unit
+  logic [SLOT_W-1:0] pending_slot_r;
+
+  logic [SLOTS-1:0] opened;
+  logic [SLOTS-1:0] pending;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] released;
+  logic [SLOTS-1:0] held;  // busy in the unit
+  logic release_valid;
+
+  logic [SLOTS-1:0] slot_busy;
+  logic [EV_STROBES-1:0] event_strobe;
+  hdr_rsp_t [LAYERS-1:0] hdr_rsp;
+
+  // Openings show as the accepted strobe, and each takes the slot after the last one taken
+  assign opened = event_strobe[EV_ACCEPTED] ? SLOTS'(1) << ref_next_r : '0;
+  assign pending = pending_valid_r ? SLOTS'(1) << pending_slot_r : '0;
+  assign live = ref_busy_r | opened;
+  assign held = live | pending;
+
+  // Out releases the oldest event once its trailer has left
+  assign release_valid = i_release && live[ref_oldest_r];
+  assign released = release_valid ? SLOTS'(1) << ref_oldest_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_busy_r <= '0;
+      ref_next_r <= '0;
+      ref_oldest_r <= '0;
+      pending_valid_r <= 1'b0;
+      pending_slot_r <= '0;
+    end else begin
+      ref_busy_r <= live & ~released;
+      ref_next_r <= ref_next_r + SLOT_W'(event_strobe[EV_ACCEPTED]);
+      ref_oldest_r <= ref_oldest_r + SLOT_W'(release_valid);
+      pending_valid_r <= release_valid;
+      pending_slot_r <= ref_oldest_r;
+    end
+  end
+
+  // ==========================================================================
+  // STIMULUS
+  // ==========================================================================
+  layer_close_t [LAYERS-1:0] close;
+  stage_report_t [REPORTERS-1:0] report;
+  logic [LAYERS-1:0][CLOSE_FRAMES-1:1] header_history_r;  // headers of the last cycles
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      header_history_r <= '0;
+    end else begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        header_history_r[layer] <= {
+          header_history_r[layer][CLOSE_FRAMES-2:1], i_hdr_req[layer].valid
+        };
+      end
+    end
+  end
+
+  // A layer sends one message a cycle, a close has a restarted frame only after that frame's
+  // header, and stages report only on events not yet released
+  always_comb begin
+    close  = i_close;
+    report = i_report;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      close[layer].valid = i_close[layer].valid & {header_history_r[layer], 1'b1}
+          & {CLOSE_FRAMES{!i_hdr_req[layer].valid}};
+    end
+    for (int reporter = 0; reporter < REPORTERS; reporter++) begin
+      report[reporter].valid = i_report[reporter].valid && live[i_report[reporter].slot];
+    end
+  end
+
+  eam_evt_mgr u_evt_mgr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_active       (i_active),
+      .i_run          (i_run),
+      .i_flush        (i_flush),
+      .i_hdr_req      (i_hdr_req),
+      .o_hdr_rsp      (hdr_rsp),
+      .i_close        (close),
+      .o_layer_abort  (),
+      .i_report       (report),
+      .i_release_valid(release_valid),
+      .i_release_slot (ref_oldest_r),
+      .o_snapshot     (),
+      .o_slot_status  (),
+      .o_slot_busy    (slot_busy),
+      .o_input_closed (),
+      .o_joined       (),
+      .o_abort_enc    (),
+      .o_abort_comb   (),
+      .o_abort_dup    (),
+      .o_flushed      (),
+      .o_due          (),
+      .o_layer_strobe (),
+      .o_event_strobe (event_strobe),
+      .o_hwm_slots    (),
+      .o_hwm_latency  ()
+  );
+
+  // ==========================================================================
+  // PROPERTIES
+  // ==========================================================================
+  logic [LAYERS-1:0] enters_opened;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      enters_opened[layer] = hdr_rsp[layer].valid && hdr_rsp[layer].action == HDR_ENTER
+          && hdr_rsp[layer].slot == ref_next_r;
+    end
+  end
+
+  // Busy slots are the opened ones not yet released, with a release taking two cycles
+  p_busy_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_busy == held);
+
+  // An event opens only into a slot that is free in the unit, so at most eight are busy
+  p_open_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (opened & (ref_busy_r | pending)) == '0);
+
+  // The header that opens an event enters it
+  p_open_entered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !event_strobe[EV_ACCEPTED] || enters_opened != '0);
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+    // A layer only ever enters a busy slot
+    p_enter_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(hdr_rsp[layer].valid && hdr_rsp[layer].action == HDR_ENTER)
+        || held[hdr_rsp[layer].slot]);
+  end
+
+  // The unit's own pointers follow the reference
+  p_oldest_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_evt_mgr.oldest_slot_r == (pending_valid_r ? pending_slot_r : ref_oldest_r));
+
+  p_next_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_evt_mgr.next_slot_r == ref_next_r + SLOT_W'(event_strobe[EV_ACCEPTED]));
+
+  // ==========================================================================
+  // COVER
+  // ==========================================================================
+  c_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) event_strobe[EV_ACCEPTED] && held == '1);
+
+  c_slot_reused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_strobe[EV_ACCEPTED] && ref_next_r == '0 && ref_oldest_r != '0);
+
+  // ==========================================================================
+  // CONCURRENT FORMS FOR SIMULATION
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Already in the unit: a_open_free, a_open_follows_ring, a_release_oldest, a_busy_ring
+  logic [LAYERS-1:0] rsp_enters_new;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      rsp_enters_new[layer] = u_evt_mgr.rsp_r[layer].valid
+          && u_evt_mgr.rsp_r[layer].action == HDR_ENTER
+          && u_evt_mgr.rsp_r[layer].slot == u_evt_mgr.next_slot_r - 1'b1;
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_sva
+    a_busy_until_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_evt_mgr.busy_r[slot]
+        && !(u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot))
+        |=> u_evt_mgr.busy_r[slot]);
+
+    a_release_frees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot)
+        |=> !u_evt_mgr.busy_r[slot] || u_evt_mgr.event_strobe_r[EV_ACCEPTED]);
+  end
+
+  a_open_entered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_evt_mgr.event_strobe_r[EV_ACCEPTED] |-> rsp_enters_new != '0);
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_sva
+    a_enter_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_evt_mgr.rsp_r[layer].valid && u_evt_mgr.rsp_r[layer].action == HDR_ENTER
+        |-> u_evt_mgr.busy_r[u_evt_mgr.rsp_r[layer].slot]);
+  end
+`endif
+
+endmodule
