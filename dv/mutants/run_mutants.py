@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Plants each fault of the mutant table in a copy of the RTL and runs its test on it."""
+import argparse
+import collections
+import concurrent.futures
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+MAX_SURVIVORS = 2
+MAX_WAIVED = 2
+RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
+
+
+def read_table(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 8:
+            sys.exit(f"{path}: cannot read the row '{line[:60]}'")
+        rows.append(dict(zip(["id", "file", "line", "old", "new", "test", "class", "waiver"],
+                             fields)))
+    return rows
+
+
+def read_manifest(path):
+    tests = {}
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words:
+            tests[words[0]] = words
+    return tests
+
+
+def plant(row, rtl):
+    """Applies the fault to the copy. Returns a note, or an error when the line is gone."""
+    path = rtl.parent / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines)
+               if text.split("//", 1)[0].strip() == row["old"]]
+    wanted = int(row["line"]) - 1
+    if wanted not in matches:
+        if len(matches) != 1:
+            return None, "line gone"
+        wanted = matches[0]
+    lines[wanted] = lines[wanted].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return f"line {wanted + 1}", None
+
+
+def seeds_of(text):
+    seeds = []
+    for part in text.split(","):
+        low, _, high = part.partition("-")
+        seeds += [str(seed) for seed in range(int(low), int(high or low) + 1)]
+    return seeds
+
+
+def manifest_line(words, work, seed, simulator):
+    """The test's own line, for this copy, one seed and one simulator."""
+    name, filelist, top, _, _, build, *options = words
+    kept = [f"timeout={RUN_TIMEOUT}"]
+    for option in options:
+        key = option.split("=", 1)[0]
+        if key in ("args", simulator):
+            kept.append(option)
+    return " ".join([name, str(work / filelist), top, seed, simulator, build] + kept) + "\n"
+
+
+def run_one(row, words, args):
+    work = (args.out / "work" / row["id"]).resolve()
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree("rtl", work / "rtl")
+    shutil.copytree("dv", work / "dv", ignore=shutil.ignore_patterns("mutants"))
+    note, error = ("original RTL", None) if row["file"] is None else plant(row, work / "rtl")
+    if error:
+        return "error", error
+    (work / "known_issues.rst").write_text("")
+    # Seeds run one at a time, so that a kill at the first saves the rest
+    results = []
+    for seed in seeds_of(words[3]):
+        (work / "tests.list").write_text(manifest_line(words, work, seed, args.simulator))
+        command = [
+            sys.executable, "dv/run_tests.py", "--manifest", str(work / "tests.list"),
+            "--known-issues", str(work / "known_issues.rst"), "--rtl", str(work / "rtl"),
+            "--out", str(work / "out"), "--jobs", "1",
+            "--run", f"{args.simulator}={args.run}", "--build", f"{args.simulator}={args.build}"]
+        output = subprocess.run(command, capture_output=True, text=True).stdout
+        with (work / "runs.log").open("a") as log:
+            log.write(output)
+        run_id = f"{words[0]}-{args.simulator}-{seed} ("
+        lines = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
+        if not lines or any(run_id not in line for line in lines):
+            return "error", f"no result, see {work / 'runs.log'}"
+        if any("build exit" in line or "build timed out" in line for line in lines):
+            return "no build", f"see {work / 'runs.log'}"
+        kills = [line for line in lines if line.startswith("FAIL") and "timed out" not in line]
+        if kills:
+            return "killed", f"{note}: {kills[0].split(': ', 1)[-1][:90]}"
+        results += lines
+    if any(line.startswith("FAIL") for line in results):
+        return "survived", f"{note}: wall-clock time-out only, no kill"
+    return "survived", f"{note}: {len(results)} runs passed"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, required=True)
+    parser.add_argument("--manifest", type=Path, required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--simulator", default="sim")
+    parser.add_argument("--build", required=True, help="build-only command of the simulator")
+    parser.add_argument("--run", required=True, help="run command of the simulator")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    tests = read_manifest(args.manifest)
+    unknown = sorted({row["test"] for row in rows} - set(tests))
+    if not rows or unknown:
+        sys.exit(f"no rows in {args.table}" if not rows else f"unknown tests: {unknown}")
+
+    # Each test first passes on the original RTL, or its mutants prove nothing
+    baselines = [{"id": f"base_{name}", "file": None, "test": name}
+                 for name in sorted({row["test"] for row in rows})]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {row["id"]: pool.submit(run_one, row, tests[row["test"]], args)
+                   for row in baselines + rows}
+        verdicts = {key: future.result() for key, future in futures.items()}
+
+    status = 0
+    for base in baselines:
+        verdict, detail = verdicts[base["id"]]
+        if verdict != "survived":
+            print(f"FAIL  {base['test']} does not pass on the original RTL ({verdict}, {detail})")
+            status = 1
+
+    # RESULTS
+    lines = ["id\tfile\ttest\tclass\tverdict\twaived\tdetail"]
+    per_test = collections.defaultdict(collections.Counter)
+    counts = collections.Counter()
+    for row in rows:
+        verdict, detail = verdicts[row["id"]]
+        waived = "yes" if row["waiver"] else ""
+        key = "waived" if verdict == "survived" and waived else verdict
+        per_test[row["test"]][key] += 1
+        counts[key] += 1
+        lines.append("\t".join([row["id"], row["file"], row["test"], row["class"], verdict,
+                                waived, detail]))
+        print(f"{verdict.upper():9} {row['id']} {row['file']}:{row['line']} {row['test']}"
+              f"{' (waived)' if waived else ''}: {detail}")
+    (args.out / "results.tsv").write_text("\n".join(lines) + "\n")
+
+    print("\nunit        killed  survived  waived  other")
+    for test in sorted(per_test):
+        count = per_test[test]
+        other = sum(count.values()) - count["killed"] - count["survived"] - count["waived"]
+        print(f"{test:10} {count['killed']:7} {count['survived']:9} {count['waived']:7}"
+              f" {other:6}")
+    waivers = sum(1 for row in rows if row["waiver"])
+    print(f"\n{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived,"
+          f" {counts['no build'] + counts['error']} not run, of {len(rows)}")
+
+    if counts["survived"] > MAX_SURVIVORS:
+        print(f"FAIL  more than {MAX_SURVIVORS} mutants survive unwaived")
+        status = 1
+    if waivers > MAX_WAIVED:
+        print(f"FAIL  {waivers} waivers, at most {MAX_WAIVED} allowed")
+        status = 1
+    if counts["no build"] or counts["error"]:
+        print("FAIL  a row does not build or its line is gone: remove it with a note and draw again")
+        status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
