@@ -11,6 +11,7 @@ JOBS ?= $(shell nproc)
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+SBY ?= sby
 PYTHON ?= python3
 
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -27,7 +28,7 @@ VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assig
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
-.PHONY: lint test elab clean check-tools
+.PHONY: lint test elab mutants coverage synth formal clean check-tools
 
 # ============================================================================
 # LINT
@@ -56,6 +57,38 @@ test:
 	  --build verilator='$(VERILATOR_TEST_BUILD)' --run verilator='$(VERILATOR_TEST_RUN)'
 
 # ============================================================================
+# MUTANTS
+# ============================================================================
+# Plants each fault of the table in a copy of the RTL and runs its test in the simulator
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --manifest dv/tests.list \
+	  --out $(OUT)/mutants --jobs $(JOBS) --build '$(SIM_TEST_BUILD)' --run '$(SIM_TEST)'
+
+# ============================================================================
+# COVERAGE
+# ============================================================================
+COVERAGE_OUT := $(OUT)/coverage
+VERILATOR_COVERAGE_BUILD = $(VERILATOR_TEST_BUILD) --coverage-line --coverage-user --build-jobs 4
+
+# Every Verilator test of the manifest runs again with line coverage and the testbench's
+# covergroups. A failed assertion does not stop the run, so that a known failure still writes
+# its coverage. A run that fails still fails the target, as does the report.
+coverage:
+	@start=$$(date +%s); status=0; \
+	$(PYTHON) dv/coverage/report.py manifest --tests dv/tests.list \
+	  --testbench dv/tb/eam_tb_tests_pkg.sv --out $(COVERAGE_OUT)/tests.list || exit 1; \
+	rm -rf $(COVERAGE_OUT)/runs; \
+	$(PYTHON) dv/run_tests.py --manifest $(COVERAGE_OUT)/tests.list \
+	  --known-issues doc/known_issues.rst --rtl $(RTL) --out $(COVERAGE_OUT)/runs --jobs $(JOBS) \
+	  --build verilator='$(VERILATOR_COVERAGE_BUILD)' \
+	  --run verilator='$(VERILATOR_TEST_RUN) +verilator+error+limit+1000' || status=1; \
+	$(PYTHON) dv/coverage/report.py report --manifest $(COVERAGE_OUT)/tests.list \
+	  --runs $(COVERAGE_OUT)/runs --exclusions dv/coverage/exclusions.txt --rtl $(RTL) \
+	  --out $(COVERAGE_OUT) || status=1; \
+	echo "coverage: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+# ============================================================================
 # ELABORATION
 # ============================================================================
 elab: $(addprefix elab-,$(BUILDS))
@@ -70,6 +103,78 @@ elab-%: $(RAM_MACRO_STUBS)
 $(RAM_MACRO_STUBS):
 	@mkdir -p $(@D)
 	$(YOSYS) -q -p 'read_liberty -lib $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib); write_verilog -blackboxes $@'
+
+# ============================================================================
+# SYNTHESIS
+# ============================================================================
+SYNTH_OUT := $(OUT)/synth
+SYNTH_SDC := syn/constraints.sdc
+SYNTH_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,SEQ_RVT_SS_nldm_220123.lib \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_JOBS ?= 4
+SYNTH_THREADS ?= 2
+
+# The large build does not fit in memory as one top (16 banks of about 1.5 GB each), so each
+# unit is synthesized at its large-build size as its own top. The small build runs whole.
+# Largest first, so that the parallel jobs end together.
+SYNTH_UNITS := eam_am_bank eam_top_small eam_road_enc eam_comb eam_cfg eam_data_org eam_ssid_map \
+  eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
+
+SYNTH_TOP_eam_top_small := eam_top
+SYNTH_LIST_eam_top_small := $(RTL)/build_small.f
+SYNTH_TOP_eam_top_large := eam_top
+SYNTH_LIST_eam_top_large := $(RTL)/build_large.f
+SYNTH_PARAMS_eam_am_bank := PATTERNS=1024
+SYNTH_PARAMS_eam_road_enc := BANKS=16 PATTERNS_PER_BANK=1024
+SYNTH_PARAMS_eam_comb := LANES=4 COMB_CAP=512 PATTERNS=16384
+SYNTH_PARAMS_eam_cfg := BANKS=16 PATTERNS_PER_BANK=1024 LANES=4 COMB_CAP=512
+SYNTH_PARAMS_eam_data_org := LANES=4
+SYNTH_PARAMS_eam_dup := LANES=4
+
+synth:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) \
+	  $(SYNTH_UNITS:%=$(SYNTH_OUT)/%/summary.json) || status=1; \
+	$(PYTHON) syn/summary.py $(SYNTH_UNITS:%=$(SYNTH_OUT)/%) | tee $(SYNTH_OUT)/summary.txt \
+	  || status=1; \
+	echo "synth: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+$(SYNTH_OUT)/%/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "synth $*"
+	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# ============================================================================
+# FORMAL
+# ============================================================================
+FORMAL_OUT := $(OUT)/formal
+FORMAL_PROOFS := eam_road_enc eam_evt_mgr
+FORMAL_TASKS := proof cover
+
+# Each .sby file holds a proof task and a cover task that shows the proof is not vacuous. All
+# run in parallel, and each must end with PASS in the status file that SymbiYosys writes, so a
+# missing file, an error, a time-out or an undecided proof fails the target.
+formal:
+	@start=$$(date +%s); status=0; mkdir -p $(FORMAL_OUT); \
+	for proof in $(FORMAL_PROOFS); do \
+	  $(SBY) -f --prefix $(FORMAL_OUT)/$$proof formal/$$proof.sby \
+	    > $(FORMAL_OUT)/$$proof.log 2>&1 & \
+	done; \
+	wait; \
+	for proof in $(FORMAL_PROOFS); do \
+	  for task in $(FORMAL_TASKS); do \
+	    result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$${proof}_$$task/status 2>/dev/null); \
+	    echo "formal $$proof $$task: $${result:-NO STATUS}"; \
+	    [ "$$result" = PASS ] || status=1; \
+	  done; \
+	done; \
+	echo "formal: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
 
 # ============================================================================
 # HOUSEKEEPING
