@@ -198,8 +198,10 @@ Header rules
 A header is handled by the first of these rules that applies. Headers of
 several layers in one cycle are handled in layer order, 0 first.
 
-0. **Dead layer.** The layer is set in the dead-layer register. The header is
-   dropped (dead header) and the layer drops beats until its next header.
+0. **Dead layer.** The layer is set in the dead-layer register. A layer inside
+   an event first leaves it without a trailer (missing trailer, invalid), as
+   in rule 1. The header is dropped (dead header) and the layer drops beats
+   until its next header.
 1. **Inside an event.** If the header carries the event's agreed ID, or the ID
    by which the layer entered, it is a duplicate. It is dropped (duplicate
    header) and the layer stays in the event. Any other ID makes the layer

@@ -9,10 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_errors``                  A header on a layer set dead while the layer is inside an event
-                                makes evt_mgr close the layer at once with a link error, while
-                                the model keeps it in the event until the input deadline (seed
-                                3 in the simulator).
 ``top_soft_flush``              A soft flush also marks the event whose records have already
                                 left: its trailer carries the flushed bit next to its full track
                                 count, and the flushed-events counter counts it.

@@ -532,8 +532,16 @@ package eam_tb_model_pkg;
       ref_event ev;
       ref_event awaiting[$];
 
-      // Rule 0
+      // Rule 0, leaving the current event first as in rule 1
       if (regs.dead[layer]) begin
+        if (mode[layer] == LAYER_INSIDE) begin
+          ev = layer_event[layer];
+          ev.left[layer] = 1;
+          ev.status[ST_LINK_ERROR] = 1;
+          count(layer, LC_MISSING_TRAILER);
+          layer_event[layer] = null;
+          check_close(ev);
+        end
         count(layer, LC_DEAD_HEADER);
         mode[layer] = LAYER_DROPPING;
         log_rule(RULE_DEAD, layer);
