@@ -18,19 +18,19 @@ as such.
    * - A dead, silent layer or a live layer that lost its trailer held the event open until the input deadline, and a trailer timed from the input close left about 646 cycles after the last arrived trailer.
      - high
      - Output latency and stage deadlines count from the opening (576 and 256 by default). Dead layers do not hold an event open.
-     - top-level tests ``top_dead_layer`` and ``top_lost_trailer`` (not landed yet); every top-level test checks the 600-cycle bound.
+     - top-level tests ``top_dead_layer`` and ``top_lost_trailer``; every top-level test checks the 600-cycle bound.
    * - Events close at uneven times (131 cycles for 128 stubs, 156 for a late small event), so trailers timed from the close were late on ordinary data.
      - medium
      - Same as above, the reference is the opening, which is 144 cycles apart.
-     - top-level test ``top_alternating`` (not landed yet).
+     - top-level test ``top_alternating``.
    * - One header with a corrupted ID opened a jumped event and made the other layers' headers stale, losing two events on five layers.
      - high
      - Header rules with a stale window of eight IDs, a corrupted ID joining the event that awaits the layer, and a provisional jump that takes the expected ID when the other layers bring it.
-     - evt_mgr unit test, rule cases; top-level test ``top_corrupt_id`` (not landed yet).
+     - evt_mgr unit test, rule cases; top-level test ``top_corrupt_id``.
    * - A header of an event already finished (a resent event, a late layer after a flush) opened a second event with the same ID.
      - high
      - Rule 4 drops such headers as stale, and a flush keeps the ID state.
-     - evt_mgr unit test, stale case; top-level test ``top_resend_flush`` (not landed yet).
+     - evt_mgr unit test, stale case; top-level test ``top_resend_flush``.
    * - comb kept at most eight stubs per layer, so a road with don't-care bits and 12 true combinations issued 8 without a flag.
      - high
      - Up to 32 stubs per layer are counted and 16 fetched, which is all that the 16-combination cap can use.
@@ -38,11 +38,11 @@ as such.
    * - With run just cleared, a loader write changed a table that an event in flight still used.
      - high
      - Loader writes happen only while run is clear and no slot is busy. The loader holds TREADY low while the pipeline drains and discards beats while run is set.
-     - cfg unit test, loader gating; top-level test ``top_load_in_flight`` (not landed yet).
+     - cfg unit test, loader gating; top-level test ``top_load_in_flight``.
    * - The in-order lane allocator made roads with no combinations left after the 512 cap wait about 112 cycles behind heavy roads.
      - high
      - A grant stage grants combinations in road order at two roads per cycle, and roads granted nothing retire there.
-     - comb unit test, cap cases with cycle count.
+     - comb unit test, cap cases; top-level tests ``top_caps_stream`` and ``top_caps_large``.
    * - Head-table rows hold four superstrips and the macros have no write mask, so neighbouring or repeated superstrips a few cycles apart restored a stale entry.
      - high
      - Every update between a row's read and its write is merged into later reads of that row, at every distance.
@@ -54,31 +54,31 @@ as such.
    * - dup's single keep list could not take the next event while 64 tracks drained, giving 192 cycles per event at the caps.
      - high
      - The keep list is double-buffered.
-     - top-level test at the caps (not landed yet).
+     - top-level tests ``top_caps_stream`` and ``top_caps_large`` (every cap in a stream at one event per 144 cycles).
    * - comb's count stage and enumerator at two roads per cycle needed about 188 cycles for 239 single-combination roads followed by heavy roads, so a stream of such events was truncated without exceeding a cap.
      - high
      - The enumerator issues from up to four roads per cycle and a queue holds up to one event of granted roads ahead of the lanes.
-     - comb unit test, stream of such events with cycle count.
+     - comb unit test ``comb_throughput`` (144.0 cycles per event); top-level tests ``top_comb_heavy_light`` and ``top_comb_heavy_light_small``.
    * - With two road buffers per lane, a heavy road followed by six light roads, 23 times over (161 roads, 506 combinations, threshold 6/6), took about 368 cycles because light roads waited behind the heavy one.
      - high
      - A shared pool of road buffers, reserved in road order, lets lanes fetch beyond a slow road.
-     - comb unit test, heavy and light roads with cycle count.
+     - comb unit test ``comb_throughput`` (144.0 cycles per event); top-level tests ``top_comb_heavy_light`` and ``top_comb_heavy_light_small``.
    * - A small bit error in one event ID made the next eight good headers stale on every layer, and a real jump back lost events.
      - high
      - Restore and join are tried before the stale rule, only agreed IDs become last IDs, and the stale window against the last opening lasts 144 cycles.
-     - evt_mgr unit test, corrupted first and later header, jump back.
+     - evt_mgr unit test, corrupted first and later header, jump back; top-level test ``top_corrupt_id``.
    * - A header corrupted into the next ID opened the next event early, and the true next event then closed by its input deadline with every layer invalid.
      - high
      - The next-ID rule is not applied while an open event awaits the layer and the last opening is less than 100 cycles old; the header joins that event with an ID mismatch.
-     - evt_mgr unit test, next-ID guard.
+     - evt_mgr unit test, next-ID guard; top-level test ``top_corrupt_id``.
    * - Clean six-layer tracks were replaced by their own five-layer fits, whose chi-square cannot be higher.
      - high
      - A left-out track counts only if no full combination of its road passed the cut.
-     - dup unit test, left-out rule (not landed yet).
+     - dup unit test, left-out rule; top-level test ``top_full_over_left_out``.
    * - Lowering the output latency between events made the next trailers fall due before the previous record could leave.
      - medium
      - The trailers are flagged late until the spacing recovers, as specified.
-     - top-level latency-change test (not landed yet).
+     - top-level test ``top_latency_change``.
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies
