@@ -181,7 +181,7 @@ formal:
 # ============================================================================
 check-tools:
 	@status=0; \
-	for tool in $(VERILATOR) $(SLANG) $(YOSYS) $(PYTHON) $(SIM_TOOLS); do \
+	for tool in $(VERILATOR) verilator_coverage $(SLANG) $(YOSYS) $(SBY) $(PYTHON) $(SIM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; status=1; }; \
 	done; \
 	[ -d "$(PLATFORM_DIR)" ] || { echo "missing PDK platform: $(PLATFORM_DIR)" >&2; status=1; }; \
