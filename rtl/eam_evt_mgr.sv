@@ -17,6 +17,8 @@ module eam_evt_mgr
     input  stage_report_t  [    LAYERS+2:0]             i_report,
     input  logic                                        i_release_valid,
     input  logic           [    SLOT_W-1:0]             i_release_slot,
+    input  logic                                        i_out_start_valid,
+    input  logic           [    SLOT_W-1:0]             i_out_start_slot,
     // Slot table
     output snapshot_t      [     SLOTS-1:0]             o_snapshot,
     output slot_status_t   [     SLOTS-1:0]             o_slot_status,
@@ -66,6 +68,8 @@ module eam_evt_mgr
   snapshot_t active_s1_r;
   logic run_s1_r;
   logic flush_s1_r;
+  logic out_start_s1_r;
+  logic [SLOT_W-1:0] out_start_slot_s1_r;
   stage_report_t [REPORTERS-1:0] report_r;
   logic release_valid_r;
   logic [SLOT_W-1:0] release_slot_r;
@@ -75,6 +79,8 @@ module eam_evt_mgr
   snapshot_t active_s2_r;
   logic run_s2_r;
   logic flush_s2_r;
+  logic out_start_s2_r;
+  logic [SLOT_W-1:0] out_start_slot_s2_r;
 
   // Header against an earlier header of the same cycle
   logic [LAYERS-1:0][LAYERS-1:0] pair_same_nxt;
@@ -121,6 +127,7 @@ module eam_evt_mgr
   logic [SLOTS-1:0] comb_done_r, comb_done_nxt;
   logic [SLOTS-1:0] dup_done_r, dup_done_nxt;
   logic [SLOTS-1:0] flushed_r, flushed_nxt;
+  logic [SLOTS-1:0] started_r, started_nxt;  // output has presented its first beat
   logic [SLOTS-1:0] input_closed_r, input_closed_nxt;
   logic [SLOTS-1:0] input_due_r, input_due_nxt;  // age has reached the input deadline
 
@@ -155,6 +162,8 @@ module eam_evt_mgr
   logic [SLOT_W-1:0] current;
   logic [SLOT_W-1:0] target;
   logic [SLOT_W-1:0] restore_slot;
+  logic [SLOT_W-1:0] oldest_await;
+  event_id_t oldest_await_id;
   logic [LAYER_W-1:0] opener;
   logic [LAYERS-1:0] trailer_valid;
   logic [LAYERS-1:0] trailer_good;
@@ -168,6 +177,19 @@ module eam_evt_mgr
   logic repeat_refusal;
   logic [SLOTS-1:0] deadline_hit;
   logic [LAYERS-1:0] live;
+
+  // Ages and levels of the slots as they stand ahead of the header rules, and of an opening
+  logic [SLOTS-1:0][AGE_W-1:0] held_age;
+  logic [SLOTS-1:0] held_due;
+  logic [SLOTS-1:0] held_input_due;
+  logic [SLOTS-1:0] held_abort_enc;
+  logic [SLOTS-1:0] held_abort_comb;
+  logic [SLOTS-1:0] held_abort_dup;
+  logic open_due;
+  logic open_input_due;
+  logic open_abort_enc;
+  logic open_abort_comb;
+  logic open_abort_dup;
 
   // ==========================================================================
   // FUNCTIONS
@@ -216,6 +238,8 @@ module eam_evt_mgr
       active_s1_r <= '0;
       run_s1_r <= 1'b0;
       flush_s1_r <= 1'b0;
+      out_start_s1_r <= 1'b0;
+      out_start_slot_s1_r <= '0;
       report_r <= '0;
       release_valid_r <= 1'b0;
       release_slot_r <= '0;
@@ -224,6 +248,8 @@ module eam_evt_mgr
       active_s2_r <= '0;
       run_s2_r <= 1'b0;
       flush_s2_r <= 1'b0;
+      out_start_s2_r <= 1'b0;
+      out_start_slot_s2_r <= '0;
       pair_same_r <= '0;
       pair_next_r <= '0;
       pair_behind_r <= '0;
@@ -233,6 +259,8 @@ module eam_evt_mgr
       active_s1_r <= i_active;
       run_s1_r <= i_run;
       flush_s1_r <= i_flush;
+      out_start_s1_r <= i_out_start_valid;
+      out_start_slot_s1_r <= i_out_start_slot;
       report_r <= i_report;
       release_valid_r <= i_release_valid;
       release_slot_r <= i_release_slot;
@@ -241,6 +269,8 @@ module eam_evt_mgr
       active_s2_r <= active_s1_r;
       run_s2_r <= run_s1_r;
       flush_s2_r <= flush_s1_r;
+      out_start_s2_r <= out_start_s1_r;
+      out_start_slot_s2_r <= out_start_slot_s1_r;
       pair_same_r <= pair_same_nxt;
       pair_next_r <= pair_next_nxt;
       pair_behind_r <= pair_behind_nxt;
@@ -314,6 +344,7 @@ module eam_evt_mgr
     comb_done_nxt = comb_done_r;
     dup_done_nxt = dup_done_r;
     flushed_nxt = flushed_r;
+    started_nxt = started_r;
 
     rsp_nxt = '0;
     layer_abort_nxt = '0;
@@ -350,6 +381,7 @@ module eam_evt_mgr
       busy_nxt[current] = 1'b0;
       done_nxt[current] = '1;
       flushed_nxt[current] = 1'b0;
+      started_nxt[current] = 1'b0;
       oldest_slot_nxt = oldest_slot_r + 1'b1;
       if (jump_slot_r == current) begin
         jump_valid_nxt = 1'b0;
@@ -372,14 +404,23 @@ module eam_evt_mgr
       end
     end
 
-    // Soft flush closes the input of every busy slot
+    // Output start. It comes through the same input stages as the flush and acts first, so a
+    // flush that meets the first beat of an event at the ports leaves that event alone.
+    current = out_start_slot_s2_r;
+    if (out_start_s2_r && busy_nxt[current]) begin
+      started_nxt[current] = 1'b1;
+    end
+
+    // Soft flush closes the input of every busy slot and ends the work of those not started
     if (flush_s2_r) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (busy_nxt[slot]) begin
+          done_nxt[slot] = '1;
+        end
+        if (busy_nxt[slot] && !started_nxt[slot]) begin
           flushed_nxt[slot] = 1'b1;
           status_nxt[slot] = status_nxt[slot] & ~DEADLINE_BITS;
           status_nxt[slot][ST_FLUSHED] = 1'b1;
-          done_nxt[slot] = '1;
         end
       end
     end
@@ -440,6 +481,27 @@ module eam_evt_mgr
       end
     end
 
+    // Ages and levels are worked out here for both outcomes, because only an opening in the
+    // header rules below changes them. That keeps the compares off the header chain.
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      held_age[slot] = busy_nxt[slot] ? age_step(age_r[slot]) : '0;
+      held_due[slot] = busy_nxt[slot] && {1'b0, held_age[slot]} + (AGE_W + 1)'(DUE_LEAD)
+          >= (AGE_W + 1)'(snapshot_r[slot].out_latency);
+      held_input_due[slot] = busy_nxt[slot]
+          && held_age[slot] >= AGE_W'(snapshot_r[slot].input_deadline);
+      held_abort_enc[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!enc_done_nxt[slot]
+          && held_age[slot] >= AGE_W'(snapshot_r[slot].enc_deadline)));
+      held_abort_comb[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!comb_done_nxt[slot]
+          && held_age[slot] >= AGE_W'(snapshot_r[slot].comb_deadline)));
+      held_abort_dup[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!dup_done_nxt[slot]
+          && held_age[slot] >= AGE_W'(snapshot_r[slot].dup_deadline)));
+    end
+    open_due = (AGE_W + 1)'(1 + DUE_LEAD) >= (AGE_W + 1)'(active_s2_r.out_latency);
+    open_input_due = AGE_W'(1) >= AGE_W'(active_s2_r.input_deadline);
+    open_abort_enc = AGE_W'(1) >= AGE_W'(active_s2_r.enc_deadline);
+    open_abort_comb = AGE_W'(1) >= AGE_W'(active_s2_r.comb_deadline);
+    open_abort_dup = AGE_W'(1) >= AGE_W'(active_s2_r.dup_deadline);
+
     // Header rules, one layer after the other. Release, trailers, flush, deadlines and reports
     // above act first, so they stay off this chain.
     for (int layer = 0; layer < LAYERS; layer++) begin
@@ -460,6 +522,8 @@ module eam_evt_mgr
         open_events[slot] = busy_nxt[slot] && |(~snapshot_nxt[slot].dead_layers & ~done_nxt[slot]);
       end
       join_match = awaits & agreed_hit[layer];
+      oldest_await = oldest_of(awaits, oldest_slot_r);
+      oldest_await_id = agreed_nxt[oldest_await];
 
       if (req_s2_r[layer].valid) begin
         // Dead layer and inside an event
@@ -530,7 +594,7 @@ module eam_evt_mgr
             end
             do_open = 1'b1;
           end else if (|awaits) begin
-            target   = oldest_of(awaits, oldest_slot_r);
+            target   = oldest_await;
             mismatch = 1'b1;
             do_join  = 1'b1;
           end else begin
@@ -570,6 +634,7 @@ module eam_evt_mgr
             comb_done_nxt[target] = 1'b0;
             dup_done_nxt[target] = 1'b0;
             flushed_nxt[target] = 1'b0;
+            started_nxt[target] = 1'b0;
             opened[target] = 1'b1;
             next_slot_nxt = next_slot_nxt + 1'b1;
             for (int other = 0; other < LAYERS; other++) begin
@@ -609,7 +674,8 @@ module eam_evt_mgr
           in_event_nxt[layer] = 1'b1;
           layer_slot_nxt[layer] = target;
           enter_id_nxt[layer] = req_s2_r[layer].id;
-          last_id_nxt[layer] = agreed_nxt[target];
+          // Every entry but a corrupted one carries the agreed ID of the slot it enters
+          last_id_nxt[layer] = mismatch ? oldest_await_id : req_s2_r[layer].id;
           last_id_valid_nxt[layer] = 1'b1;
           if (!do_open && jump_slot_nxt == target) begin
             jump_valid_nxt = 1'b0;
@@ -626,24 +692,22 @@ module eam_evt_mgr
 
     // Ages, due levels and stage aborts
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (!busy_nxt[slot]) begin
-        age_nxt[slot] = '0;
-      end else if (opened[slot]) begin
-        age_nxt[slot] = AGE_W'(1);
-      end else begin
-        age_nxt[slot] = age_step(age_r[slot]);
-      end
       input_closed_nxt[slot] = busy_nxt[slot] && &(done_nxt[slot] | snapshot_nxt[slot].dead_layers);
-      due_nxt[slot] = busy_nxt[slot] && {1'b0, age_nxt[slot]} + (AGE_W + 1)'(DUE_LEAD)
-          >= (AGE_W + 1)'(snapshot_nxt[slot].out_latency);
-      input_due_nxt[slot] = busy_nxt[slot]
-          && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].input_deadline);
-      abort_enc_nxt[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!enc_done_nxt[slot]
-          && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].enc_deadline)));
-      abort_comb_nxt[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!comb_done_nxt[slot]
-          && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].comb_deadline)));
-      abort_dup_nxt[slot] = busy_nxt[slot] && (flushed_nxt[slot] || (!dup_done_nxt[slot]
-          && age_nxt[slot] >= AGE_W'(snapshot_nxt[slot].dup_deadline)));
+      if (opened[slot]) begin
+        age_nxt[slot] = AGE_W'(1);
+        due_nxt[slot] = open_due;
+        input_due_nxt[slot] = open_input_due;
+        abort_enc_nxt[slot] = open_abort_enc;
+        abort_comb_nxt[slot] = open_abort_comb;
+        abort_dup_nxt[slot] = open_abort_dup;
+      end else begin
+        age_nxt[slot] = held_age[slot];
+        due_nxt[slot] = held_due[slot];
+        input_due_nxt[slot] = held_input_due[slot];
+        abort_enc_nxt[slot] = held_abort_enc[slot];
+        abort_comb_nxt[slot] = held_abort_comb[slot];
+        abort_dup_nxt[slot] = held_abort_dup[slot];
+      end
     end
   end
 
@@ -684,6 +748,7 @@ module eam_evt_mgr
       comb_done_r <= '0;
       dup_done_r <= '0;
       flushed_r <= '0;
+      started_r <= '0;
       input_closed_r <= '0;
       input_due_r <= '0;
       rsp_r <= '0;
@@ -729,6 +794,7 @@ module eam_evt_mgr
       comb_done_r <= comb_done_nxt;
       dup_done_r <= dup_done_nxt;
       flushed_r <= flushed_nxt;
+      started_r <= started_nxt;
       input_closed_r <= input_closed_nxt;
       input_due_r <= input_due_nxt;
       rsp_r <= rsp_nxt;
@@ -862,6 +928,16 @@ module eam_evt_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
       busy_r
   )) == ((in_flight == '0 && busy_r[oldest_slot_r]) ? SLOTS : 32'(in_flight)));
+
+  // The output starts once per event, on a busy slot, and a started event is never flushed
+  a_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_start_s2_r |-> busy_r[out_start_slot_s2_r] && !started_r[out_start_slot_s2_r]);
+
+  a_flush_spares_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (flushed_r & ~$past(
+      flushed_r
+  ) & started_r) == '0);
 
   a_jump_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_valid_r |-> busy_r[jump_slot_r]);

@@ -8,9 +8,12 @@ module eam_out
     output logic                          o_track_ready,
     input  slot_status_t [     SLOTS-1:0] i_slot_status,
     input  logic         [     SLOTS-1:0] i_due,
+    input  logic                          i_flush,
     input  logic         [     SLOTS-1:0] i_flushed,
     output logic                          o_release_valid,
     output logic         [    SLOT_W-1:0] o_release_slot,
+    output logic                          o_start_valid,
+    output logic         [    SLOT_W-1:0] o_start_slot,
     output logic                          o_tvalid,
     input  logic                          i_tready,
     output logic         [          63:0] o_tdata,
@@ -30,6 +33,10 @@ module eam_out
   localparam int STAGE_PTR_W = 1;
   localparam int STAGE_COUNT_W = 2;
   localparam int TRACKS_W = TRACK_COUNT_W + 1;  // 0 to 64
+  localparam int FLUSH_LAG = 2;  // cycles from a flush pulse until i_flushed shows it, less one
+
+  localparam logic [STATUS_W-1:0] DEADLINE_BITS = STATUS_W'((1 << ST_ENC_DEADLINE)
+      | (1 << ST_COMB_DEADLINE) | (1 << ST_DUP_DEADLINE));
 
   typedef enum logic [1:0] {
     SEQ_IDLE,
@@ -123,6 +130,25 @@ module eam_out
   end
 
   // ==========================================================================
+  // FLUSH
+  // ==========================================================================
+  // A flush reaches i_flushed three cycles after its pulse. An event whose output has not
+  // started is treated as flushed from the pulse on, so that out and evt_mgr agree on every
+  // event that starts in between.
+  logic [FLUSH_LAG-1:0] flush_history_r;
+  logic recent_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_history_r <= '0;
+    end else begin
+      flush_history_r <= {flush_history_r[FLUSH_LAG-2:0], i_flush};
+    end
+  end
+
+  assign recent_flush = i_flush || |flush_history_r;
+
+  // ==========================================================================
   // EVENT SEQUENCE
   // ==========================================================================
   out_state_e state_r;
@@ -139,6 +165,7 @@ module eam_out
   logic [PTR_W-1:0] read_ptr_nxt;
   logic start_event;
   logic discard;
+  logic drop;
   logic record_read;
   logic beat_load;
   logic record_done;
@@ -148,8 +175,8 @@ module eam_out
   logic [STAGE_COUNT_W-1:0] stage_count_r;
 
   assign start_event = state_r == SEQ_IDLE && event_ready;
-  assign discard = start_event && i_flushed[event_head.slot];
-  assign record_read = state_r == SEQ_RECORDS && to_read_r != '0
+  assign discard = start_event && (i_flushed[event_head.slot] || recent_flush);
+  assign record_read = state_r == SEQ_RECORDS && to_read_r != '0 && !drop
       && 32'(stage_count_r) + 32'(read_inflight_r) < STAGE_DEPTH;
   assign event_pop = trailer_taken;
 
@@ -184,6 +211,15 @@ module eam_out
         end
       end
       SEQ_RECORDS: begin
+        // A flush before the first beat frees the records that are left and empties the stage
+        if (drop) begin
+          to_read_nxt  = '0;
+          read_ptr_nxt = read_ptr_r + PTR_W'(to_read_r);
+          used_nxt     = used_nxt - USED_W'(to_read_r);
+          if (to_read_r == '0 && stage_count_r == '0 && !read_inflight_r) begin
+            state_nxt = SEQ_TRAILER;
+          end
+        end
         if (record_read) begin
           to_read_nxt = to_read_r - TRACKS_W'(1);
           read_ptr_nxt = read_ptr_r + PTR_W'(1);
@@ -282,14 +318,18 @@ module eam_out
   logic late_r;
   logic out_free;
   logic trailer_due;
+  logic first_pending;
+  logic presented_r;
   logic [RECORD_W-1:0] stage_head;
   trailer_word_t trailer_word;
 
   assign stage_head = stage_q[stage_read_r];
   assign out_free = !beat_valid_r || i_tready;
-  assign beat_load = state_r == SEQ_RECORDS && stage_count_r != '0 && out_free;
-  assign stage_pop = beat_load && second_half_r;
-  assign record_done = stage_pop;
+  assign first_pending = sent_r == '0 && !second_half_r;
+  assign drop = state_r == SEQ_RECORDS && first_pending && (i_flushed[slot_r] || recent_flush);
+  assign beat_load = state_r == SEQ_RECORDS && stage_count_r != '0 && out_free && !drop;
+  assign record_done = beat_load && second_half_r;
+  assign stage_pop = record_done || (drop && stage_count_r != '0);
   assign trailer_load = state_r == SEQ_TRAILER && !trailer_r && out_free;
   assign trailer_due = trailer_r && i_due[slot_r];
   assign trailer_taken = trailer_due && i_tready;
@@ -343,6 +383,10 @@ module eam_out
     trailer_word = '0;
     trailer_word.status = i_slot_status[slot_r].status;
     trailer_word.status[ST_LATE] = late_nxt;
+    if (sent_r == '0 && (i_flushed[slot_r] || recent_flush)) begin
+      trailer_word.status = trailer_word.status & ~DEADLINE_BITS;
+      trailer_word.status[ST_FLUSHED] = 1'b1;
+    end
     trailer_word.invalid_layers = i_slot_status[slot_r].invalid_layers;
     trailer_word.combs = i_slot_status[slot_r].combs;
     trailer_word.roads = i_slot_status[slot_r].roads;
@@ -362,6 +406,22 @@ module eam_out
   assign o_tdata  = trailer_r ? trailer_data_r : beat_data_r;
   assign o_tuser  = trailer_r ? OUT_TRAILER : beat_user_r;
   assign o_tlast  = trailer_r;
+
+  // ==========================================================================
+  // OUTPUT START
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      presented_r <= 1'b0;
+    end else if (trailer_taken) begin
+      presented_r <= 1'b0;
+    end else if (o_tvalid) begin
+      presented_r <= 1'b1;
+    end
+  end
+
+  assign o_start_valid = o_tvalid && !presented_r;
+  assign o_start_slot  = slot_r;
 
   // ==========================================================================
   // RELEASE AND STROBES
@@ -448,6 +508,11 @@ module eam_out
   a_one_beat_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_valid_r && trailer_r))
   else $error("record beat and trailer in the output register together");
+
+  a_no_record_after_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_valid && !trailer_r |-> !i_flushed[slot_r])
+  else $error("records of flushed slot %0d started", slot_r);
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)

@@ -87,6 +87,8 @@ module eam_top
   stage_report_t [REPORTERS-1:0] report;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
+  logic out_start_valid;
+  logic [SLOT_W-1:0] out_start_slot;
 
   bcast_t [LAYERS-1:0] bcast;
   match_end_t match_end;
@@ -201,6 +203,8 @@ module eam_top
       .i_report(report),
       .i_release_valid(release_valid),
       .i_release_slot(release_slot),
+      .i_out_start_valid(out_start_valid),
+      .i_out_start_slot(out_start_slot),
       .o_snapshot(snapshot),
       .o_slot_status(slot_status),
       .o_slot_busy(slot_busy),
@@ -259,7 +263,7 @@ module eam_top
       .i_slot_status(slot_status),
       .i_input_closed(input_closed),
       .i_joined(joined),
-    .i_abort(abort_enc),
+      .i_abort(abort_enc),
       .o_bcast(bcast),
       .o_match_end(match_end),
       .i_flags_full(flag_full[0]),
@@ -389,9 +393,12 @@ module eam_top
       .o_track_ready(kept_ready),
       .i_slot_status(slot_status),
       .i_due(due),
+      .i_flush(flush),
       .i_flushed(flushed),
       .o_release_valid(release_valid),
       .o_release_slot(release_slot),
+      .o_start_valid(out_start_valid),
+      .o_start_slot(out_start_slot),
       .o_tvalid(o_trk_tvalid),
       .i_tready(i_trk_tready),
       .o_tdata(o_trk_tdata),

@@ -11,6 +11,8 @@ class evt_model;
     snapshot_t active;
     bit run;
     bit flush;
+    bit start;
+    int start_slot;
   } batch_t;
 
   // EVENTS
@@ -31,6 +33,7 @@ class evt_model;
   bit comb_done[SLOTS];
   bit dup_done[SLOTS];
   bit flushed[SLOTS];
+  bit started[SLOTS];  // output has started
   bit provisional[SLOTS];
   int opener[SLOTS];
   int expected_before[SLOTS];
@@ -77,6 +80,7 @@ class evt_model;
     foreach (busy[s]) begin
       busy[s] = 0;
       flushed[s] = 0;
+      started[s] = 0;
       provisional[s] = 0;
     end
     order.delete();
@@ -196,6 +200,7 @@ class evt_model;
     comb_done[s] = 0;
     dup_done[s] = 0;
     flushed[s] = 0;
+    started[s] = 0;
     order.push_back(s);
     next_slot = (next_slot + 1) % SLOTS;
     opener[s] = l;
@@ -352,12 +357,15 @@ class evt_model;
     abort_layers(s);
   endfunction
 
+  // Every busy input closes, and the events whose output has not started are flushed
   function void flush();
     foreach (order[k]) begin
       int s = order[k];
-      flushed[s] = 1;
-      status[s] &= ~STATUS_W'(DEADLINE_MASK);
-      status[s][ST_FLUSHED] = 1;
+      if (!started[s]) begin
+        flushed[s] = 1;
+        status[s] &= ~STATUS_W'(DEADLINE_MASK);
+        status[s][ST_FLUSHED] = 1;
+      end
       for (int l = 0; l < LAYERS; l++) begin
         if (live(s, l) && !left[s][l] && !skipped[s][l]) begin
           if (joined[s][l]) left[s][l] = 1;
@@ -402,14 +410,15 @@ class evt_model;
     if (status[s][ST_INPUT_DEADLINE]) event_strobe[EV_INPUT_DEADLINE] = 1;
     busy[s] = 0;
     flushed[s] = 0;
+    started[s] = 0;
     provisional[s] = 0;
     void'(order.pop_front());
     abort_layers(s);
   endfunction
 
-  // One clock edge. Headers, closes and flush act DECIDE_DELAY cycles after they are presented,
-  // reports and releases one cycle after. Release, trailers, flush, deadlines and reports come
-  // before the headers of the same cycle.
+  // One clock edge. Headers, closes, output starts and flush act DECIDE_DELAY cycles after they
+  // are presented, reports and releases one cycle after. Release, trailers, output start, flush,
+  // deadlines and reports come before the headers of the same cycle.
   function void step(batch_t now_inputs, stage_report_t [LAYERS+2:0] rep, bit rel_valid,
                      int rel_slot);
     batch_t b;
@@ -418,6 +427,8 @@ class evt_model;
     b.active = '0;
     b.run = 0;
     b.flush = 0;
+    b.start = 0;
+    b.start_slot = 0;
     clear_outputs();
     pipe.push_back(now_inputs);
     if (pipe.size() > DECIDE_DELAY) b = pipe.pop_front();
@@ -426,6 +437,7 @@ class evt_model;
     for (int l = 0; l < LAYERS; l++) begin
       close(l, b.close[l]);
     end
+    if (b.start && busy[b.start_slot]) started[b.start_slot] = 1;
     if (b.flush) flush();
     foreach (busy[s]) input_deadline(s);
     for (int r = 0; r < LAYERS + 3; r++) begin

@@ -23,6 +23,8 @@ module tb_eam_evt_mgr;
   stage_report_t [REPORTERS-1:0] report;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
+  logic out_start_valid;
+  logic [SLOT_W-1:0] out_start_slot;
   snapshot_t [SLOTS-1:0] snapshot;
   slot_status_t [SLOTS-1:0] slot_status;
   logic [SLOTS-1:0] slot_busy;
@@ -51,6 +53,8 @@ module tb_eam_evt_mgr;
       .i_report(report),
       .i_release_valid(release_valid),
       .i_release_slot(release_slot),
+      .i_out_start_valid(out_start_valid),
+      .i_out_start_slot(out_start_slot),
       .o_snapshot(snapshot),
       .o_slot_status(slot_status),
       .o_slot_busy(slot_busy),
@@ -117,6 +121,8 @@ module tb_eam_evt_mgr;
       b.active = active;
       b.run = run;
       b.flush = flush;
+      b.start = out_start_valid;
+      b.start_slot = int'(out_start_slot);
       if (release_valid) begin
         check(open_seen.size() > 0 && open_seen[0] == int'(release_slot), $sformatf(
               "release of slot %0d out of opening order", release_slot));
@@ -229,6 +235,8 @@ module tb_eam_evt_mgr;
     report = '0;
     release_valid = 1'b0;
     release_slot = '0;
+    out_start_valid = 1'b0;
+    out_start_slot = '0;
   endfunction
 
   task automatic tick(int n = 1);
@@ -297,6 +305,7 @@ module tb_eam_evt_mgr;
   int stage_queue[3][$];
   logic [SLOTS-1:0] busy_prev;
   logic [SLOTS-1:0] release_pending;  // released, busy not yet dropped
+  logic [SLOTS-1:0] start_sent;  // output start pulsed for the event in the slot
 
   function automatic void downstream();
     logic [SLOTS-1:0] stage_abort[3];
@@ -308,6 +317,7 @@ module tb_eam_evt_mgr;
     end
     busy_prev = slot_busy;
     release_pending &= slot_busy;
+    start_sent &= slot_busy | release_pending;
 
     for (int st = 2; st >= 0; st--) begin
       if (stage_queue[st].size() > 0) begin
@@ -341,16 +351,24 @@ module tb_eam_evt_mgr;
       end
     end
 
-    // Out: release the oldest slot once its dup report is in and it is due
+    // Out: start the oldest slot's output and release it once its dup report is in and it is due
     if (open_seen.size() > 0) begin
       int s = open_seen[0];
       bit dup_reported = 1'b1;
+      bit started_before = start_sent[s];  // out releases a cycle after the start at the earliest
       for (int st = 0; st < 3; st++) begin
         for (int k = 0; k < stage_queue[st].size(); k++) begin
           if (stage_queue[st][k] == s) dup_reported = 1'b0;
         end
       end
-      if (dup_reported && due[s] && slot_busy[s] && report[LAYERS+2].valid == 1'b0
+      if (dup_reported && slot_busy[s] && !release_pending[s] && !start_sent[s] && $urandom_range(
+              99
+          ) < 10) begin
+        out_start_valid = 1'b1;
+        out_start_slot  = SLOT_W'(s);
+        start_sent[s]   = 1'b1;
+      end
+      if (dup_reported && started_before && due[s] && slot_busy[s] && report[LAYERS+2].valid == 1'b0
           && $urandom_range(
               999
           ) >= hold_release) begin
@@ -372,6 +390,7 @@ module tb_eam_evt_mgr;
     for (int st = 0; st < 3; st++) stage_queue[st].delete();
     busy_prev = '0;
     release_pending = '0;
+    start_sent = '0;
     for (int l = 0; l < LAYERS; l++) plan[l].delete();
     tick(3);
     rst_n = 1'b1;
@@ -849,6 +868,48 @@ module tb_eam_evt_mgr;
     drain();
   endtask
 
+  // A flush spares the events whose output has started, also one that starts in the cycle in
+  // which the flush arrives. The input of every busy event closes.
+  task automatic test_flush_started();
+    int slot_started;
+    int slot_meet;
+    int slot_waiting;
+    do_reset();
+    for (int k = 0; k < 4; k++) begin
+      all_hdr(700 + k);
+      tick(4);
+      if (k < 3) all_trailer();
+      tick(140);
+    end
+    slot_started = slot_of(700);
+    slot_meet = slot_of(701);
+    slot_waiting = slot_of(702);
+    clear_seen();
+    out_start_valid = 1'b1;
+    out_start_slot  = SLOT_W'(slot_started);
+    tick(5);
+    flush = 1'b1;
+    out_start_valid = 1'b1;
+    out_start_slot = SLOT_W'(slot_meet);
+    tick(6);
+    check(!flushed[slot_started] && !slot_status[slot_started].status[ST_FLUSHED],
+          "event started before the flush is not flushed");
+    check(!flushed[slot_meet] && !slot_status[slot_meet].status[ST_FLUSHED],
+          "event started in the cycle of the flush is not flushed");
+    check(flushed[slot_waiting] && slot_status[slot_waiting].status[ST_FLUSHED],
+          "event waiting for its output is flushed");
+    expect_status(703, ST_FLUSHED, 1, "event with a layer inside");
+    check(input_closed[slot_of(703)], "input of the open event closed");
+    // A flushed event that starts its trailer later stays flushed
+    out_start_valid = 1'b1;
+    out_start_slot  = SLOT_W'(slot_waiting);
+    tick(6);
+    check(flushed[slot_waiting], "flushed event stays flushed when its trailer starts");
+    drain();
+    check(event_seen[EV_FLUSHED] == 2, $sformatf(
+          "flushed events counted %0d, expected 2", event_seen[EV_FLUSHED]));
+  endtask
+
   // ==========================================================================
   // RANDOM TRAFFIC
   // ==========================================================================
@@ -974,6 +1035,7 @@ module tb_eam_evt_mgr;
     test_refusal();
     test_input_deadline();
     test_flush();
+    test_flush_started();
 
     do_reset();
     clear_seen();
