@@ -62,11 +62,16 @@ module eam_link_rx
 
   logic [PUSH_W-1:0] push_count;
   token_entry_t [TOKEN_PUSHES-1:0] push;
+  logic header_beat;
+  layer_mode_e mode_header;  // membership that the header decision applies to
+
+  assign header_beat = beat.valid && beat.kind == BEAT_HEADER;
+  assign mode_header = header_beat && i_abort ? MODE_LATE : mode_r;
 
   // Decisions without a response act as a drop, and a duplicate outside an event too
   always_comb begin
     action = i_hdr_rsp.valid ? i_hdr_rsp.action : HDR_DROP;
-    if (action == HDR_DUPLICATE && mode_r != MODE_IN) begin
+    if (action == HDR_DUPLICATE && mode_header != MODE_IN) begin
       action = HDR_DROP;
     end
   end
@@ -81,10 +86,20 @@ module eam_link_rx
     push_count = '0;
     push = '0;
 
+    // evt_mgr applies an abort before the header rules of its cycle, so the abort ends the
+    // current event ahead of a header. Behind any other beat it comes after that beat, because
+    // evt_mgr took the beat's close before the abort.
+    if (i_abort && header_beat && mode_r == MODE_IN) begin
+      push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
+      push_count = push_count + 1'b1;
+      mode_nxt = MODE_LATE;
+      state_nxt = FRAME_OUTSIDE;
+    end
+
     // Beat at the decision point
-    if (beat.valid && beat.kind == BEAT_HEADER) begin
+    if (header_beat) begin
       if (action != HDR_DUPLICATE) begin
-        if (mode_r == MODE_IN) begin
+        if (mode_header == MODE_IN) begin
           push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
           push_count = push_count + 1'b1;
           strobe_nxt[CLS_MISSING_TRAILER] = 1'b1;
@@ -134,8 +149,7 @@ module eam_link_rx
       endcase
     end
 
-    // The abort follows the beat, because evt_mgr decided it after that beat's message
-    if (i_abort && mode_nxt == MODE_IN) begin
+    if (i_abort && !header_beat && mode_nxt == MODE_IN) begin
       push[push_count] = '{kind: TOKEN_END, slot: slot_nxt, stub: '0};
       push_count = push_count + 1'b1;
       mode_nxt = MODE_LATE;
@@ -201,10 +215,18 @@ module eam_link_rx
 
   a_duplicate_inside :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hdr_rsp.valid && i_hdr_rsp.action == HDR_DUPLICATE |-> mode_r == MODE_IN);
+      i_hdr_rsp.valid && i_hdr_rsp.action == HDR_DUPLICATE |-> mode_header == MODE_IN);
 
   a_abort_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> mode_nxt == MODE_LATE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> mode_r == MODE_IN);
+
+  a_abort_then_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && header_beat |-> mode_nxt == (action == HDR_ENTER ? MODE_IN : MODE_DROP));
+
+  a_abort_after_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && !header_beat |-> mode_nxt == MODE_LATE);
 
   a_start_when_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -67,13 +67,14 @@ module eam_link_rx_frame
   // ==========================================================================
   // HEADER DECISION
   // ==========================================================================
+  // An abort ends the frame before the header decided with it, as in evt_mgr
   always_comb begin
     base_decided = base_r;
-    if (pending[PENDING] && !i_duplicate) begin
-      base_decided = header_ctx_r[PENDING];
-    end
     if (i_abort) begin
       base_decided.state = FRAME_OUTSIDE;
+    end
+    if (pending[PENDING] && !i_duplicate) begin
+      base_decided = header_ctx_r[PENDING];
     end
   end
 
@@ -252,7 +253,8 @@ module eam_link_rx_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_close.valid[1]);
 
   a_outside_after_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> base_r.state == FRAME_OUTSIDE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_abort && !(pending[PENDING] && !i_duplicate) |=> base_r.state == FRAME_OUTSIDE);
 `endif
 
 endmodule

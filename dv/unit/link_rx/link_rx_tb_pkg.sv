@@ -233,7 +233,8 @@ package link_rx_tb_pkg;
 
     // A CRC beat belongs to the frame of the newest header before it that was not a
     // duplicate, so it is judged once the headers ahead of it are decided. An abort
-    // between that header's decision and the CRC beat has ended the frame.
+    // after that header's decision, up to the CRC beat, has ended the frame. An abort in
+    // the decision cycle acts ahead of the header.
     function void judge(const ref cycle_item_t items[$], input int cycle);
       int start = -1;
       for (int back = cycle - 1; back >= 0 && start < 0; back--) begin
@@ -243,7 +244,7 @@ package link_rx_tb_pkg;
         end
       end
       if (start < 0) return;
-      for (int when = start + LATENCY; when <= cycle; when++) begin
+      for (int when = start + LATENCY + 1; when <= cycle; when++) begin
         if (aborted[when]) return;
       end
       judge_crc(items, start, cycle);
@@ -306,6 +307,17 @@ package link_rx_tb_pkg;
       if (strobe != '0) strobes.push_back(strobe);
     endfunction
 
+    // The abort of a cycle ends the event the layer is in
+    function void abort_event(const ref cycle_item_t items[$], input int cycle);
+      if (cycle < items.size() && items[cycle].abort && mode == M_IN) begin
+        push_token(TOKEN_END, slot, 0);
+        mode = M_LATE;
+        frame = F_OUTSIDE;
+        aborted[cycle] = 1;
+      end
+    endfunction
+
+    // evt_mgr applies an abort ahead of the header rules of its cycle and after the trailers
     function void run(const ref cycle_item_t items[$]);
       int cycles = items.size();
       req = new[cycles];
@@ -325,14 +337,16 @@ package link_rx_tb_pkg;
       for (int cycle = 0; cycle < cycles + LATENCY; cycle++) begin
         int decision = cycle - LATENCY;
         int judged = cycle - LATENCY + 1;
+        bit header_decision = decision >= 0 && decision < cycles && items[decision].valid
+            && items[decision].user == 2'(BEAT_HEADER);
+        if (header_decision) begin
+          abort_event(items, cycle);
+        end
         if (decision >= 0 && decision < cycles && items[decision].valid) begin
           decide(items, decision);
         end
-        if (cycle < cycles && items[cycle].abort && mode == M_IN) begin
-          push_token(TOKEN_END, slot, 0);
-          mode = M_LATE;
-          frame = F_OUTSIDE;
-          aborted[cycle] = 1;
+        if (!header_decision) begin
+          abort_event(items, cycle);
         end
         if (cycle < cycles && items[cycle].valid) begin
           arrive(items, cycle);

@@ -139,6 +139,20 @@ package link_rx_tb_stim;
     script.event_beats(16'd51, 1, 2, HDR_ENTER, 0, 0, 0);
     script.event_beats(16'd52, 1, 3);
     script.abort_at(mark + 2 + LATENCY);
+    // Abort in the decision cycle of a header that enters while inside an event. The abort
+    // ends the old event, so no trailer is missing, and the new event keeps its stubs and
+    // its good trailer.
+    script.event_beats(16'd56, 2, 6, HDR_ENTER, 0, 0, 0);
+    mark = script.now();
+    script.event_beats(16'd57, 3, 7);
+    script.abort_at(mark + LATENCY);
+    script.idle(3);
+    // The same with a header that is dropped
+    script.event_beats(16'd58, 2, 0, HDR_ENTER, 0, 0, 0);
+    mark = script.now();
+    script.event_beats(16'd59, 1, 0, HDR_DROP);
+    script.abort_at(mark + LATENCY);
+    script.idle(3);
     // Two headers in a row while inside, then headers one cycle apart
     script.event_beats(16'd53, 1, 4, HDR_ENTER, 0, 0, 0);
     script.header(16'd54, HDR_DUPLICATE);

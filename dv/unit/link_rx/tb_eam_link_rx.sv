@@ -141,6 +141,7 @@ module tb_eam_link_rx;
     int answered;
     exp_token_t expected_token;
     hdr_action_e action;
+    bit header_due;
 
     items  = script.items;
     cycles = items.size();
@@ -172,29 +173,30 @@ module tb_eam_link_rx;
         tlast  = 1'($urandom_range(1));
       end
 
-      // Stand-in for the event manager: one answer per request, aborts only inside
+      // Stand-in for the event manager: one answer per request, aborts only inside. As in
+      // evt_mgr, a trailer acts before an abort and an abort before the header rules.
       hdr_rsp = '0;
-      abort   = 1'b0;
-      if (cycle >= LATENCY) begin
-        answered = cycle - LATENCY;
-        if (seen_req[answered].valid) begin
-          action = items[answered].action;
-          if (action == HDR_DUPLICATE && !in_event) begin
-            action = HDR_DROP;
-          end
-          in_event = action != HDR_DROP;
-          restarted[answered] = action != HDR_DUPLICATE;
-          hdr_rsp = '{valid: 1'b1, action: action, slot: SLOT_W'(items[answered].slot)};
-        end else begin
-          applied = close_in_frame(seen_close, restarted, answered);
-          if (applied.valid) begin
-            in_event = 1'b0;
-          end
+      abort = 1'b0;
+      answered = cycle - LATENCY;
+      header_due = answered >= 0 && seen_req[answered].valid;
+      if (answered >= 0 && !header_due) begin
+        applied = close_in_frame(seen_close, restarted, answered);
+        if (applied.valid) begin
+          in_event = 1'b0;
         end
       end
       if (cycle < cycles && items[cycle].abort && in_event) begin
         abort = 1'b1;
         in_event = 1'b0;
+      end
+      if (header_due) begin
+        action = items[answered].action;
+        if (action == HDR_DUPLICATE && !in_event) begin
+          action = HDR_DROP;
+        end
+        in_event = action != HDR_DROP;
+        restarted[answered] = action != HDR_DUPLICATE;
+        hdr_rsp = '{valid: 1'b1, action: action, slot: SLOT_W'(items[answered].slot)};
       end
 
       @(negedge clk);
