@@ -15,8 +15,6 @@ module eam_comb_grant
     output logic          [     EV_STROBES-1:0] o_event_strobe
 );
 
-  localparam int PENDING_W = 10;
-
   // ==========================================================================
   // GRANTS
   // ==========================================================================
@@ -131,50 +129,26 @@ module eam_comb_grant
   // ==========================================================================
   // EVENT STROBES
   // ==========================================================================
-  // Two roads of a beat can both strobe, so the extra ones wait in a counter
-  logic [PENDING_W-1:0] truncated_pending_r;
-  logic [PENDING_W-1:0] truncated_pending_nxt;
-  logic [PENDING_W-1:0] unfittable_pending_r;
-  logic [PENDING_W-1:0] unfittable_pending_nxt;
-  logic truncated_strobe;
-  logic unfittable_strobe;
+  // Once per event, because two roads of a beat can both hit a cap and a counter takes one
+  // increment per cycle
+  logic unfittable_seen_r;
   logic comb_cap_strobe_r;
   logic truncated_strobe_r;
   logic unfittable_strobe_r;
 
-  function automatic logic [PENDING_W-1:0] drain(input logic [PENDING_W-1:0] pending,
-                                                 input logic [ROADS_PER_CYCLE-1:0] arrive,
-                                                 output logic strobe);
-    logic [PENDING_W+1:0] sum;
-    sum = (PENDING_W + 2)'(pending);
-    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
-      sum += (PENDING_W + 2)'(arrive[k]);
-    end
-    strobe = sum != '0;
-    if (strobe) begin
-      sum -= 1;
-    end
-    return sum > (PENDING_W + 2)'({PENDING_W{1'b1}}) ? '1 : sum[PENDING_W-1:0];
-  endfunction
-
-  always_comb begin
-    truncated_pending_nxt  = drain(truncated_pending_r, truncated, truncated_strobe);
-    unfittable_pending_nxt = drain(unfittable_pending_r, unfittable, unfittable_strobe);
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      truncated_pending_r <= '0;
-      unfittable_pending_r <= '0;
-      comb_cap_strobe_r <= 1'b0;
-      truncated_strobe_r <= 1'b0;
+      unfittable_seen_r   <= 1'b0;
+      comb_cap_strobe_r   <= 1'b0;
+      truncated_strobe_r  <= 1'b0;
       unfittable_strobe_r <= 1'b0;
     end else begin
-      truncated_pending_r <= truncated_pending_nxt;
-      unfittable_pending_r <= unfittable_pending_nxt;
-      comb_cap_strobe_r <= i_counted.valid && !comb_cap_r && (|cut);
-      truncated_strobe_r <= truncated_strobe;
-      unfittable_strobe_r <= unfittable_strobe;
+      if (i_counted.valid) begin
+        unfittable_seen_r <= !i_counted.last && (unfittable_seen_r || (|unfittable));
+      end
+      comb_cap_strobe_r   <= i_counted.valid && !comb_cap_r && (|cut);
+      truncated_strobe_r  <= i_counted.valid && !road_cap_r && (|truncated);
+      unfittable_strobe_r <= i_counted.valid && !unfittable_seen_r && (|unfittable);
     end
   end
 

@@ -944,8 +944,9 @@ module tb_eam_comb
     expected_comb_cap   = 0;
     possible_comb_cap   = 0;
     foreach (done[i]) begin
-      expected_unfittable += done[i].unfittable;
-      expected_truncated += done[i].truncated;
+      // Unfittable and truncated roads strobe once per event
+      expected_unfittable += int'(done[i].unfittable > 0);
+      expected_truncated += int'(done[i].truncated > 0);
       expected_comb_cap += int'(done[i].comb_cap && !done[i].aborted);
       possible_comb_cap += int'(done[i].comb_cap);
     end
