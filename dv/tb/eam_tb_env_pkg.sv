@@ -262,6 +262,8 @@ package eam_tb_env_pkg;
     bit hold_in_reset;
     int loader_gap_percent;
     bit check_counters_at_end;
+    bit loose_stages;  // internal streams compared at the trailer, which tells of cuts
+    int overflow_events[LAYERS];
 
     bit road_taken[int];
     link_beat_t stub_queue[LAYERS][$];
@@ -304,6 +306,8 @@ package eam_tb_env_pkg;
       hold_in_reset = 0;
       loader_gap_percent = 0;
       check_counters_at_end = 0;
+      loose_stages = 0;
+      foreach (overflow_events[layer]) overflow_events[layer] = 0;
       loader_held = 0;
       out_held = 0;
       trailer_seen = 0;
@@ -700,6 +704,7 @@ package eam_tb_env_pkg;
         care[48+ST_COMB_DEADLINE] = 1;
         care[48+ST_DUP_DEADLINE] = 1;
       end else begin
+        if (loose_stages) settle_stages(ev, trailer, care);
         expected = ev.trailer_word();
       end
       care[48+ST_LATE] = 0;
@@ -743,6 +748,7 @@ package eam_tb_env_pkg;
       ev.presented = trailer_first;
       ev.late_seen = late;
       ev.seen_records = out_beats;
+      ev.seen_trailer = trailer;
       if (late) trailers_late++;
       if (timing_checks) begin
         if (late) fail({ev.name(), ": late bit set"});
@@ -818,8 +824,13 @@ package eam_tb_env_pkg;
       road_obs[slot].delete();
       if (ev == null) return;
       if (ev.flushed) return;
-      compared++;
       ev.roads_checked = 1;
+      if (loose_stages) ev.seen_roads = seen;
+      else compare_roads(ev, seen);
+    endfunction
+
+    function void compare_roads(ref_event ev, stream_item seen[$]);
+      compared++;
       if (seen.size() != ev.roads.size()) begin
         fail($sformatf("%s: %0d roads, expected %0d", ev.name(), seen.size(), ev.roads.size()));
       end
@@ -875,10 +886,19 @@ package eam_tb_env_pkg;
       end
       if (ev == null) return;
       if (ev.flushed) return;
-      compared++;
       if (with_fit) ev.tracks_checked = 1;
       else ev.combs_checked = 1;
-      if (seen.size() != ev.combs.size()) begin
+      if (!loose_stages) void'(compare_combs(ev, seen, with_fit, 0));
+      else if (with_fit) ev.seen_tracks = seen;
+      else ev.seen_combs = seen;
+    endfunction
+
+    // With cut set, every lane may stop short of the model's sequence; returns 1 when one did
+    function bit compare_combs(ref_event ev, stream_item seen[$], bit with_fit, bit cut);
+      string stream = with_fit ? "fitter" : "combination";
+      bit short = 0;
+      compared++;
+      if (seen.size() > ev.combs.size() || (!cut && seen.size() != ev.combs.size())) begin
         fail($sformatf(
              "%s: %0d items on the %s stream, expected %0d",
              ev.name(),
@@ -892,6 +912,17 @@ package eam_tb_env_pkg;
         stream_item expected_lane[$];
         foreach (seen[i]) if (seen[i].lane == lane) seen_lane.push_back(seen[i]);
         foreach (ev.combs[i]) if (ev.combs[i].lane == lane) expected_lane.push_back(ev.combs[i]);
+        if (seen_lane.size() < expected_lane.size()) short = 1;
+        if (cut && seen_lane.size() > expected_lane.size()) begin
+          fail($sformatf(
+               "%s: %0d items on %s lane %0d, expected at most %0d",
+               ev.name(),
+               seen_lane.size(),
+               stream,
+               lane,
+               expected_lane.size()
+               ));
+        end
         for (int i = 0; i < seen_lane.size() && i < expected_lane.size(); i++) begin
           if (!same_combo(seen_lane[i], expected_lane[i], with_fit)) begin
             fail($sformatf(
@@ -907,6 +938,163 @@ package eam_tb_env_pkg;
           end
         end
       end
+      return short;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // CUT AND OVERFLOWED EVENTS
+    // ------------------------------------------------------------------------
+    // A stage at its deadline drops the rest of its work: the encoder sends the model's roads
+    // with some left out, each comb lane sends a prefix of its sequence, and duplicate removal
+    // stops after a prefix of the tracks in combination order. The stages after a cut work
+    // exactly on what reached them. A broadcast overflow is found from the trailer's mask, and
+    // the event is worked out again with that layer invalid.
+    function void settle_stages(ref_event ev, logic [63:0] trailer, ref logic [63:0] care);
+      regs_t defaults = reset_regs(banks);
+      logic [9:0] deadline[3] = '{
+          ev.snap.enc_deadline,
+          ev.snap.comb_deadline,
+          ev.snap.dup_deadline
+      };
+      logic [9:0] standard[3] = '{
+          defaults.enc_deadline,
+          defaults.comb_deadline,
+          defaults.dup_deadline
+      };
+      bit cut[3];
+      int full_roads = ev.roads.size();
+      int full_combs = ev.combs.size();
+      int full_records = ev.records.size() / 2;
+      for (int stage = 0; stage < 3; stage++) begin
+        // Without the timing checks the stream is held or runs above the event rate, and then
+        // a stage can reach any deadline
+        bit may_cut = deadline[stage] < standard[stage] || !timing_checks;
+        cut[stage] = trailer[48+ST_ENC_DEADLINE+stage];
+        if (cut[stage] && !may_cut) begin
+          fail($sformatf(
+               "%s: deadline bit %0d set with the stage deadline at %0d",
+               ev.name(),
+               ST_ENC_DEADLINE + stage,
+               deadline[stage]
+               ));
+        end
+        if (cut[stage]) model.event_counter[EC_ENC_DEADLINE+stage]++;
+        if (may_cut) care[48+ST_ENC_DEADLINE+stage] = 0;
+      end
+      if (cut[0] || cut[1] || cut[2]) begin
+        for (int bit_index = ST_ROAD_CAP; bit_index <= ST_TRACK_CAP; bit_index++) begin
+          care[48+bit_index] = 0;
+        end
+        for (int c = EC_ROAD_CAP; c <= EC_TRACK_CAP; c++) model.event_uncertain[c] = 1;
+        model.event_uncertain[EC_UNFITTABLE] = 1;
+      end
+
+      // Broadcast overflow
+      if (trailer[48+ST_FIFO_OVERFLOW]) begin
+        logic [5:0] overflowed = trailer[47:42] & ev.valid_mask;
+        if (overflowed == '0) begin
+          fail({ev.name(), ": FIFO overflow bit without a layer made invalid"});
+        end else begin
+          for (int layer = 0; layer < LAYERS; layer++) overflow_events[layer] += overflowed[layer];
+          model.recompute(ev, overflowed);
+          $display("%0d: %s overflowed on layers %b", now, ev.name(), overflowed);
+        end
+        ev.status[ST_FIFO_OVERFLOW] = 1;
+      end
+
+      // Roads, combinations and fits
+      if (cut[0]) cut_roads(ev, ev.seen_roads);
+      else compare_roads(ev, ev.seen_roads);
+      if (compare_combs(ev, ev.seen_combs, 0, cut[1])) keep_seen_combs(ev, ev.seen_combs);
+      if (cut[1]) begin
+        compared++;
+        care[41:32] = '0;
+        if (int'(trailer[41:32]) < ev.combs.size() || int'(trailer[41:32]) > ev.granted) begin
+          fail($sformatf(
+               "%s: %0d combinations in the trailer, %0d sent and %0d to grant",
+               ev.name(),
+               trailer[41:32],
+               ev.combs.size(),
+               ev.granted
+               ));
+        end
+      end
+      void'(compare_combs(ev, ev.seen_tracks, 1, 0));
+
+      // Kept tracks
+      model.deduplicate(ev);
+      if (cut[2] && !model.dedup_prefix(ev, out_beats)) begin
+        fail({ev.name(), ": records are not the kept list after any prefix of the tracks"});
+      end
+      if (cut[0] || cut[1] || cut[2]) begin
+        $display(
+            "%0d: %s cut by stages %b: roads %0d of %0d, combinations %0d of %0d, records %0d of %0d",
+            now, ev.name(), {cut[2], cut[1], cut[0]}, ev.roads.size(), full_roads, ev.combs.size(),
+            full_combs, out_beats.size() / 2, full_records);
+      end
+    endfunction
+
+    // The reported roads must be the model's in order; comb then grants to those alone
+    function void cut_roads(ref_event ev, stream_item seen[$]);
+      int reported[$];
+      int next = 0;
+      stream_item roads[$];
+      logic [5:0] road_care[$];
+      int first[$];
+      int count[$];
+      compared++;
+      foreach (seen[i]) begin
+        while (next < ev.roads.size() && ev.roads[next].road != seen[i].road) next++;
+        if (next == ev.roads.size()) begin
+          fail($sformatf(
+               "%s: reported road %0d (number %0d) is not among the model's roads in order",
+               ev.name(),
+               seen[i].road,
+               i
+               ));
+          return;
+        end
+        if ((seen[i].matched & ev.road_care[next] & ~ev.roads[next].matched) != '0) begin
+          fail($sformatf(
+               "%s: road %0d matched %b, the model matched %b",
+               ev.name(),
+               seen[i].road,
+               seen[i].matched,
+               ev.roads[next].matched
+               ));
+        end
+        reported.push_back(next);
+        next++;
+      end
+      model.grant(ev, reported);
+      foreach (reported[n]) begin
+        roads.push_back(ev.roads[reported[n]]);
+        road_care.push_back(ev.road_care[reported[n]]);
+        first.push_back(ev.wanted_first[reported[n]]);
+        count.push_back(ev.wanted_count[reported[n]]);
+      end
+      ev.roads = roads;
+      ev.road_care = road_care;
+      ev.wanted_first = first;
+      ev.wanted_count = count;
+    endfunction
+
+    // Keeps the combinations that the lanes sent, in combination order
+    function void keep_seen_combs(ref_event ev, stream_item seen[$]);
+      int sent[MAX_LANES];
+      int taken[MAX_LANES];
+      stream_item combs[$];
+      foreach (sent[lane]) begin
+        sent[lane]  = 0;
+        taken[lane] = 0;
+      end
+      foreach (seen[i]) sent[seen[i].lane]++;
+      foreach (ev.combs[i]) begin
+        int lane = ev.combs[i].lane;
+        if (taken[lane] < sent[lane]) combs.push_back(ev.combs[i]);
+        taken[lane]++;
+      end
+      ev.combs = combs;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1021,6 +1209,9 @@ package eam_tb_env_pkg;
       for (int layer = 0; layer < LAYERS; layer++) begin
         link_beat_t beats[$];
         longint first = start + ev.skew[layer];
+
+        // A silent layer is covered too, though it sends nothing
+        if (ev.error[layer] != ERR_NONE) coverage.sample_error(ev.error[layer], layer);
         if (ev.layer[layer] == null) continue;
         if (stub_queue[layer].size() > 0 && stub_queue[layer][$].cycle >= first) begin
           first = stub_queue[layer][$].cycle + 1;
@@ -1028,7 +1219,6 @@ package eam_tb_env_pkg;
         void'(ev.layer[layer].build(first, beats));
         foreach (beats[i]) stub_queue[layer].push_back(beats[i]);
         if (ev.error[layer] != ERR_NONE) begin
-          coverage.sample_error(ev.error[layer], layer);
           $display("%0d: ID 0x%04h layer %0d sends %s from cycle %0d", now, ev.id, layer,
                    ev.error[layer].name(), first);
         end

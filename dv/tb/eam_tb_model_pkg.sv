@@ -83,6 +83,10 @@ package eam_tb_model_pkg;
     stream_item combs[$];
     stream_item kept[$];
     logic [63:0] records[$];
+    stream_item wanted[$];  // combinations of every road up to the road cap
+    int wanted_first[$];  // per reported road, its first entry in wanted
+    int wanted_count[$];
+    logic [5:0] forced_invalid;  // layers made invalid by a broadcast overflow
     int flags_set;
     int granted;
     int unfittable;
@@ -95,6 +99,10 @@ package eam_tb_model_pkg;
     longint presented;
     bit late_seen;
     logic [63:0] seen_records[$];
+    logic [63:0] seen_trailer;
+    stream_item seen_roads[$];
+    stream_item seen_combs[$];
+    stream_item seen_tracks[$];
 
     function new(int serial);
       this.serial = serial;
@@ -107,6 +115,7 @@ package eam_tb_model_pkg;
       roads_checked = 0;
       combs_checked = 0;
       tracks_checked = 0;
+      forced_invalid = '0;
       foreach (joined[layer]) begin
         joined[layer] = 0;
         left[layer] = 0;
@@ -730,13 +739,131 @@ package eam_tb_model_pkg;
       end
     endfunction
 
+    // Grants combinations to the given roads (indices into ev.roads) in road order
+    function void grant(ref_event ev, int reported[$]);
+      ev.combs.delete();
+      ev.granted = 0;
+      ev.status[ST_COMB_CAP] = 0;
+      foreach (reported[n]) begin
+        int r = reported[n];
+        int take = ev.wanted_count[r];
+        if (ev.granted + take > comb_cap) begin
+          take = comb_cap - ev.granted;
+          ev.status[ST_COMB_CAP] = 1;
+        end
+        for (int i = 0; i < take; i++) begin
+          stream_item item = ev.wanted[ev.wanted_first[r]+i];
+          item.slot  = ev.slot;
+          item.index = i;
+          item.lane  = (ev.granted + i) % lanes;
+          fit(item, ev.snap);
+          ev.combs.push_back(item);
+        end
+        ev.granted += take;
+      end
+    endfunction
+
+    // One track through duplicate removal, in combination order
+    local function void dedup_step(ref_event ev, stream_item track, ref bit full_passed[int],
+                                   ref stream_item kept[$]);
+      int threshold = int'(ev.snap.dup_threshold);
+      bit drop = 0;
+      if (!track.pass) return;
+      if (!track.left_out) full_passed[track.road] = 1;
+      else if (full_passed.exists(track.road)) return;
+      if (threshold != 0) begin
+        foreach (kept[k]) begin
+          if (shared_stubs(kept[k], track) >= threshold && kept[k].chi2 <= track.chi2) drop = 1;
+        end
+        if (drop) return;
+        for (int k = kept.size() - 1; k >= 0; k--) begin
+          if (shared_stubs(kept[k], track) >= threshold) kept.delete(k);
+        end
+      end
+      if (kept.size() >= TRACK_CAP) begin
+        ev.status[ST_TRACK_CAP] = 1;
+        return;
+      end
+      kept.push_back(track);
+    endfunction
+
+    function void make_records(stream_item kept[$], ref logic [63:0] records[$]);
+      records.delete();
+      foreach (kept[k]) begin
+        stream_item track = kept[k];
+        records.push_back({10'd0, 18'(track.param[2]), 18'(track.param[1]), 18'(track.param[0])});
+        records.push_back({
+                          7'd0,
+                          3'(track.set),
+                          4'(track.index),
+                          14'(track.road),
+                          18'(track.chi2),
+                          18'(track.param[3])
+                          });
+      end
+    endfunction
+
+    // Kept tracks and records of the event's combinations
+    function void deduplicate(ref_event ev);
+      bit full_passed[int];
+      ev.kept.delete();
+      ev.status[ST_TRACK_CAP] = 0;
+      foreach (ev.combs[c]) dedup_step(ev, ev.combs[c], full_passed, ev.kept);
+      make_records(ev.kept, ev.records);
+    endfunction
+
+    // Returns 1 when the records equal the kept list after some prefix of the combinations, and
+    // then leaves that list in the event
+    function bit dedup_prefix(ref_event ev, logic [63:0] records[$]);
+      bit full_passed[int];
+      stream_item kept[$];
+      logic [63:0] candidate[$];
+      bit capped = ev.status[ST_TRACK_CAP];
+      for (int c = 0; c <= ev.combs.size(); c++) begin
+        if (c > 0) dedup_step(ev, ev.combs[c-1], full_passed, kept);
+        make_records(kept, candidate);
+        if (candidate == records) begin
+          ev.kept = kept;
+          ev.records = candidate;
+          ev.status[ST_TRACK_CAP] = capped;
+          return 1;
+        end
+      end
+      ev.status[ST_TRACK_CAP] = capped;
+      return 0;
+    endfunction
+
+    // Results again with more layers invalid, counters as after the first pass
+    function void recompute(ref_event ev, logic [5:0] invalid);
+      longint layer_saved[LAYERS][LAYER_CLASSES] = layer_counter;
+      longint event_saved[EVENT_CLASSES] = event_counter;
+      ev.forced_invalid = invalid;
+      ev.computed = 0;
+      ev.roads.delete();
+      ev.road_care.delete();
+      ev.combs.delete();
+      ev.kept.delete();
+      ev.records.delete();
+      ev.wanted.delete();
+      ev.wanted_first.delete();
+      ev.wanted_count.delete();
+      for (int bit_index = ST_ROAD_CAP; bit_index <= ST_TRACK_CAP; bit_index++) begin
+        ev.status[bit_index] = 0;
+      end
+      compute(ev);
+      layer_counter = layer_saved;
+      event_counter = event_saved;
+      foreach (event_uncertain[c]) begin
+        if (c >= EC_ROAD_CAP && c <= EC_TRACK_CAP || c == EC_UNFITTABLE) event_uncertain[c] = 1;
+      end
+    endfunction
+
     function void compute(ref_event ev);
       ref_stub stored[LAYERS][$];
       bit present_ss[LAYERS][SUPERSTRIPS];
       logic [5:0] live;
       logic [5:0] valid;
-      bit full_passed[int];
-      int threshold;
+      int reported[$];
       bit road_comb_cap = 0;
 
       if (ev.computed || ev.flushed) return;
@@ -746,7 +873,8 @@ package eam_tb_model_pkg;
       for (int layer = 0; layer < LAYERS; layer++) begin
         live[layer] = !ev.snap.dead[layer];
         valid[layer] = live[layer] && ev.joined[layer] && ev.by_trailer[layer] && !ev.bad[layer]
-            && ev.count_ok[layer] && ev.crc_ok[layer] && !ev.mismatch[layer];
+            && ev.count_ok[layer] && ev.crc_ok[layer] && !ev.mismatch[layer]
+            && !ev.forced_invalid[layer];
       end
       ev.valid_mask   = valid;
       ev.invalid_mask = live & ~valid;
@@ -838,8 +966,7 @@ package eam_tb_model_pkg;
       end
 
       // Combinations
-      ev.granted = 0;
-      ev.unfittable = 0;
+      ev.unfittable   = 0;
       ev.roads_at_cap = 0;
       foreach (ev.roads[r]) begin
         stream_item road = ev.roads[r];
@@ -851,8 +978,9 @@ package eam_tb_model_pkg;
         int missing_layer = 0;
         longint total;
         int wanted;
-        int take;
         stream_item order[$];
+        ev.wanted_first.push_back(ev.wanted.size());
+        ev.wanted_count.push_back(0);
         for (int layer = 0; layer < LAYERS; layer++) begin
           logic [11:0] word = pattern[12*layer+:12];
           int list[$];
@@ -903,67 +1031,19 @@ package eam_tb_model_pkg;
             enumerate(road, present & ~(6'd1 << out), 1 + out, 1, usable, order, wanted);
           end
         end
-        take = wanted;
-        if (ev.granted + take > comb_cap) begin
-          take = comb_cap - ev.granted;
-          ev.status[ST_COMB_CAP] = 1;
-        end
-        for (int i = 0; i < take; i++) begin
-          stream_item item = order[i];
-          item.slot  = ev.slot;
-          item.index = i;
-          item.lane  = (ev.granted + i) % lanes;
-          fit(item, ev.snap);
-          ev.combs.push_back(item);
-        end
-        ev.granted += take;
+        ev.wanted_count[r] = wanted;
+        for (int i = 0; i < wanted; i++) ev.wanted.push_back(order[i]);
       end
+      foreach (ev.roads[r]) reported.push_back(r);
+      grant(ev, reported);
       if (road_comb_cap) ev.status[ST_ROAD_COMB_CAP] = 1;
       if (ev.status[ST_COMB_CAP]) event_counter[EC_COMB_CAP]++;
-      event_counter[EC_ROAD_COMB_CAP] += ev.roads_at_cap;
-      event_counter[EC_UNFITTABLE] += ev.unfittable;
+      event_counter[EC_ROAD_COMB_CAP] += int'(ev.roads_at_cap > 0);
+      event_counter[EC_UNFITTABLE] += int'(ev.unfittable > 0);
 
-      // Duplicate removal
-      threshold = int'(ev.snap.dup_threshold);
-      foreach (ev.combs[c]) begin
-        stream_item track = ev.combs[c];
-        bit drop = 0;
-        if (!track.pass) continue;
-        if (!track.left_out) full_passed[track.road] = 1;
-        else if (full_passed.exists(track.road)) continue;
-        if (threshold != 0) begin
-          foreach (ev.kept[k]) begin
-            if (shared_stubs(ev.kept[k], track) >= threshold && ev.kept[k].chi2 <= track.chi2) begin
-              drop = 1;
-            end
-          end
-          if (drop) continue;
-          for (int k = ev.kept.size() - 1; k >= 0; k--) begin
-            if (shared_stubs(ev.kept[k], track) >= threshold) ev.kept.delete(k);
-          end
-        end
-        if (ev.kept.size() >= TRACK_CAP) begin
-          ev.status[ST_TRACK_CAP] = 1;
-          continue;
-        end
-        ev.kept.push_back(track);
-      end
+      // Duplicate removal and records
+      deduplicate(ev);
       if (ev.status[ST_TRACK_CAP]) event_counter[EC_TRACK_CAP]++;
-
-      // Records
-      foreach (ev.kept[k]) begin
-        stream_item track = ev.kept[k];
-        ev.records.push_back({10'd0, 18'(track.param[2]), 18'(track.param[1]), 18'(track.param[0])
-                             });
-        ev.records.push_back({
-                             7'd0,
-                             3'(track.set),
-                             4'(track.index),
-                             14'(track.road),
-                             18'(track.chi2),
-                             18'(track.param[3])
-                             });
-      end
     endfunction
   endclass
 

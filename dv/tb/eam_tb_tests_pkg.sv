@@ -8,6 +8,12 @@ package eam_tb_tests_pkg;
   localparam int MIDWAY = 72;
   localparam int LEAD_IN = 20;
 
+  // Lowered deadlines that fall while a flood event is in the stage (roads leave from about
+  // 70 to 200 cycles after the opening, combinations from 100 to 230)
+  localparam int ENC_LOW = 80;
+  localparam int COMB_LOW = 165;
+  localparam int DUP_LOW = 115;
+
   // Scalar knobs of one random event
   class event_knobs;
     rand int tracks;
@@ -82,6 +88,10 @@ package eam_tb_tests_pkg;
         "top_latency_change": latency_change();
         "top_reset": reset_in_traffic();
         "top_soft_flush": soft_flush();
+        "top_deadlines": deadlines();
+        "top_backpressure": backpressure();
+        "top_fifo_overflow": fifo_overflow();
+        "top_dead_silent": dead_and_silent();
         default: env.fail({"unknown test ", name});
       endcase
       env.finish();
@@ -1315,6 +1325,250 @@ package eam_tb_tests_pkg;
       env.expect_read(REG_CTRL, 32'd1, "after flush");
       env.set_run(0);
       for (int i = 0; i < 4; i++) readback_check(TARGET_PATTERN, roads[$urandom%roads.size()]);
+      env.check_counters();
+    endtask
+    // ------------------------------------------------------------------------
+    // DEADLINES, BACKPRESSURE AND BROADCAST OVERFLOW
+    // ------------------------------------------------------------------------
+    // Tracks, noise and a road flood, so that every stage works for a while
+    function tb_event busy_event(tb_track tracks[$]);
+      tb_event ev = tracks_event(tracks, 8, 20, 4);
+      add_flood(ev, 3);
+      return ev;
+    endfunction
+
+    // Each stage deadline is lowered for two events and then restored, one stage at a time.
+    // The scoreboard checks a cut event against the rules of settle_stages, and every other
+    // event exactly.
+    task deadlines();
+      localparam int STAGES = 3;
+      localparam int PER_STAGE = 2;
+      localparam int EVENTS = 1 + STAGES * (PER_STAGE + 1) + 1;
+      logic [11:0] address[STAGES] = '{REG_ENC_DEADLINE, REG_COMB_DEADLINE, REG_DUP_DEADLINE};
+      regs_t defaults = reset_regs(env.banks);
+      int standard[STAGES] = '{
+          defaults.enc_deadline,
+          defaults.comb_deadline,
+          defaults.dup_deadline
+      };
+      int low[STAGES];
+      int lowered_stage[EVENTS];
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      if (!$value$plusargs("ENC_LOW=%d", low[0])) low[0] = ENC_LOW;
+      if (!$value$plusargs("COMB_LOW=%d", low[1])) low[1] = COMB_LOW;
+      if (!$value$plusargs("DUP_LOW=%d", low[2])) low[2] = DUP_LOW;
+      start(16, 0, 0);
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood(300);
+
+      // Only identical stub sets are duplicates, so that many tracks are kept
+      env.axil_write(REG_DUP_THRESHOLD, 32'd6);
+      env.set_run(1);
+      env.loose_stages = 1;
+
+      // Event 0 and the event after each stage run at the default deadlines
+      foreach (lowered_stage[i]) lowered_stage[i] = -1;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        for (int k = 0; k < PER_STAGE; k++) lowered_stage[1+stage*(PER_STAGE+1)+k] = stage;
+      end
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        env.send(busy_event(tracks), open + i * PERIOD);
+        if (i + 1 < EVENTS && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
+                       32'(low[lowered_stage[i+1]]));
+        end else if (lowered_stage[i] >= 0 && (i + 1 == EVENTS || lowered_stage[i+1] < 0)) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i]],
+                       32'(standard[lowered_stage[i]]));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+
+      // Every lowered event was cut by its own stage, and only by it
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int index = ev.serial - first;
+        if (index < 0) continue;
+        for (int stage = 0; stage < STAGES; stage++) begin
+          check_value($sformatf("deadline bit %0d of %s", ST_ENC_DEADLINE + stage, ev.name()),
+                      ev.seen_trailer[48+ST_ENC_DEADLINE+stage], lowered_stage[index] == stage);
+        end
+      end
+      env.check_counters();
+    endtask
+
+    // The track stream is held until the eight slots are busy and six more events are refused,
+    // each opened on another layer, and then released
+    task backpressure();
+      localparam int HELD_EVENTS = SLOTS + LAYERS;
+      localparam int AFTER_EVENTS = 4;
+      localparam int HWM_BUSY = 16;
+      tb_track tracks[$];
+      int roads[$];
+      logic [31:0] status;
+      longint open;
+      int first;
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.set_run(1);
+      env.timing_checks = 0;
+      env.backpressure_percent = 100;
+
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < HELD_EVENTS; i++) begin
+        tb_event ev = tracks_event(tracks, 4, 6, 0);
+        if (i >= SLOTS) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            ev.skew[layer] = layer == i - SLOTS ? 0 : 3 + layer;
+          end
+        end
+        env.send(ev, open + i * PERIOD);
+        env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.wait_inputs();
+      env.axil_read(REG_STATUS, status);
+      check_value("busy slots while held", status[3:0], SLOTS);
+      check_value("events accepted while held", env.model.serial - first, SLOTS);
+      check_value("events refused while held", env.model.event_counter[EC_REFUSED], LAYERS);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (env.model.layer_counter[layer][LC_REFUSED] == 0) begin
+          env.fail($sformatf("stimulus: no header refused on layer %0d", layer));
+        end
+      end
+
+      // Release, then events at the normal rate
+      env.backpressure_percent = 0;
+      env.drain(10);
+      check_value("late trailers after the release", env.trailers_late > 0, 1);
+      env.timing_checks = 1;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < AFTER_EVENTS; i++) begin
+        env.send(tracks_event(tracks, 4, 6, 4), open + i * PERIOD);
+      end
+      env.drain();
+      env.check_counters();
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LATE), 32'(env.trailers_late),
+                      "late trailers");
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * HWM_BUSY), SLOTS, "busy-slot high-water mark");
+    endtask
+
+    // Layer 5 stays silent and the input deadline is at its maximum, so every event keeps its
+    // input open and the banks cannot finish one. The full events behind the first ones queue
+    // their stubs for the banks until the queue overflows. An overflowed layer is taken from the
+    // trailer's mask and the event is checked with that layer invalid.
+    task fifo_overflow();
+      localparam int HELD_EVENTS = SLOTS - 1;
+      localparam int AFTER_EVENTS = 3;
+      localparam int SILENT_LAYER = LAYERS - 1;
+      localparam int HWM_FIFO = 17;
+      localparam logic [31:0] DEADLINE_MAX = 32'd1023;
+      localparam logic [31:0] INPUT_CLOSE = 32'd900;
+      logic [11:0] address[5] = '{
+          REG_INPUT_DEADLINE,
+          REG_ENC_DEADLINE,
+          REG_COMB_DEADLINE,
+          REG_DUP_DEADLINE,
+          REG_OUT_LATENCY
+      };
+      regs_t defaults = reset_regs(env.banks);
+      logic [31:0] standard[5] = '{
+          defaults.input_deadline,
+          defaults.enc_deadline,
+          defaults.comb_deadline,
+          defaults.dup_deadline,
+          defaults.out_latency
+      };
+      tb_track tracks[$];
+      int roads[$];
+      logic [31:0] value;
+      longint open;
+      int overflows = 0;
+      start(16, 0, 0);
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      foreach (address[i]) env.axil_write(address[i], DEADLINE_MAX);
+
+      // Inputs close early enough for the stages to finish the events before their deadlines
+      env.axil_write(REG_INPUT_DEADLINE, INPUT_CLOSE);
+      env.set_run(1);
+      env.timing_checks = 0;
+      env.loose_stages = 1;
+
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < HELD_EVENTS; i++) begin
+        tb_event ev = tracks_event(tracks, 8, 0, 0);
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
+            int ss;
+            ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+          end
+        end
+        ev.shuffle_stubs();
+        ev.layer[SILENT_LAYER] = null;
+        ev.error[SILENT_LAYER] = ERR_SILENT;
+        env.send(ev, open + i * PERIOD);
+      end
+      env.wait_inputs();
+      foreach (address[i]) env.axil_write(address[i], standard[i]);
+      env.drain(10);
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * HWM_FIFO), value);
+      $display("broadcast queue high-water mark %0d", value);
+
+      // Exact and on time again
+      env.timing_checks = 1;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < AFTER_EVENTS; i++) begin
+        env.send(tracks_event(tracks, 4, 6, 4), open + i * PERIOD);
+      end
+      env.drain();
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        overflows += env.overflow_events[layer];
+        env.expect_read(REG_LAYER_COUNTERS + 12'(layer) * REG_LAYER_STRIDE + 12'(4 * LC_OVERFLOW),
+                        32'(env.overflow_events[layer]), $sformatf("overflows on layer %0d", layer
+                        ));
+      end
+      if (overflows == 0) env.fail("stimulus: no broadcast overflow");
+      env.check_counters();
+    endtask
+
+    // On every layer in turn: a dead layer that still sends, a dead layer that is silent, and
+    // a live layer that is silent
+    task dead_and_silent();
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int index = 0;
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_MAJORITY, 32'd4);
+      env.axil_write(REG_DEAD_LAYERS, 32'd1);
+      env.set_run(1);
+      open = env.now + LEAD_IN;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          tb_event ev = tracks_event(tracks, 4, 6, 4);
+          ev.error[layer] = kind < 2 ? ERR_DEAD : ERR_SILENT;
+          if (kind > 0) ev.layer[layer] = null;
+          env.send(ev, open + index * PERIOD);
+          if (kind == 1) write_midway(open + index * PERIOD, REG_DEAD_LAYERS, 32'd0);
+          else if (kind == 2 && layer + 1 < LAYERS)
+            write_midway(open + index * PERIOD, REG_DEAD_LAYERS, 32'd1 << (layer + 1));
+          else env.wait_until(open + index * PERIOD + MIDWAY);
+          index++;
+        end
+      end
+      env.drain();
       env.check_counters();
     endtask
   endclass
