@@ -97,8 +97,18 @@ Header decisions
 link_rx sends each header beat to evt_mgr (``o_hdr_req``) in the cycle it
 arrives, and a close (``o_close``) in the cycle the CRC beat of a trailer
 arrives, with ``good`` set when count and CRC are right and no bad beat was
-seen. Per layer these messages come in beat order, at most one per cycle, and
-evt_mgr applies them in that order. The response to a header
+seen. A CRC beat can arrive before the headers ahead of it are decided, so the
+close carries one verdict for each frame it may belong to (``CLOSE_FRAMES``):
+frame 0 is the frame decided before those headers, and frame k is the one
+started by the header k cycles earlier. evt_mgr applies the verdict of the
+newest of those headers that it did not answer as a duplicate, or frame 0. Per
+layer these messages come in beat order, at most one per cycle, and evt_mgr
+applies them in that order.
+
+link_rx derives frame 0 of the close from the response and the abort of the
+same cycle, so ``i_hdr_rsp`` and ``i_abort`` reach ``o_close`` through logic.
+evt_mgr drives both from registers and registers ``i_hdr_req`` and ``i_close``
+on entry, so no path returns into evt_mgr in the same cycle. The response to a header
 (``i_hdr_rsp``) comes exactly ``HDR_LATENCY`` cycles after the request:
 
 * ``HDR_DUPLICATE``: the layer stays in its current event and drops the
@@ -114,7 +124,11 @@ pipeline, so every token already knows its slot. A layer emits
 ``TOKEN_END`` when it leaves the slot by any means (trailer, header, abort).
 ``i_abort`` from evt_mgr (input deadline or soft flush) makes the layer leave
 its current event at once, and its later beats up to the next header are late
-beats.
+beats. evt_mgr decides aborts before the header rules of the same cycle, so
+when an abort and a response arrive together, link_rx applies the abort first
+and then the response. A layer that enters a slot in that cycle stays in it.
+Behind any other beat the abort comes after the beat, because evt_mgr applied
+that beat's close before the abort.
 
 The header rules, in the order evt_mgr applies them, are given in
 ``interface.rst``. evt_mgr may pipeline them over ``HDR_LATENCY`` cycles. Six
@@ -237,7 +251,18 @@ every slot marked by a soft flush. A stage that sees the abort of the slot it
 is working on, or reaches a slot whose abort is already high, drops the rest
 of that event's work, sends its ``last`` marker and reports with its deadline
 bit. evt_mgr clears deadline bits of flushed events and sets their flushed
-bit. out sends no records for a flushed event whose output had not started.
+bit.
+
+A flush spares the events whose output has started. out pulses
+``o_start_valid`` with the slot in the cycle in which it presents an event's
+first beat (its first record beat, or its trailer when it has no records).
+evt_mgr takes the start through the same two input stages as the flush and
+applies it first, so an event whose first beat is presented in the cycle of
+the flush pulse is not flushed. evt_mgr shows the flush in ``o_flushed`` three
+cycles after the pulse. out also takes the flush pulse itself and treats an
+event that has not started as flushed from the pulse on. It presents no record
+of such an event, frees its records, and sends its trailer with the flushed
+bit, no deadline bits and a track count of zero.
 
 Memories
 --------

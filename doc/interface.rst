@@ -551,7 +551,8 @@ Deadlines
 
 Each stage after the input has a deadline measured from ``T_open``. When an
 event is still in a stage at its deadline, the stage drops the rest of the
-event's work and sets its deadline bit. The defaults are not reached in a
+event's work and sets its deadline bit. An event that has not reached a stage
+by that stage's deadline passes through it with no work and with the bit set. The defaults are not reached in a
 stream of one event per 144 cycles at every cap.
 
 .. list-table::
@@ -846,7 +847,7 @@ counted when their trailer leaves.
    * - 3
      - events at the road cap
    * - 4
-     - roads at the road combination cap
+     - events with a road at the road combination cap
    * - 5
      - events at the combination cap
    * - 6
@@ -866,13 +867,13 @@ counted when their trailer leaves.
    * - 13
      - ID jumps
    * - 14
-     - unfittable roads
+     - events with an unfittable road
    * - 15
      - loader beats discarded
    * - 16
      - high-water mark: busy slots
    * - 17
-     - high-water mark: broadcast FIFO entries on any layer
+     - high-water mark: broadcast FIFO entries on any layer (stored stubs and one end marker per queued event)
    * - 18
      - high-water mark: roads in an event
    * - 19
@@ -920,5 +921,7 @@ Requests that meet
      - applied in this order: trailers, flush, input deadline, then headers
    * - a soft flush and an opening in one cycle
      - the new event is not flushed
+   * - a soft flush and the first output beat of an event in one cycle (the cycle BVALID rises)
+     - the event's output has started, so it is not flushed
    * - AW and W of one write in any order or together
      - the write happens when both have arrived

@@ -6,10 +6,43 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-==============================  ================================================================
-Test                            Reason
-==============================  ================================================================
-``top_soft_flush``              A soft flush also marks the event whose records have already
-                                left: its trailer carries the flushed bit next to its full track
-                                count, and the flushed-events counter counts it.
-==============================  ================================================================
+No test is expected to fail at present.
+
+Missed targets
+--------------
+
+- Synthesis of the whole small build (``make synth``) misses the 2,780 ps clock by 679 ps
+  on a path of 89 levels inside the event manager, from its slot table through the header
+  rules of the six layers to ``input_closed_r``. No path leaves the event manager and returns
+  in the same cycle, because it registers ``i_hdr_req`` and ``i_close`` on entry and drives
+  the responses and aborts from registers. Each unit meets the clock on its own at its
+  large-build size, the event manager by 13 ps.
+- The road encoder's proof (``make formal``) is bounded at 28 cycles on two banks of 32
+  patterns with 8 of the 64 flags free, so it never reaches the 256-road cap. The event
+  manager's proof is unbounded.
+- Two surviving mutants (``make mutants``) are argued equivalent in the table but not proved.
+
+Not built yet
+-------------
+
+- The NumPy toy tracker and the physics run (bank training, fit constants by principal
+  components, efficiency at 40 noise stubs per layer, parameter agreement with a float64 fit).
+- Layout (``make pnr``), equivalence of the netlists, and the gate-level run from unknown
+  state.
+
+Weaknesses found by reasoning or in review
+------------------------------------------
+
+- dup resolves up to four tracks per cycle, but a group in which every new track replaces a
+  kept one near the 64-track cap falls to one track per cycle. The cap tests meet every
+  deadline, and no test builds the worst case.
+- comb's pool of 64 road buffers is large (about 232 kbit of flops). With 32 buffers the
+  review cases of heavy and light roads took 150 to 167 cycles per event.
+- The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
+- The RAM wrappers assume that the kit's register-file macros return the old word on a read
+  of the address written in the same cycle. The kit does not state it and nothing checks it.
+- The road encoder reports an event to the event manager when the last road address leaves,
+  a few cycles before the last road beat leaves its output queue.
+- Properties that the formal harnesses add beyond the units' own assertions (event manager:
+  busy until release, release frees, open entered, enter busy; road encoder: report slot,
+  beat slot, road set, roads ascending, last complete) have not run in simulation yet.
