@@ -1,6 +1,7 @@
 eam_pkg.sv
 eam_link_rx_pkg.sv
 eam_comb_pkg.sv
+eam_ram_pkg.sv
 eam_ram_1p.sv
 eam_ram_1r1w.sv
 eam_link_rx_crc.sv

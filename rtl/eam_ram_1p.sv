@@ -1,5 +1,7 @@
 // One-port RAM with registered read data that returns the old word on a write (read-first).
-module eam_ram_1p #(
+module eam_ram_1p
+  import eam_ram_pkg::*;
+#(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32
 ) (
@@ -10,67 +12,6 @@ module eam_ram_1p #(
     input  logic [        WIDTH-1:0] i_wdata,
     output logic [        WIDTH-1:0] o_rdata
 );
-
-  localparam int FLOP_MAX_BITS = 4096;
-
-  // ==========================================================================
-  // MACRO CHOICE
-  // ==========================================================================
-  localparam int SHAPES = 6;
-  localparam int NO_SHAPE = -1;
-
-  function automatic int shape_depth(input int shape);
-    case (shape)
-      0: return 2048;
-      1: return 256;
-      2: return 256;
-      3: return 256;
-      4: return 128;
-      default: return 64;
-    endcase
-  endfunction
-
-  function automatic int shape_width(input int shape);
-    case (shape)
-      0: return 39;
-      1: return 256;
-      2: return 34;
-      3: return 32;
-      4: return 64;
-      default: return 256;
-    endcase
-  endfunction
-
-  // Footprint with the 2 um placement halo on each side, in square micrometres
-  function automatic int shape_footprint(input int shape);
-    case (shape)
-      0: return 4151;
-      1: return 3278;
-      2: return 595;
-      3: return 569;
-      4: return 530;
-      default: return 1892;
-    endcase
-  endfunction
-
-  // Least footprint, then fewest macros
-  function automatic int best_shape(input int depth, input int width);
-    int best = NO_SHAPE;
-    int best_area = 0;
-    int best_count = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      int rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
-      int cols = (width + shape_width(shape) - 1) / shape_width(shape);
-      int count = rows * cols;
-      int area = count * shape_footprint(shape);
-      if (best == NO_SHAPE || area < best_area || (area == best_area && count < best_count)) begin
-        best = shape;
-        best_area = area;
-        best_count = count;
-      end
-    end
-    return best;
-  endfunction
 
 `ifdef SYNTHESIS
   localparam bit IN_SYNTHESIS = 1'b1;
@@ -84,10 +25,11 @@ module eam_ram_1p #(
     // ========================================================================
     // MACRO TILES
     // ========================================================================
-    localparam int SHAPE = best_shape(DEPTH, WIDTH);
+    localparam bit REGISTER_FILE = 1'b0;
+    localparam int SHAPE = best_shape(REGISTER_FILE, DEPTH, WIDTH);
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam int TILE_DEPTH = shape_depth(SHAPE);
-    localparam int TILE_WIDTH = shape_width(SHAPE);
+    localparam int TILE_DEPTH = shape_depth(REGISTER_FILE, SHAPE);
+    localparam int TILE_WIDTH = shape_width(REGISTER_FILE, SHAPE);
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

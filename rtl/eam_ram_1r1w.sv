@@ -1,5 +1,7 @@
 // One-read one-write RAM whose read of the word being written returns the old word.
-module eam_ram_1r1w #(
+module eam_ram_1r1w
+  import eam_ram_pkg::*;
+#(
     parameter int DEPTH = 64,
     parameter int WIDTH = 64
 ) (
@@ -11,58 +13,6 @@ module eam_ram_1r1w #(
     input  logic [$clog2(DEPTH)-1:0] i_waddr,
     input  logic [        WIDTH-1:0] i_wdata
 );
-
-  localparam int FLOP_MAX_BITS = 4096;
-
-  // ==========================================================================
-  // MACRO CHOICE
-  // ==========================================================================
-  localparam int SHAPES = 3;
-  localparam int NO_SHAPE = -1;
-
-  function automatic int shape_depth(input int shape);
-    case (shape)
-      0: return 128;
-      1: return 64;
-      default: return 32;
-    endcase
-  endfunction
-
-  function automatic int shape_width(input int shape);
-    case (shape)
-      0: return 64;
-      1: return 64;
-      default: return 46;
-    endcase
-  endfunction
-
-  // Footprint with the 2 um placement halo on each side, in square micrometres
-  function automatic int shape_footprint(input int shape);
-    case (shape)
-      0: return 465;
-      1: return 396;
-      default: return 210;
-    endcase
-  endfunction
-
-  // Least footprint, then fewest macros
-  function automatic int best_shape(input int depth, input int width);
-    int best = NO_SHAPE;
-    int best_area = 0;
-    int best_count = 0;
-    for (int shape = 0; shape < SHAPES; shape++) begin
-      int rows = (depth + shape_depth(shape) - 1) / shape_depth(shape);
-      int cols = (width + shape_width(shape) - 1) / shape_width(shape);
-      int count = rows * cols;
-      int area = count * shape_footprint(shape);
-      if (best == NO_SHAPE || area < best_area || (area == best_area && count < best_count)) begin
-        best = shape;
-        best_area = area;
-        best_count = count;
-      end
-    end
-    return best;
-  endfunction
 
 `ifdef SYNTHESIS
   localparam bit IN_SYNTHESIS = 1'b1;
@@ -76,10 +26,11 @@ module eam_ram_1r1w #(
     // ========================================================================
     // MACRO TILES
     // ========================================================================
-    localparam int SHAPE = best_shape(DEPTH, WIDTH);
+    localparam bit REGISTER_FILE = 1'b1;
+    localparam int SHAPE = best_shape(REGISTER_FILE, DEPTH, WIDTH);
     localparam int ADDR_W = $clog2(DEPTH);
-    localparam int TILE_DEPTH = shape_depth(SHAPE);
-    localparam int TILE_WIDTH = shape_width(SHAPE);
+    localparam int TILE_DEPTH = shape_depth(REGISTER_FILE, SHAPE);
+    localparam int TILE_WIDTH = shape_width(REGISTER_FILE, SHAPE);
     localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
     localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;

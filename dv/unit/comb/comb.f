@@ -1,5 +1,6 @@
 ../../../rtl/eam_pkg.sv
 ../../../rtl/eam_comb_pkg.sv
+../../../rtl/eam_ram_pkg.sv
 ../../../rtl/eam_ram_1p.sv
 ../../../rtl/eam_ram_1r1w.sv
 ../../../rtl/eam_comb_count.sv

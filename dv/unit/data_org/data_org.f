@@ -1,4 +1,5 @@
 ../../../rtl/eam_pkg.sv
+../../../rtl/eam_ram_pkg.sv
 ../../../rtl/eam_ram_1r1w.sv
 ../../../rtl/eam_data_org_fifo.sv
 ../../../rtl/eam_data_org_lane.sv
