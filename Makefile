@@ -14,6 +14,7 @@ YOSYS ?= yosys
 SBY ?= sby
 PYTHON ?= python3
 
+FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 RAM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
   fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
