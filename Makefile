@@ -58,6 +58,17 @@ test:
 	  --build verilator='$(VERILATOR_TEST_BUILD)' --run verilator='$(VERILATOR_TEST_RUN)'
 
 # ============================================================================
+# PHYSICS
+# ============================================================================
+PHYSICS_OUT := $(OUT)/physics
+
+# The toy tracker trains its bank and constants, then runs the block's data rules in NumPy
+.PHONY: physics
+physics:
+	@mkdir -p $(PHYSICS_OUT)
+	$(PYTHON) dv/physics/tracker.py | tee $(PHYSICS_OUT)/physics.log
+
+# ============================================================================
 # MUTANTS
 # ============================================================================
 # Plants each fault of the table in a copy of the RTL and runs its test in the simulator

@@ -1,0 +1,195 @@
+Physics performance
+===================
+
+We measure track finding and fitting on a toy geometry with a NumPy model of
+the block's data rules (``dv/physics/``). The model follows the superstrip,
+matching, combination, fit and duplicate-removal rules of the interface
+specification bit for bit, but it is Python and not the RTL. The RTL is held
+to the same rules by the reference model of the testbench, so these figures
+say how well a bank and a constant set of this kind work, and not that the
+RTL reaches them. ``make physics`` runs the whole study on fixed seeds in
+about 45 s and fails when a target is missed.
+
+Toy detector
+------------
+
+Six barrel layers are tiled without overlap by modules of 1,024 phi strips and
+32 z strips, so a track leaves exactly one stub per layer. The field is 3.8 T.
+Tracks come from the beam line (d0 = 0) with q/pT uniform in ±1/3 c/GeV, phi0
+uniform over a sector of 2π/96 starting at 1.0 rad, η uniform in 0 to 0.4 and
+z0 Gaussian with σ = 5 cm, cut at ±15 cm. The bend is the track angle over the
+sensor gap, in half strips, and is not used by the rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layer
+     - radius (cm)
+     - modules around
+     - z strip (mm)
+     - superstrip (strips × z strips)
+     - pattern code
+     - map entries
+     - superstrips
+   * - 0
+     - 23.0
+     - 16
+     - 1.5
+     - 128 × 8
+     - 0
+     - 10
+     - 160
+   * - 1
+     - 35.7
+     - 24
+     - 1.5
+     - 128 × 8
+     - 0
+     - 22
+     - 308
+   * - 2
+     - 50.8
+     - 32
+     - 1.5
+     - 128 × 16
+     - 0
+     - 24
+     - 288
+   * - 3
+     - 68.6
+     - 44
+     - 3.0
+     - 128 × 32
+     - 1
+     - 21
+     - 140
+   * - 4
+     - 88.3
+     - 56
+     - 3.0
+     - 128 × 32
+     - 1
+     - 40
+     - 240
+   * - 5
+     - 108.0
+     - 68
+     - 3.0
+     - 128 × 32
+     - 2
+     - 54
+     - 387
+
+Module IDs are the phi index around the ring times 32 plus the z index along
+the layer. Every module that a sector track can reach gets a map entry whose
+window (``phi_low`` to ``phi_high``) is the reachable strip range plus four
+strips, with ``phi_pos`` counted from the first module of the window and
+``z_pos`` equal to the z index. Superstrips are numbered module by module, so
+the fit coordinates grow linearly with phi and z across the sector.
+
+Noise stubs are spread uniformly over the window of each layer, 40 per layer
+and event. Track and noise stubs reach a layer in random order.
+
+Bank and constants
+------------------
+
+The bank is trained on 2,000,000 tracks. Each track's six superstrips, with
+the low bits dropped that the pattern code ignores, form a key, and the 16,384
+most frequent keys become patterns in order of frequency. They cover 77.4% of
+the training tracks. Inner layers use exact superstrips and fine z to keep the
+noise occupancy down, while the outer layers take don't-care codes 1 and 2
+(256 and 512 strips), where the bank gains most of its coverage.
+
+The fit constants come from 400,000 further tracks. For each of the seven sets
+we take the coordinates that the set uses, find their principal components,
+and express the four parameters through the four largest components. The
+remaining components (eight for set 0, six for the others) divided by their
+standard deviation are the chi-square terms. Rows that a set does not use are
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - quantity
+     - output LSB
+   * - 0
+     - q/pT
+     - 2\ :sup:`-16` c/GeV
+   * - 1
+     - phi0 − 1.0 rad
+     - 2\ :sup:`-17` rad
+   * - 2
+     - cot θ
+     - 2\ :sup:`-13`
+   * - 3
+     - z0
+     - 2\ :sup:`-7` cm
+   * - 4 to 11
+     - chi-square terms
+     - 1/8 standard deviation
+
+The chi-square is therefore counted in units of 1/64, and the cut is 1,536
+(χ² = 24). The largest coefficient is about 26, inside the ±32 range of the
+18-bit field.
+
+Plain rounding of the coefficients to 12 fraction bits is not good enough.
+A phi coordinate is several thousand strips, so half a coefficient LSB is
+worth up to an output LSB on its own. Each row is rounded by trying every
+floor and ceiling choice of its coefficients and keeping the one with the
+least error over the covariance of the training coordinates, and the mean of
+the remaining error is folded into the offset.
+
+Results
+-------
+
+The acceptance run has 3,000 events of four tracks, with 40 noise stubs per
+layer, one random layer per event lost on its link (invalid for the event),
+5/6 majority, duplicate threshold 3 and a combination cap of 512. A track
+counts as found when a track that leaves the block shares at least four stubs
+with it. Parameters are compared with a float64 evaluation of the same fit
+with the constants before quantization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - covered tracks found
+     - at least 95%
+     - 97.69% (8,964 of 9,176)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%
+     - 100% of 2,823,616 (largest 0.685 LSB)
+   * - fitted parameters more than 2 LSB off
+     - none
+     - none
+   * - all tracks found
+     - 
+     - 81.1% (9,734 of 12,000)
+   * - covered tracks found with all six layers valid
+     - 
+     - 91.1% (835 of 917, 300 events)
+
+An event carries 74 roads and 235 combinations on average, and 787 of the
+3,000 events reach a cap. The 212 misses are printed. Of these, 155 lost their
+true combination to the cap of 16 combinations per road and 57 to the event's
+combination cap, while none was lost to the chi-square cut or to duplicate
+removal. The resolutions of the found tracks are 5.6 × 10\ :sup:`-4` c/GeV in
+q/pT, 0.15 mrad in phi0, 1.2 × 10\ :sup:`-3` in cot θ and 0.58 mm in z0,
+from strip digitization alone.
+
+With all six layers valid at 5/6, any five layers may match, so the noise
+gives 232 roads and 510 combinations per event and every event reaches the
+combination cap. This run has no target. It exercises the left-out
+combinations, and it shows that a sector with this noise should run at 6/6
+while all its layers are valid.
+
+Loader files
+------------
+
+``python3 dv/physics/tracker.py --cases dv/tests/cases`` writes the bank, the
+module maps and the constants as loader beats, one 128-bit word in hex a line
+(``physics_bank.hex``, ``physics_map.hex``, ``physics_constants.hex``). No
+test loads them yet, so they are not kept in the repository.
