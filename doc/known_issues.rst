@@ -25,8 +25,8 @@ Missed targets
 Not built yet
 -------------
 
-- The NumPy toy tracker and the physics run (bank training, fit constants by principal
-  components, efficiency at 40 noise stubs per layer, parameter agreement with a float64 fit).
+- A run of the toy tracker's bank, maps and constants through the RTL. ``make physics``
+  measures the physics figures on a NumPy model of the block's rules, not on the RTL.
 - Layout (``make pnr``), equivalence of the netlists, and the gate-level run from unknown
   state.
 

@@ -70,6 +70,7 @@ make lint test elab
 | `make formal` | SymbiYosys proofs of event-slot ownership and road order at small sizes (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL in Verilator over every test, and the testbench's cover points |
 | `make synth` | synthesis and timing at the slow corner, unit by unit at large-build size and the whole small build |
+| `make physics` | the NumPy toy tracker: bank training, fit constants by principal components, efficiency and fit agreement |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
 coverage. The tools, their versions and which one runs each step are listed in
@@ -89,6 +90,9 @@ coverage. The tools, their versions and which one runs each step are listed in
 | event-slot ownership and road order | proved | event manager proved unbounded; road encoder bounded at 28 cycles on 2 banks of 32 patterns | `make formal` |
 | clock at the slow corner, per unit at large-build size | 2,780 ps | every unit meets it (least slack 2 ps, comb) | `make synth` |
 | clock at the slow corner, whole small build | 2,780 ps | missed by 679 ps in the event manager's header rules | `make synth` |
+| tracks covered by the bank found, 40 noise stubs per layer, one layer dropped, 5/6 | 95% | 97.7% | `make physics` |
+| fitted parameters within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100%, largest 0.69 LSB | `make physics` |
 
-Layout, the NumPy toy tracker and the physics figures are not built yet. Known issues, missed
+The physics figures come from a NumPy model of the block's rules on a toy geometry
+(`doc/physics.rst`), not from the RTL. Layout is not built yet. Known issues, missed
 targets and weaknesses are listed in `doc/known_issues.rst`.
