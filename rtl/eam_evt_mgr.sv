@@ -90,6 +90,39 @@ module eam_evt_mgr
   logic [LAYERS-1:0][LAYERS-1:0] pair_next_r;
   logic [LAYERS-1:0][LAYERS-1:0] pair_behind_r;
 
+  // Headers in s1 against the state and against the headers in s2
+  logic [LAYERS-1:0][SLOTS-1:0] early_agreed;
+  logic [LAYERS-1:0] early_expected;
+  logic [LAYERS-1:0] early_behind;
+  logic [LAYERS-1:0] early_refused;
+  logic [LAYERS-1:0] early_last_id;
+  logic [LAYERS-1:0] early_jump;
+  logic [LAYERS-1:0] early_enter;
+  logic [LAYERS-1:0][LAYERS-1:0] cross_same;
+  logic [LAYERS-1:0][LAYERS-1:0] cross_next;
+  logic [LAYERS-1:0][LAYERS-1:0] cross_behind;
+
+  // Compares of the headers in s2, forwarded from s1
+  logic [LAYERS-1:0][SLOTS-1:0] agreed_hit_r, agreed_hit_nxt;
+  logic [LAYERS-1:0] expected_hit_r, expected_hit_nxt;
+  logic [LAYERS-1:0] behind_hit_r, behind_hit_nxt;
+  logic [LAYERS-1:0] refused_hit_r, refused_hit_nxt;
+  logic [LAYERS-1:0] last_id_hit_r, last_id_hit_nxt;
+  logic [LAYERS-1:0] jump_hit_r, jump_hit_nxt;
+  logic [LAYERS-1:0] enter_hit_r, enter_hit_nxt;
+
+  // Layer whose header ID a value takes in this cycle, one-hot, zero if the value is kept
+  logic [LAYERS-1:0] expected_from;
+  logic [LAYERS-1:0] behind_from;
+  logic [LAYERS-1:0] refused_from;
+  logic [LAYERS-1:0] open_from;
+  logic [LAYERS-1:0] restore_old_from;
+  logic [LAYERS-1:0] restore_new_from;
+  logic [LAYERS-1:0] jump_expected_from;
+  logic [LAYERS-1:0][LAYERS-1:0] last_id_from;
+  logic [LAYERS-1:0] last_id_await;  // last ID is the agreed ID of the oldest awaiting slot
+  logic [LAYERS-1:0] entered;
+
   // ID state
   event_id_t expected_r, expected_nxt;
   logic expected_valid_r, expected_valid_nxt;
@@ -154,15 +187,46 @@ module eam_evt_mgr
   logic [LAYERS-1:0] jump_hit;
   logic window;
   logic guard;
-  logic [SLOTS-1:0][SLOT_W-1:0] age_rank;
+  logic [SLOTS-1:0][SLOTS-1:0] ahead;  // ahead[s][t]: slot t is older than slot s
   logic [SLOTS-1:0] opened;
-  logic [SLOTS-1:0] awaits;
   logic [SLOTS-1:0] open_events;
-  logic [SLOTS-1:0] join_match;
   logic [SLOT_W-1:0] current;
   logic [SLOT_W-1:0] target;
-  logic [SLOT_W-1:0] restore_slot;
-  logic [SLOT_W-1:0] oldest_await;
+  logic [SLOTS-1:0] target_hot;
+  logic [SLOTS-1:0] next_hot;
+  logic [SLOTS-1:0] old_jump_hot;  // jump slot at the start of the cycle
+  logic [LAYERS-1:0][SLOTS-1:0] layer_hot;
+  logic [SLOTS-1:0] jump_hot;
+  logic [SLOTS-1:0] skipped;
+  logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
+  logic [LAYERS-1:0][SLOTS-1:0] await_pre;
+  logic [LAYERS-1:0][SLOTS-1:0] match_pre;
+  logic [LAYERS-1:0][SLOTS-1:0] oldest_match;
+  logic [LAYERS-1:0][SLOTS-1:0] oldest_match_other;
+  logic [LAYERS-1:0][SLOTS-1:0] oldest_await;
+  logic next_blocked;
+  logic awaited;
+  logic join_old;
+  logic join_new;
+  logic join_other;
+  logic join_found;
+  logic [SLOTS-1:0] join_hot;
+  logic jump_awaits;
+  logic await_restored;  // the oldest awaiting slot is the restored jump slot
+  logic restore;
+  logic opened_any;
+  logic jump_new;  // the jump slot is the slot opened in this cycle
+  logic restored_old;
+  logic restored_new;
+  logic [LAYERS-1:0] open_hit;
+  event_id_t open_id;
+  event_id_t restore_old_id;
+  event_id_t restore_new_id;
+  event_id_t [LAYERS-1:0] await_id_pre;
+  logic [LAYER_W-1:0] restore_old_opener;
+  logic [LAYER_W-1:0] restore_new_opener;
+  logic [LAYERS-1:0] restore_old_hit;
+  logic [LAYERS-1:0] restore_new_hit;
   event_id_t oldest_await_id;
   logic [LAYER_W-1:0] opener;
   logic [LAYERS-1:0] trailer_valid;
@@ -194,17 +258,25 @@ module eam_evt_mgr
   // ==========================================================================
   // FUNCTIONS
   // ==========================================================================
-  // Oldest set slot of vec, counting from the oldest busy slot
-  function automatic logic [SLOT_W-1:0] oldest_of(input logic [SLOTS-1:0] vec,
-                                                  input logic [SLOT_W-1:0] start);
-    logic [SLOT_W-1:0] pick;
-    pick = start;
-    for (int k = SLOTS - 1; k >= 0; k--) begin
-      if (vec[start+SLOT_W'(k)]) begin
-        pick = start + SLOT_W'(k);
-      end
+  // Oldest set slot of vec, one-hot
+  function automatic logic [SLOTS-1:0] oldest_of(input logic [SLOTS-1:0] vec,
+                                                 input logic [SLOTS-1:0][SLOTS-1:0] order);
+    logic [SLOTS-1:0] pick;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      pick[slot] = vec[slot] && !(|(vec & order[slot]));
     end
     return pick;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] index_of(input logic [SLOTS-1:0] hot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (hot[slot]) begin
+        index = index | SLOT_W'(slot);
+      end
+    end
+    return index;
   endfunction
 
   function automatic logic [AGE_W-1:0] age_step(input logic [AGE_W-1:0] age);
@@ -227,6 +299,27 @@ module eam_evt_mgr
           pair_next_nxt[layer][other]   = 1'b0;
           pair_behind_nxt[layer][other] = 1'b0;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        early_agreed[layer][slot] = req_s1_r[layer].id == agreed_r[slot];
+      end
+      early_expected[layer] = req_s1_r[layer].id == expected_r;
+      early_behind[layer] = event_id_t'(last_open_id_r - req_s1_r[layer].id)
+          <= event_id_t'(STALE_DEPTH);
+      early_refused[layer] = req_s1_r[layer].id == refused_id_r;
+      early_last_id[layer] = req_s1_r[layer].id == last_id_r[layer];
+      early_jump[layer] = req_s1_r[layer].id == jump_expected_r;
+      early_enter[layer] = req_s1_r[layer].id == enter_id_r[layer];
+      for (int other = 0; other < LAYERS; other++) begin
+        cross_same[layer][other] = req_s1_r[layer].id == req_s2_r[other].id;
+        cross_next[layer][other] = req_s1_r[layer].id == req_s2_r[other].id + 1'b1;
+        cross_behind[layer][other] = event_id_t'(req_s2_r[other].id - req_s1_r[layer].id)
+            <= event_id_t'(STALE_DEPTH);
       end
     end
   end
@@ -352,22 +445,19 @@ module eam_evt_mgr
     event_strobe_nxt = '0;
     hwm_latency_nxt = '0;
 
-    // Compares against the state
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        agreed_hit[layer][slot] = req_s2_r[layer].id == agreed_r[slot];
-      end
-      expected_hit[layer] = !expected_valid_r || req_s2_r[layer].id == expected_r;
-      behind_hit[layer] = event_id_t'(last_open_id_r - req_s2_r[layer].id)
-          <= event_id_t'(STALE_DEPTH);
-      refused_hit[layer] = refused_valid_r && req_s2_r[layer].id == refused_id_r;
-      last_id_hit[layer] = last_id_valid_r[layer] && req_s2_r[layer].id == last_id_r[layer];
-      jump_hit[layer] = req_s2_r[layer].id == jump_expected_r;
-    end
+    // Compares against the state, made in s1
+    agreed_hit = agreed_hit_r;
+    expected_hit = expected_hit_r;
+    behind_hit = behind_hit_r;
+    refused_hit = refused_hit_r;
+    last_id_hit = last_id_hit_r;
+    jump_hit = jump_hit_r;
     window = since_open_r < SINCE_W'(STALE_WINDOW);
-    guard  = since_open_r < SINCE_W'(NEXT_GUARD);
+    guard = since_open_r < SINCE_W'(NEXT_GUARD);
     for (int slot = 0; slot < SLOTS; slot++) begin
-      age_rank[slot] = SLOT_W'(slot) - oldest_slot_r;
+      for (int other = 0; other < SLOTS; other++) begin
+        ahead[slot][other] = SLOT_W'(other - oldest_slot_r) < SLOT_W'(slot - oldest_slot_r);
+      end
     end
     opened  = '0;
 
@@ -504,26 +594,97 @@ module eam_evt_mgr
 
     // Header rules, one layer after the other. Release, trailers, flush, deadlines and reports
     // above act first, so they stay off this chain.
+    //
+    // The rules of one layer change only two slots for the layers after it. At most one event
+    // opens in a cycle, always in the next slot, and a restore rewrites the agreed ID of the jump
+    // slot, which is the newest busy slot. Every layer's compares with the slot table are made
+    // ahead of the chain, so the chain itself carries only a few bits from layer to layer.
+    next_hot = '0;
+    next_hot[next_slot_r] = 1'b1;
+    old_jump_hot = '0;
+    old_jump_hot[jump_slot_r] = 1'b1;
+    next_blocked = busy_r[next_slot_r] || busy_nxt[next_slot_r] || !run_s2_r;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      layer_hot[layer] = '0;
+      layer_hot[layer][layer_slot_r[layer]] = 1'b1;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        await_pre[layer][slot] = busy_nxt[slot] && !snapshot_nxt[slot].dead_layers[layer]
+            && !joined_nxt[slot][layer] && !done_nxt[slot][layer];
+      end
+      match_pre[layer] = await_pre[layer] & agreed_hit[layer];
+      oldest_match[layer] = oldest_of(match_pre[layer], ahead);
+      oldest_match_other[layer] = oldest_of(match_pre[layer] & ~old_jump_hot, ahead);
+      oldest_await[layer] = oldest_of(await_pre[layer], ahead);
+      await_id_pre[layer] = '0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (oldest_await[layer][slot]) begin
+          await_id_pre[layer] = await_id_pre[layer] | agreed_r[slot];
+        end
+      end
+    end
+
+    // Effects of the earlier layers
+    opened_any = 1'b0;
+    jump_new = 1'b0;
+    restored_old = 1'b0;
+    restored_new = 1'b0;
+    open_hit = '0;
+    restore_old_hit = '0;
+    restore_new_hit = '0;
+    open_id = '0;
+    restore_old_id = '0;
+    restore_new_id = '0;
+    restore_old_opener = '0;
+    restore_new_opener = '0;
+    expected_from = '0;
+    behind_from = '0;
+    refused_from = '0;
+    open_from = '0;
+    restore_old_from = '0;
+    restore_new_from = '0;
+    jump_expected_from = '0;
+    last_id_from = '0;
+    last_id_await = '0;
+    entered = '0;
+
     for (int layer = 0; layer < LAYERS; layer++) begin
       current = layer_slot_nxt[layer];
       target = '0;
-      restore_slot = jump_slot_nxt;
+      target_hot = '0;
+      oldest_await_id = '0;
+      skipped = '0;
       opener = jump_opener_nxt;
       leave = 1'b0;
       decided = 1'b0;
       do_open = 1'b0;
       do_join = 1'b0;
+      restore = 1'b0;
       jump = 1'b0;
       mismatch = 1'b0;
       repeat_refusal = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        awaits[slot] = busy_nxt[slot] && !snapshot_nxt[slot].dead_layers[layer]
-            && !joined_nxt[slot][layer] && !done_nxt[slot][layer];
         open_events[slot] = busy_nxt[slot] && |(~snapshot_nxt[slot].dead_layers & ~done_nxt[slot]);
       end
-      join_match = awaits & agreed_hit[layer];
-      oldest_await = oldest_of(awaits, oldest_slot_r);
-      oldest_await_id = agreed_nxt[oldest_await];
+
+      // The new slot never matters here: no layer is inside it and no event opens after it
+      hit_now = agreed_hit[layer];
+      if (restored_old) begin
+        hit_now = (hit_now & ~old_jump_hot) | (old_jump_hot & {SLOTS{restore_old_hit[layer]}});
+      end
+      jump_hot = jump_new ? next_hot : old_jump_hot;
+      awaited = |await_pre[layer] || opened_any;
+      join_old = |(await_pre[layer] & old_jump_hot) && restore_old_hit[layer];
+      join_new = opened_any && (restored_new ? restore_new_hit[layer] : open_hit[layer]);
+      join_other = |(match_pre[layer] & ~old_jump_hot);
+      jump_awaits = jump_new ? opened_any : |(await_pre[layer] & old_jump_hot);
+      await_restored = restored_old && |(oldest_await[layer] & old_jump_hot);
+      if (restored_old) begin
+        join_found = join_other || join_old || join_new;
+        join_hot   = join_other ? oldest_match_other[layer] : join_old ? old_jump_hot : next_hot;
+      end else begin
+        join_found = |match_pre[layer] || join_new;
+        join_hot   = |match_pre[layer] ? oldest_match[layer] : next_hot;
+      end
 
       if (req_s2_r[layer].valid) begin
         // Dead layer and inside an event
@@ -533,7 +694,7 @@ module eam_evt_mgr
           leave = in_event_nxt[layer];
           decided = 1'b1;
         end else if (in_event_nxt[layer]
-            && (agreed_hit[layer][current] || req_s2_r[layer].id == enter_id_r[layer])) begin
+            && (|(hit_now & layer_hot[layer]) || enter_hit_r[layer])) begin
           layer_strobe_nxt[layer][CLS_DUP_HEADER] = 1'b1;
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DUPLICATE, slot: current};
           decided = 1'b1;
@@ -548,109 +709,144 @@ module eam_evt_mgr
 
         // Join, restore, stale, next, corrupted, jump
         if (!decided) begin
-          if (|join_match) begin
-            target = oldest_of(join_match, oldest_slot_r);
+          if (join_found) begin
+            target_hot = join_hot;
             for (int slot = 0; slot < SLOTS; slot++) begin
-              if (awaits[slot] && age_rank[slot] < age_rank[target]) begin
+              for (int other = 0; other < SLOTS; other++) begin
+                if (target_hot[other] && ahead[other][slot]) begin
+                  skipped[slot] = await_pre[layer][slot];
+                end
+              end
+            end
+            for (int slot = 0; slot < SLOTS; slot++) begin
+              if (skipped[slot]) begin
                 done_nxt[slot][layer] = 1'b1;
                 layer_strobe_nxt[layer][CLS_SKIPPED] = 1'b1;
               end
             end
             do_join = 1'b1;
-          end else if (jump_valid_nxt && awaits[jump_slot_nxt] && jump_hit[layer]) begin
-            target = restore_slot;
-            agreed_nxt[restore_slot] = req_s2_r[layer].id;
-            for (int other = 0; other < LAYERS; other++) begin
-              agreed_hit[other][restore_slot] = pair_same_r[other][layer];
-            end
-            status_nxt[restore_slot][ST_ID_MISMATCH] = 1'b1;
-            status_nxt[restore_slot][ST_ID_JUMP] = 1'b0;
-            for (int other = 0; other < LAYERS; other++) begin
-              if (LAYER_W'(other) == opener) begin
-                marked_nxt[restore_slot][other] = 1'b1;
-                layer_strobe_nxt[other][CLS_ID_MISMATCH] = 1'b1;
-                if (layer_slot_nxt[other] == restore_slot) begin
-                  last_id_nxt[other] = req_s2_r[layer].id;
-                  last_id_hit[other] = pair_same_r[other][layer];
-                end
-              end
-            end
-            expected_nxt = req_s2_r[layer].id + 1'b1;
-            last_open_id_nxt = req_s2_r[layer].id;
-            for (int other = 0; other < LAYERS; other++) begin
-              expected_hit[other] = pair_next_r[other][layer];
-              behind_hit[other]   = pair_behind_r[other][layer];
-            end
+          end else if (jump_valid_nxt && jump_awaits && jump_hit[layer]) begin
+            target_hot = jump_hot;
+            restore = 1'b1;
             do_join = 1'b1;
           end else if (last_id_hit[layer] || (behind_hit[layer] && window)) begin
             layer_strobe_nxt[layer][CLS_STALE_HEADER] = 1'b1;
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
-          end else if (expected_hit[layer] && !(|awaits && guard)) begin
+          end else if (expected_hit[layer] && !(awaited && guard)) begin
             for (int slot = 0; slot < SLOTS; slot++) begin
-              if (awaits[slot]) begin
+              if (await_pre[layer][slot]) begin
                 done_nxt[slot][layer] = 1'b1;
                 layer_strobe_nxt[layer][CLS_SKIPPED] = 1'b1;
               end
             end
             do_open = 1'b1;
-          end else if (|awaits) begin
-            target   = oldest_await;
+          end else if (awaited) begin
+            target_hot = |await_pre[layer] ? oldest_await[layer] : next_hot;
             mismatch = 1'b1;
-            do_join  = 1'b1;
+            do_join = 1'b1;
           end else begin
             jump = 1'b1;
             do_open = 1'b1;
           end
         end
 
+        // Restore of the jump slot
+        if (restore) begin
+          if (jump_new) begin
+            restore_new_id = req_s2_r[layer].id;
+            restore_new_from = LAYERS'(1) << layer;
+            restore_new_opener = opener;
+          end else begin
+            restore_old_id = req_s2_r[layer].id;
+            restore_old_from = LAYERS'(1) << layer;
+            restore_old_opener = opener;
+          end
+          for (int other = 0; other < LAYERS; other++) begin
+            if (LAYER_W'(other) == opener) begin
+              layer_strobe_nxt[other][CLS_ID_MISMATCH] = 1'b1;
+              if (|(layer_hot[other] & jump_hot)) begin
+                last_id_nxt[other]   = req_s2_r[layer].id;
+                last_id_hit[other]   = pair_same_r[other][layer];
+                last_id_from[other]  = LAYERS'(1) << layer;
+                last_id_await[other] = 1'b0;
+              end
+            end
+          end
+          restored_new = jump_new;
+          restored_old = !jump_new;
+          expected_nxt = req_s2_r[layer].id + 1'b1;
+          expected_from = LAYERS'(1) << layer;
+          last_open_id_nxt = req_s2_r[layer].id;
+          behind_from = LAYERS'(1) << layer;
+          for (int other = 0; other < LAYERS; other++) begin
+            if (jump_new) begin
+              restore_new_hit[other] = pair_same_r[other][layer];
+            end else begin
+              restore_old_hit[other] = pair_same_r[other][layer];
+            end
+            expected_hit[other] = pair_next_r[other][layer];
+            behind_hit[other]   = pair_behind_r[other][layer];
+          end
+        end
+
         // Opening or refusal
         if (do_open) begin
-          repeat_refusal = refused_hit[layer] && !(|(open_events & agreed_hit[layer]));
+          repeat_refusal = refused_hit[layer] && !(|(open_events & hit_now));
           // A slot released in this cycle is still busy for an opening, so a slot
           // is free for at least one cycle between two events
-          if (busy_r[next_slot_nxt] || busy_nxt[next_slot_nxt] || !run_s2_r || repeat_refusal) begin
+          if (next_blocked || repeat_refusal) begin
             layer_strobe_nxt[layer][CLS_REFUSED_HEADER] = 1'b1;
             event_strobe_nxt[EV_REFUSED] = event_strobe_nxt[EV_REFUSED] | !repeat_refusal;
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
             refused_id_nxt = req_s2_r[layer].id;
+            refused_from = LAYERS'(1) << layer;
             refused_valid_nxt = 1'b1;
             for (int other = 0; other < LAYERS; other++) begin
               refused_hit[other] = pair_same_r[other][layer];
             end
           end else begin
-            target = next_slot_nxt;
-            busy_nxt[target] = 1'b1;
-            agreed_nxt[target] = req_s2_r[layer].id;
-            snapshot_nxt[target] = active_s2_r;
-            joined_nxt[target] = '0;
-            done_nxt[target] = '0;
-            good_nxt[target] = '0;
-            marked_nxt[target] = '0;
-            status_nxt[target] = '0;
-            status_nxt[target][ST_ID_JUMP] = jump;
-            roads_nxt[target] = '0;
-            combs_nxt[target] = '0;
-            enc_done_nxt[target] = 1'b0;
-            comb_done_nxt[target] = 1'b0;
-            dup_done_nxt[target] = 1'b0;
-            flushed_nxt[target] = 1'b0;
-            started_nxt[target] = 1'b0;
-            opened[target] = 1'b1;
-            next_slot_nxt = next_slot_nxt + 1'b1;
+            target_hot = next_hot;
+            for (int slot = 0; slot < SLOTS; slot++) begin
+              if (next_hot[slot]) begin
+                busy_nxt[slot] = 1'b1;
+                snapshot_nxt[slot] = active_s2_r;
+                joined_nxt[slot] = '0;
+                done_nxt[slot] = '0;
+                good_nxt[slot] = '0;
+                marked_nxt[slot] = '0;
+                status_nxt[slot] = '0;
+                status_nxt[slot][ST_ID_JUMP] = jump;
+                roads_nxt[slot] = '0;
+                combs_nxt[slot] = '0;
+                enc_done_nxt[slot] = 1'b0;
+                comb_done_nxt[slot] = 1'b0;
+                dup_done_nxt[slot] = 1'b0;
+                flushed_nxt[slot] = 1'b0;
+                started_nxt[slot] = 1'b0;
+                opened[slot] = 1'b1;
+              end
+            end
+            opened_any = 1'b1;
+            open_id = req_s2_r[layer].id;
+            open_from = LAYERS'(1) << layer;
             for (int other = 0; other < LAYERS; other++) begin
-              agreed_hit[other][target] = pair_same_r[other][layer];
+              open_hit[other] = pair_same_r[other][layer];
             end
 
             // A jump stays provisional until a second layer joins
             jump_valid_nxt = jump;
             if (jump) begin
-              jump_slot_nxt = target;
+              jump_new = 1'b1;
+              jump_slot_nxt = next_slot_nxt;
               jump_opener_nxt = LAYER_W'(layer);
               jump_expected_nxt = expected_nxt;
+              jump_expected_from = expected_from;
               jump_hit = expected_hit;
             end
+            next_slot_nxt = next_slot_nxt + 1'b1;
 
             last_open_id_nxt = req_s2_r[layer].id;
+            behind_from = LAYERS'(1) << layer;
             since_open_nxt = SINCE_W'(1);
             window = 1'b1;
             guard = 1'b1;
@@ -662,6 +858,7 @@ module eam_evt_mgr
             do_join = 1'b1;
           end
           expected_nxt = req_s2_r[layer].id + 1'b1;
+          expected_from = LAYERS'(1) << layer;
           expected_valid_nxt = 1'b1;
           for (int other = 0; other < LAYERS; other++) begin
             expected_hit[other] = pair_next_r[other][layer];
@@ -670,24 +867,107 @@ module eam_evt_mgr
 
         // Entering a slot
         if (do_join) begin
-          joined_nxt[target][layer] = 1'b1;
+          target = index_of(target_hot);
+          last_id_from[layer] = '0;
+          last_id_await[layer] = 1'b0;
+          if (!mismatch) begin
+            last_id_from[layer] = LAYERS'(1) << layer;
+          end else if (|await_pre[layer] && !await_restored) begin
+            last_id_await[layer] = 1'b1;
+          end else if (|await_pre[layer]) begin
+            last_id_from[layer] = restore_old_from;
+          end else begin
+            last_id_from[layer] = restored_new ? restore_new_from : open_from;
+          end
+          if (|await_pre[layer]) begin
+            oldest_await_id = await_restored ? restore_old_id : await_id_pre[layer];
+          end else begin
+            oldest_await_id = restored_new ? restore_new_id : open_id;
+          end
+          entered[layer] = 1'b1;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (target_hot[slot]) begin
+              joined_nxt[slot][layer] = 1'b1;
+              if (mismatch) begin
+                marked_nxt[slot][layer] = 1'b1;
+                status_nxt[slot][ST_ID_MISMATCH] = 1'b1;
+              end
+            end
+          end
           in_event_nxt[layer] = 1'b1;
           layer_slot_nxt[layer] = target;
+          layer_hot[layer] = target_hot;
           enter_id_nxt[layer] = req_s2_r[layer].id;
           // Every entry but a corrupted one carries the agreed ID of the slot it enters
           last_id_nxt[layer] = mismatch ? oldest_await_id : req_s2_r[layer].id;
           last_id_valid_nxt[layer] = 1'b1;
-          if (!do_open && jump_slot_nxt == target) begin
+          if (!do_open && |(jump_hot & target_hot)) begin
             jump_valid_nxt = 1'b0;
           end
           if (mismatch) begin
-            marked_nxt[target][layer] = 1'b1;
-            status_nxt[target][ST_ID_MISMATCH] = 1'b1;
             layer_strobe_nxt[layer][CLS_ID_MISMATCH] = 1'b1;
           end
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_ENTER, slot: target};
         end
       end
+    end
+
+    // Restores and the opening write their agreed IDs after the chain
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (restored_old && old_jump_hot[slot]) begin
+        agreed_nxt[slot] = restore_old_id;
+        status_nxt[slot][ST_ID_MISMATCH] = 1'b1;
+        status_nxt[slot][ST_ID_JUMP] = 1'b0;
+        marked_nxt[slot][restore_old_opener] = 1'b1;
+      end
+      if (opened_any && next_hot[slot]) begin
+        agreed_nxt[slot] = open_id;
+      end
+      if (restored_new && next_hot[slot]) begin
+        agreed_nxt[slot] = restore_new_id;
+        status_nxt[slot][ST_ID_MISMATCH] = 1'b1;
+        status_nxt[slot][ST_ID_JUMP] = 1'b0;
+        marked_nxt[slot][restore_new_opener] = 1'b1;
+      end
+    end
+
+    // Compares for the headers now in s1. They were made against the registered state, so a
+    // value written in this cycle takes the compare with the header in s2 that wrote it.
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        agreed_hit_nxt[layer][slot] = early_agreed[layer][slot];
+        if (restored_old && old_jump_hot[slot]) begin
+          agreed_hit_nxt[layer][slot] = |(cross_same[layer] & restore_old_from);
+        end
+        if (opened_any && next_hot[slot]) begin
+          agreed_hit_nxt[layer][slot] = |(cross_same[layer] & open_from);
+        end
+        if (restored_new && next_hot[slot]) begin
+          agreed_hit_nxt[layer][slot] = |(cross_same[layer] & restore_new_from);
+        end
+      end
+      expected_hit_nxt[layer] = !expected_valid_nxt || (|expected_from ?
+          |(cross_next[layer] & expected_from) : early_expected[layer]);
+      behind_hit_nxt[layer] = |behind_from ? |(cross_behind[layer] & behind_from)
+          : early_behind[layer];
+      refused_hit_nxt[layer] = refused_valid_nxt && (|refused_from ?
+          |(cross_same[layer] & refused_from) : early_refused[layer]);
+      if (|last_id_from[layer]) begin
+        last_id_hit_nxt[layer] = |(cross_same[layer] & last_id_from[layer]);
+      end else if (last_id_await[layer]) begin
+        last_id_hit_nxt[layer] = |(early_agreed[layer] & oldest_await[layer]);
+      end else begin
+        last_id_hit_nxt[layer] = early_last_id[layer];
+      end
+      last_id_hit_nxt[layer] = last_id_hit_nxt[layer] && last_id_valid_nxt[layer];
+      if (!jump_new) begin
+        jump_hit_nxt[layer] = early_jump[layer];
+      end else if (|jump_expected_from) begin
+        jump_hit_nxt[layer] = |(cross_next[layer] & jump_expected_from);
+      end else begin
+        jump_hit_nxt[layer] = early_expected[layer];
+      end
+      enter_hit_nxt[layer] = entered[layer] ? cross_same[layer][layer] : early_enter[layer];
     end
 
     // Ages, due levels and stage aborts
@@ -761,6 +1041,13 @@ module eam_evt_mgr
       abort_comb_r <= '0;
       abort_dup_r <= '0;
       hwm_latency_r <= '0;
+      agreed_hit_r <= '0;
+      expected_hit_r <= '0;
+      behind_hit_r <= '0;
+      refused_hit_r <= '0;
+      last_id_hit_r <= '0;
+      jump_hit_r <= '0;
+      enter_hit_r <= '0;
     end else begin
       expected_r <= expected_nxt;
       expected_valid_r <= expected_valid_nxt;
@@ -807,6 +1094,13 @@ module eam_evt_mgr
       abort_comb_r <= abort_comb_nxt;
       abort_dup_r <= abort_dup_nxt;
       hwm_latency_r <= hwm_latency_nxt;
+      agreed_hit_r <= agreed_hit_nxt;
+      expected_hit_r <= expected_hit_nxt;
+      behind_hit_r <= behind_hit_nxt;
+      refused_hit_r <= refused_hit_nxt;
+      last_id_hit_r <= last_id_hit_nxt;
+      jump_hit_r <= jump_hit_nxt;
+      enter_hit_r <= enter_hit_nxt;
     end
   end
 
@@ -941,6 +1235,11 @@ module eam_evt_mgr
 
   a_jump_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_valid_r |-> busy_r[jump_slot_r]);
+
+  // The header rules take a pending jump slot as the newest busy slot
+  a_jump_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jump_valid_r |-> next_slot_r == jump_slot_r + 1'b1);
 `endif
 
 endmodule
