@@ -11,16 +11,13 @@ No test is expected to fail at present.
 Missed targets
 --------------
 
-- Synthesis of the whole small build (``make synth``) misses the 2,780 ps clock by 679 ps
-  on a path of 89 levels inside the event manager, from its slot table through the header
-  rules of the six layers to ``input_closed_r``. No path leaves the event manager and returns
-  in the same cycle, because it registers ``i_hdr_req`` and ``i_close`` on entry and drives
-  the responses and aborts from registers. Each unit meets the clock on its own at its
-  large-build size, the event manager by 13 ps.
 - The road encoder's proof (``make formal``) is bounded at 28 cycles on two banks of 32
   patterns with 8 of the 64 flags free, so it never reaches the 256-road cap. The event
   manager's proof is unbounded.
 - Two surviving mutants (``make mutants``) are argued equivalent in the table but not proved.
+- The synthesis slack (``make synth``) is the tool's layout estimate. The netlist's own
+  timing with ideal clock and area wire loads shows -804 ps on a data organizer path of
+  large fan-out, which placement is expected to buffer. Nothing has been placed yet.
 
 Not built yet
 -------------
@@ -43,6 +40,14 @@ Weaknesses found by reasoning or in review
   of the address written in the same cycle. The kit does not state it and nothing checks it.
 - The road encoder reports an event to the event manager when the last road address leaves,
   a few cycles before the last road beat leaves its output queue.
+- The event manager computes its ID compares a cycle early and forwards the previous
+  cycle's writes. Its unit test does not catch two planted faults in that forwarding (the last
+  ID after a corrupted join, and the expected ID carried into a jump in the same cycle); both
+  paths were checked by reading only.
+- The event manager's file holds about 1,245 lines, past the house limit of about 600 lines
+  of logic. The header rules should move into a module of their own.
+- The event manager's unit test fails its own coverage check (an event counter never seen)
+  at seed 31, with the old and the new header logic alike. The manifest runs seeds 1 and 2.
 - Properties that the formal harnesses add beyond the units' own assertions (event manager:
   busy until release, release frees, open entered, enter busy; road encoder: report slot,
   beat slot, road set, roads ascending, last complete) have not run in simulation yet.
