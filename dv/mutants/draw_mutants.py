@@ -235,6 +235,9 @@ def main():
             if line and not line.startswith("#") and not line.startswith("id\t")]
     taken = {(row[1], row[3]) for row in rows}
     number = max((int(row[0][1:]) for row in rows), default=0)
+    # Removed rows keep their numbers, so that no id is given twice
+    for removed in re.findall(r"^# removed m(\d+)", text, re.MULTILINE):
+        number = max(number, int(removed))
 
     reach, top_test = tests_reaching(args.manifest, root)
     pool = candidates(root, reach, top_test)
