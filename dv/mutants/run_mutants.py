@@ -11,6 +11,22 @@ from pathlib import Path
 MAX_SURVIVORS = 2
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
+PROOF_TIMEOUT = 600  # seconds of wall clock per equivalence proof
+PROVED = "eqy:"  # waiver column of a survivor that eqy proves equal to the RTL
+
+EQY_CONFIG = """[gold]
+read_slang -D SYNTHESIS -F {gold} --top {top}
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS -F {gate} --top {top}
+prep -top {top}
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+"""
 
 
 def read_table(path):
@@ -104,7 +120,25 @@ def run_one(row, words, args):
         results += lines
     if any(line.startswith("FAIL") for line in results):
         return "survived", f"{note}: wall-clock time-out only, no kill"
+    if row["waiver"].startswith(PROVED):
+        return prove(row, work, args), f"{note}: {len(results)} runs passed, see {work / 'eqy.log'}"
     return "survived", f"{note}: {len(results)} runs passed"
+
+
+def prove(row, work, args):
+    """Equivalence of the mutated module with the original, by eqy on the whole file list."""
+    top = Path(row["file"]).stem
+    config = work / "proof.eqy"
+    config.write_text(EQY_CONFIG.format(gold=Path("rtl/eam.f").resolve(),
+                                        gate=work / "rtl" / "eam.f", top=top))
+    try:
+        done = subprocess.run([args.eqy, "-f", str(config)], cwd=work, capture_output=True,
+                              text=True, timeout=PROOF_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        (work / "eqy.log").write_text("time-out\n")
+        return "survived"
+    (work / "eqy.log").write_text(done.stdout + done.stderr)
+    return "proved" if done.returncode == 0 and "DONE (PASS" in done.stdout else "survived"
 
 
 def main():
@@ -116,6 +150,7 @@ def main():
     parser.add_argument("--simulator", default="sim")
     parser.add_argument("--build", required=True, help="build-only command of the simulator")
     parser.add_argument("--run", required=True, help="run command of the simulator")
+    parser.add_argument("--eqy", default="eqy", help="equivalence checker for proved survivors")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -145,7 +180,7 @@ def main():
     counts = collections.Counter()
     for row in rows:
         verdict, detail = verdicts[row["id"]]
-        waived = "yes" if row["waiver"] else ""
+        waived = "yes" if row["waiver"] and not row["waiver"].startswith(PROVED) else ""
         key = "waived" if verdict == "survived" and waived else verdict
         per_test[row["test"]][key] += 1
         counts[key] += 1
@@ -155,14 +190,16 @@ def main():
               f"{' (waived)' if waived else ''}: {detail}")
     (args.out / "results.tsv").write_text("\n".join(lines) + "\n")
 
-    print("\nunit        killed  survived  waived  other")
+    print("\nunit        killed  proved  survived  waived  other")
     for test in sorted(per_test):
         count = per_test[test]
-        other = sum(count.values()) - count["killed"] - count["survived"] - count["waived"]
-        print(f"{test:10} {count['killed']:7} {count['survived']:9} {count['waived']:7}"
-              f" {other:6}")
-    waivers = sum(1 for row in rows if row["waiver"])
-    print(f"\n{counts['killed']} killed, {counts['survived']} survived, {counts['waived']} waived,"
+        other = sum(count.values()) - count["killed"] - count["proved"] - count["survived"] \
+            - count["waived"]
+        print(f"{test:10} {count['killed']:7} {count['proved']:6} {count['survived']:9}"
+              f" {count['waived']:7} {other:6}")
+    waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith(PROVED))
+    print(f"\n{counts['killed']} killed, {counts['proved']} proved equivalent,"
+          f" {counts['survived']} survived, {counts['waived']} waived,"
           f" {counts['no build'] + counts['error']} not run, of {len(rows)}")
 
     if counts["survived"] > MAX_SURVIVORS:
