@@ -120,7 +120,7 @@ def run_one(row, words, args):
         results += lines
     if any(line.startswith("FAIL") for line in results):
         return "survived", f"{note}: wall-clock time-out only, no kill"
-    if row["waiver"].startswith(PROVED):
+    if row.get("waiver", "").startswith(PROVED):
         return prove(row, work, args), f"{note}: {len(results)} runs passed, see {work / 'eqy.log'}"
     return "survived", f"{note}: {len(results)} runs passed"
 
@@ -180,7 +180,7 @@ def main():
     counts = collections.Counter()
     for row in rows:
         verdict, detail = verdicts[row["id"]]
-        waived = "yes" if row["waiver"] and not row["waiver"].startswith(PROVED) else ""
+        waived = "yes" if row.get("waiver", "") and not row.get("waiver", "").startswith(PROVED) else ""
         key = "waived" if verdict == "survived" and waived else verdict
         per_test[row["test"]][key] += 1
         counts[key] += 1
@@ -197,7 +197,7 @@ def main():
             - count["waived"]
         print(f"{test:10} {count['killed']:7} {count['proved']:6} {count['survived']:9}"
               f" {count['waived']:7} {other:6}")
-    waivers = sum(1 for row in rows if row["waiver"] and not row["waiver"].startswith(PROVED))
+    waivers = sum(1 for row in rows if row.get("waiver", "") and not row.get("waiver", "").startswith(PROVED))
     print(f"\n{counts['killed']} killed, {counts['proved']} proved equivalent,"
           f" {counts['survived']} survived, {counts['waived']} waived,"
           f" {counts['no build'] + counts['error']} not run, of {len(rows)}")
