@@ -12,6 +12,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 SBY ?= sby
+EQY ?= eqy
 PYTHON ?= python3
 
 FLOW_HOME ?= /opt/orfs/flow
@@ -74,7 +75,8 @@ physics:
 # Plants each fault of the table in a copy of the RTL and runs its test in the simulator
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --manifest dv/tests.list \
-	  --out $(OUT)/mutants --jobs $(JOBS) --build '$(SIM_TEST_BUILD)' --run '$(SIM_TEST)'
+	  --out $(OUT)/mutants --jobs $(JOBS) --build '$(SIM_TEST_BUILD)' --run '$(SIM_TEST)' \
+	  --eqy $(EQY)
 
 # ============================================================================
 # COVERAGE
@@ -193,7 +195,7 @@ formal:
 # ============================================================================
 check-tools:
 	@status=0; \
-	for tool in $(VERILATOR) verilator_coverage $(SLANG) $(YOSYS) $(SBY) $(PYTHON) $(SIM_TOOLS); do \
+	for tool in $(VERILATOR) verilator_coverage $(SLANG) $(YOSYS) $(SBY) $(EQY) $(PYTHON) $(SIM_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool" >&2; status=1; }; \
 	done; \
 	[ -d "$(PLATFORM_DIR)" ] || { echo "missing PDK platform: $(PLATFORM_DIR)" >&2; status=1; }; \
