@@ -85,7 +85,7 @@ coverage. The tools, their versions and which one runs each step are listed in
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, review cases of heavy and light roads, in a stream | 144 | 144.0 for both | `make test` (`comb_throughput`) |
-| RTL line and branch coverage | 90% | 99.8% of lines, 99.4% of branches | `make coverage` |
+| RTL line and branch coverage | 90% | 99.7% of lines, 99.2% of branches | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 25 caught, 1 proved equivalent by eqy, 2 waived as equivalent, 2 argued equivalent and listed | `make mutants` |
 | event-slot ownership and road order | proved | event manager proved unbounded; road encoder bounded at 28 cycles on 2 banks of 32 patterns | `make formal` |
 | clock at the slow corner, per unit at large-build size | 2,780 ps | every unit meets it (least slack 2 ps, comb) | `make synth` |
