@@ -52,9 +52,13 @@ lint-slang-%:
 # ============================================================================
 # TEST
 # ============================================================================
+# TESTS=NAME,NAME (shell patterns) and SIMS=sim,verilator pick a part of the manifest
+TESTS ?=
+SIMS ?=
+
 test:
 	$(PYTHON) dv/run_tests.py --manifest dv/tests.list --known-issues doc/known_issues.rst \
-	  --rtl $(RTL) --out $(OUT)/test --jobs $(JOBS) \
+	  --rtl $(RTL) --out $(OUT)/test --jobs $(JOBS) --only '$(TESTS)' --sims '$(SIMS)' \
 	  --run sim='$(SIM_TEST)' \
 	  --build verilator='$(VERILATOR_TEST_BUILD)' --run verilator='$(VERILATOR_TEST_RUN)'
 

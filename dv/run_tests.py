@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shlex
@@ -142,6 +143,10 @@ def main():
                         help="a simulator's run command: {files} {top} {seed} {flags} {args} {objdir}")
     parser.add_argument("--build", action="append", default=[], metavar="SIM=COMMAND",
                         help="build command of a simulator that builds once for all seeds")
+    parser.add_argument("--only", default="", metavar="NAME,NAME",
+                        help="run only these tests of the manifest (shell patterns)")
+    parser.add_argument("--sims", default="", metavar="SIM,SIM",
+                        help="run only on these simulators")
     args = parser.parse_args()
 
     run_commands = dict(item.split("=", 1) for item in args.run)
@@ -154,11 +159,22 @@ def main():
             problems.append(f"missing file {path}")
     if not problems:
         tests = read_manifest(args.manifest, run_commands, problems)
+        if args.only:
+            patterns = args.only.split(",")
+            tests = [test for test in tests
+                     if any(fnmatch.fnmatchcase(test.name, pattern) for pattern in patterns)]
+            if not tests:
+                problems.append(f"no test of {args.manifest} matches {args.only}")
+        if args.sims:
+            chosen = args.sims.split(",")
+            for test in tests:
+                test.simulators = [sim for sim in test.simulators if sim in chosen]
         known = read_known_issues(args.known_issues)
         if not tests and not problems:
             problems.append(f"no tests in {args.manifest}")
-    for name in sorted(known - {test.name for test in tests}):
-        say(f"NOTE  known issue {name} names no test of the manifest")
+    if not args.only:
+        for name in sorted(known - {test.name for test in tests}):
+            say(f"NOTE  known issue {name} names no test of the manifest")
 
     missing_tools = {}
     for sim, command in list(run_commands.items()) + list(build_commands.items()):
