@@ -84,4 +84,4 @@ Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies
 meet the port counts, the broadcast FIFO peaks at about 150 to 275 entries in
 deadline and skew cases, eight slots cover the longest event lifetime, and the
-registered 18 x 18 multiply fits the 2.78 ns period.
+registered 18 x 18 multiply fits the 2,777 ps period.

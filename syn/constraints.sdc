@@ -1,5 +1,5 @@
 # One clock at 360 MHz, time unit ps
-set clock_period 2780
+set clock_period 2777
 create_clock -name clk -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks clk]
 

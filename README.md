@@ -88,8 +88,8 @@ coverage. The tools, their versions and which one runs each step are listed in
 | RTL line and branch coverage | 90% | 99.7% of lines, 99.2% of branches | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 25 caught, 1 proved equivalent by eqy, 2 waived as equivalent, 2 argued equivalent and listed | `make mutants` |
 | event-slot ownership and road order | proved | event manager proved unbounded; road encoder bounded at 28 cycles on 2 banks of 32 patterns | `make formal` |
-| clock at the slow corner, per unit at large-build size | 2,780 ps | every unit meets it (least slack 3 ps, evt_mgr) | `make synth` |
-| clock at the slow corner, whole small build | 2,780 ps | met, 88 ps of slack by the synthesis estimate | `make synth` |
+| clock at the slow corner, per unit at large-build size | 2,777 ps | not yet run at 2,777 ps (at 2,780 ps every unit met it) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | not yet run at 2,777 ps (at 2,780 ps 88 ps of slack by the synthesis estimate) | `make synth` |
 | tracks covered by the bank found, 40 noise stubs per layer, one layer dropped, 5/6 | 95% | 97.7% | `make physics` |
 | fitted parameters within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100%, largest 0.69 LSB | `make physics` |
 
