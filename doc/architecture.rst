@@ -7,7 +7,7 @@ superstrips to the associative-memory banks, which compare every stored pattern
 against them in every cycle. Matched roads are read out in road-ID order,
 expanded into one-stub-per-layer combinations, fitted, cleaned of duplicates and
 sent out with a per-event trailer. Everything runs on one 360 MHz clock
-(2,777 ps, constrained below the 2,777.8 ps of 360 MHz) with one synchronous active-low reset. Events open every 144 cycles,
+(constrained at 2,777 ps) with one synchronous active-low reset. Events open every 144 cycles,
 and the trailer of each event leaves a fixed, programmable number of cycles
 after the event's opening.
 
