@@ -756,7 +756,7 @@ time.
      - VERSION
      - RO
      - 0x00010000
-     - 
+     - [31:16] major, [15:0] minor release (1.0)
    * - 0x050
      - LAST_EVENT_ID
      - RO
