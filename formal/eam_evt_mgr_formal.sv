@@ -176,11 +176,11 @@ module eam_evt_mgr_formal
   // The unit's own pointers follow the reference
   p_oldest_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_evt_mgr.oldest_slot_r == (pending_valid_r ? pending_slot_r : ref_oldest_r));
+      u_evt_mgr.u_release.oldest_slot_r == (pending_valid_r ? pending_slot_r : ref_oldest_r));
 
   p_next_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_evt_mgr.next_slot_r == ref_next_r + SLOT_W'(event_strobe[EV_ACCEPTED]));
+      u_evt_mgr.u_header.next_slot_r == ref_next_r + SLOT_W'(event_strobe[EV_ACCEPTED]));
 
   // ==========================================================================
   // COVER
@@ -201,23 +201,23 @@ module eam_evt_mgr_formal
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      rsp_enters_new[layer] = u_evt_mgr.rsp_r[layer].valid
-          && u_evt_mgr.rsp_r[layer].action == HDR_ENTER
-          && u_evt_mgr.rsp_r[layer].slot == u_evt_mgr.next_slot_r - 1'b1;
+      rsp_enters_new[layer] = u_evt_mgr.u_header.rsp_r[layer].valid
+          && u_evt_mgr.u_header.rsp_r[layer].action == HDR_ENTER
+          && u_evt_mgr.u_header.rsp_r[layer].slot == u_evt_mgr.u_header.next_slot_r - 1'b1;
     end
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_sva
     a_busy_until_release :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_evt_mgr.busy_r[slot]
+        u_evt_mgr.u_table.busy_r[slot]
         && !(u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot))
-        |=> u_evt_mgr.busy_r[slot]);
+        |=> u_evt_mgr.u_table.busy_r[slot]);
 
     a_release_frees :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot)
-        |=> !u_evt_mgr.busy_r[slot] || u_evt_mgr.event_strobe_r[EV_ACCEPTED]);
+        |=> !u_evt_mgr.u_table.busy_r[slot] || u_evt_mgr.event_strobe_r[EV_ACCEPTED]);
   end
 
   a_open_entered :
@@ -227,8 +227,8 @@ module eam_evt_mgr_formal
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_sva
     a_enter_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_evt_mgr.rsp_r[layer].valid && u_evt_mgr.rsp_r[layer].action == HDR_ENTER
-        |-> u_evt_mgr.busy_r[u_evt_mgr.rsp_r[layer].slot]);
+        u_evt_mgr.u_header.rsp_r[layer].valid && u_evt_mgr.u_header.rsp_r[layer].action == HDR_ENTER
+        |-> u_evt_mgr.u_table.busy_r[u_evt_mgr.u_header.rsp_r[layer].slot]);
   end
 `endif
 

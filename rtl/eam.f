@@ -15,6 +15,10 @@ eam_data_org_fifo.sv
 eam_data_org_lane.sv
 eam_data_org_bcast.sv
 eam_data_org.sv
+eam_evt_mgr_compare.sv
+eam_evt_mgr_header.sv
+eam_evt_mgr_table.sv
+eam_evt_mgr_release.sv
 eam_evt_mgr.sv
 eam_cfg_table_range.sv
 eam_cfg_axil.sv

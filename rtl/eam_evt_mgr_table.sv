@@ -1,0 +1,363 @@
+// Slot table of the event manager: per-slot layers, status, counts and stage progress.
+module eam_evt_mgr_table
+  import eam_pkg::*;
+(
+    input  logic                                            i_clk,
+    input  logic                                            i_rst_n,
+    input  snapshot_t                                       i_active,
+    // Release, trailers, output start, flush and input deadline
+    input  logic           [     SLOTS-1:0]                 i_released,
+    input  logic           [    LAYERS-1:0]                 i_in_event,
+    input  logic           [    LAYERS-1:0][    SLOT_W-1:0] i_layer_slot,
+    input  logic           [    LAYERS-1:0]                 i_trailer_valid,
+    input  logic           [    LAYERS-1:0]                 i_trailer_good,
+    input  logic           [    LAYERS-1:0]                 i_trailer_overlong,
+    input  logic                                            i_out_start,
+    input  logic           [    SLOT_W-1:0]                 i_out_start_slot,
+    input  logic                                            i_flush,
+    input  logic           [     SLOTS-1:0]                 i_input_due,
+    input  stage_report_t  [    LAYERS+2:0]                 i_report,
+    // Writes of the header rules
+    input  logic           [     SLOTS-1:0]                 i_opened,
+    input  logic                                            i_open_jump,
+    input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_done_set,
+    input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_joined_set,
+    input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_marked_set,
+    input  logic           [     SLOTS-1:0]                 i_link_error_set,
+    input  logic           [     SLOTS-1:0]                 i_mismatch_set,
+    input  logic           [     SLOTS-1:0]                 i_jump_clear,
+    input  logic           [     SLOTS-1:0][EVENT_ID_W-1:0] i_agreed,
+    // Table ahead of the header rules
+    output logic           [     SLOTS-1:0]                 o_busy_pre,
+    output logic           [     SLOTS-1:0][    LAYERS-1:0] o_done_pre,
+    output logic           [     SLOTS-1:0]                 o_flushed_pre,
+    output logic           [     SLOTS-1:0]                 o_enc_done_pre,
+    output logic           [     SLOTS-1:0]                 o_comb_done_pre,
+    output logic           [     SLOTS-1:0]                 o_dup_done_pre,
+    // Registered table
+    output logic           [     SLOTS-1:0]                 o_busy,
+    output logic           [     SLOTS-1:0][    LAYERS-1:0] o_joined_raw,
+    output logic           [     SLOTS-1:0]                 o_input_deadline,
+    output snapshot_t      [     SLOTS-1:0]                 o_snapshot,
+    output slot_status_t   [     SLOTS-1:0]                 o_slot_status,
+    output logic           [     SLOTS-1:0]                 o_input_closed,
+    output logic           [     SLOTS-1:0][    LAYERS-1:0] o_joined,
+    output logic           [     SLOTS-1:0]                 o_flushed,
+    // Counters
+    output layer_strobes_t [    LAYERS-1:0]                 o_layer_strobe,
+    output logic           [EV_STROBES-1:0]                 o_event_strobe
+);
+
+  localparam int REPORTERS = LAYERS + 3;
+  localparam int REP_ENC = LAYERS;
+  localparam int REP_COMB = LAYERS + 1;
+  localparam int REP_DUP = LAYERS + 2;
+
+  localparam logic [STATUS_W-1:0] DEADLINE_BITS = STATUS_W'((1 << ST_ENC_DEADLINE)
+      | (1 << ST_COMB_DEADLINE) | (1 << ST_DUP_DEADLINE));
+
+  // ==========================================================================
+  // SIGNALS
+  // ==========================================================================
+  logic [SLOTS-1:0] busy_r, busy_nxt, busy_pre;
+  snapshot_t [SLOTS-1:0] snapshot_r, snapshot_nxt;
+  logic [SLOTS-1:0][LAYERS-1:0] joined_r, joined_nxt;
+  logic [SLOTS-1:0][LAYERS-1:0] done_r, done_nxt, done_pre;  // left or skipped
+  logic [SLOTS-1:0][LAYERS-1:0] good_r, good_nxt, good_pre;  // left by a good trailer
+  logic [SLOTS-1:0][LAYERS-1:0] marked_r, marked_nxt, marked_pre;  // made invalid after joining
+  logic [SLOTS-1:0][STATUS_W-1:0] status_r, status_nxt, status_pre;
+  logic [SLOTS-1:0][ROAD_COUNT_W-1:0] roads_r, roads_nxt, roads_pre;
+  logic [SLOTS-1:0][COMB_COUNT_W-1:0] combs_r, combs_nxt, combs_pre;
+  logic [SLOTS-1:0] enc_done_r, enc_done_nxt, enc_done_pre;
+  logic [SLOTS-1:0] comb_done_r, comb_done_nxt, comb_done_pre;
+  logic [SLOTS-1:0] dup_done_r, dup_done_nxt, dup_done_pre;
+  logic [SLOTS-1:0] flushed_r, flushed_nxt, flushed_pre;
+  logic [SLOTS-1:0] started_r, started_nxt, started_pre;  // output has presented its first beat
+  logic [SLOTS-1:0] input_closed_r, input_closed_nxt;
+
+  layer_strobes_t [LAYERS-1:0] layer_strobe;
+  logic [EV_STROBES-1:0] event_strobe;
+  logic [SLOT_W-1:0] current;
+  logic [SLOTS-1:0] deadline_hit;
+  logic [LAYERS-1:0] live;
+
+  // ==========================================================================
+  // AHEAD OF THE HEADER RULES
+  // ==========================================================================
+  always_comb begin
+    busy_pre = busy_r;
+    done_pre = done_r;
+    good_pre = good_r;
+    marked_pre = marked_r;
+    status_pre = status_r;
+    roads_pre = roads_r;
+    combs_pre = combs_r;
+    enc_done_pre = enc_done_r;
+    comb_done_pre = comb_done_r;
+    dup_done_pre = dup_done_r;
+    flushed_pre = flushed_r;
+    started_pre = started_r;
+    layer_strobe = '0;
+    event_strobe = '0;
+
+    // Release
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (i_released[slot]) begin
+        busy_pre[slot] = 1'b0;
+        done_pre[slot] = '1;
+        flushed_pre[slot] = 1'b0;
+        started_pre[slot] = 1'b0;
+      end
+    end
+
+    // Trailers
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      current = i_layer_slot[layer];
+      if (i_trailer_valid[layer] && i_in_event[layer]) begin
+        done_pre[current][layer] = 1'b1;
+        good_pre[current][layer] = i_trailer_good[layer];
+        if (!i_trailer_good[layer]) begin
+          status_pre[current][ST_LINK_ERROR] = 1'b1;
+        end
+        if (i_trailer_overlong[layer]) begin
+          status_pre[current][ST_OVERLONG] = 1'b1;
+        end
+      end
+    end
+
+    // Output start. It comes through the same input stages as the flush and acts first, so a
+    // flush that meets the first beat of an event at the ports leaves that event alone.
+    current = i_out_start_slot;
+    if (i_out_start && busy_pre[current]) begin
+      started_pre[current] = 1'b1;
+    end
+
+    // Soft flush closes the input of every busy slot and ends the work of those not started
+    if (i_flush) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (busy_pre[slot]) begin
+          done_pre[slot] = '1;
+        end
+        if (busy_pre[slot] && !started_pre[slot]) begin
+          flushed_pre[slot] = 1'b1;
+          status_pre[slot] = status_pre[slot] & ~DEADLINE_BITS;
+          status_pre[slot][ST_FLUSHED] = 1'b1;
+        end
+      end
+    end
+
+    // Input deadline
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      live = ~snapshot_r[slot].dead_layers;
+      deadline_hit[slot] = i_input_due[slot] && busy_pre[slot] && !flushed_pre[slot]
+          && |(live & ~done_pre[slot]);
+      if (deadline_hit[slot]) begin
+        status_pre[slot][ST_INPUT_DEADLINE] = 1'b1;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (live[layer] && !done_pre[slot][layer]) begin
+            done_pre[slot][layer] = 1'b1;
+            if (joined_r[slot][layer]) begin
+              layer_strobe[layer][CLS_MISSING_TRAILER] = 1'b1;
+            end else begin
+              layer_strobe[layer][CLS_SKIPPED] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    // Stage reports
+    for (int reporter = 0; reporter < REPORTERS; reporter++) begin
+      current = i_report[reporter].slot;
+      if (i_report[reporter].valid && busy_pre[current]) begin
+        status_pre[current] = status_pre[current] | (i_report[reporter].status
+            & ~(flushed_pre[current] ? DEADLINE_BITS : '0));
+        marked_pre[current] = marked_pre[current] | i_report[reporter].invalid;
+        if (reporter == REP_ENC) begin
+          roads_pre[current] = i_report[reporter].count[ROAD_COUNT_W-1:0];
+          enc_done_pre[current] = 1'b1;
+          event_strobe[EV_ENC_DEADLINE] = i_report[reporter].status[ST_ENC_DEADLINE]
+              && !flushed_pre[current];
+        end
+        if (reporter == REP_COMB) begin
+          combs_pre[current] = i_report[reporter].count;
+          comb_done_pre[current] = 1'b1;
+          event_strobe[EV_COMB_DEADLINE] = i_report[reporter].status[ST_COMB_DEADLINE]
+              && !flushed_pre[current];
+        end
+        if (reporter == REP_DUP) begin
+          dup_done_pre[current] = 1'b1;
+          event_strobe[EV_DUP_DEADLINE] = i_report[reporter].status[ST_DUP_DEADLINE]
+              && !flushed_pre[current];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // HEADER WRITES
+  // ==========================================================================
+  // An opening starts its slot afresh, and the header rules' writes land on top
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (i_opened[slot]) begin
+        busy_nxt[slot] = 1'b1;
+        snapshot_nxt[slot] = i_active;
+        joined_nxt[slot] = i_joined_set[slot];
+        done_nxt[slot] = i_done_set[slot];
+        good_nxt[slot] = '0;
+        marked_nxt[slot] = i_marked_set[slot];
+        status_nxt[slot] = '0;
+        status_nxt[slot][ST_ID_JUMP] = i_open_jump;
+        roads_nxt[slot] = '0;
+        combs_nxt[slot] = '0;
+        enc_done_nxt[slot] = 1'b0;
+        comb_done_nxt[slot] = 1'b0;
+        dup_done_nxt[slot] = 1'b0;
+        flushed_nxt[slot] = 1'b0;
+        started_nxt[slot] = 1'b0;
+      end else begin
+        busy_nxt[slot] = busy_pre[slot];
+        snapshot_nxt[slot] = snapshot_r[slot];
+        joined_nxt[slot] = joined_r[slot] | i_joined_set[slot];
+        done_nxt[slot] = done_pre[slot] | i_done_set[slot];
+        good_nxt[slot] = good_pre[slot];
+        marked_nxt[slot] = marked_pre[slot] | i_marked_set[slot];
+        status_nxt[slot] = status_pre[slot];
+        roads_nxt[slot] = roads_pre[slot];
+        combs_nxt[slot] = combs_pre[slot];
+        enc_done_nxt[slot] = enc_done_pre[slot];
+        comb_done_nxt[slot] = comb_done_pre[slot];
+        dup_done_nxt[slot] = dup_done_pre[slot];
+        flushed_nxt[slot] = flushed_pre[slot];
+        started_nxt[slot] = started_pre[slot];
+      end
+      if (i_link_error_set[slot]) begin
+        status_nxt[slot][ST_LINK_ERROR] = 1'b1;
+      end
+      if (i_mismatch_set[slot]) begin
+        status_nxt[slot][ST_ID_MISMATCH] = 1'b1;
+      end
+      if (i_jump_clear[slot]) begin
+        status_nxt[slot][ST_ID_JUMP] = 1'b0;
+      end
+      input_closed_nxt[slot] = busy_nxt[slot] && &(done_nxt[slot] | snapshot_nxt[slot].dead_layers);
+    end
+  end
+
+  // ==========================================================================
+  // STATE
+  // ==========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      snapshot_r <= '0;
+      joined_r <= '0;
+      done_r <= '0;
+      good_r <= '0;
+      marked_r <= '0;
+      status_r <= '0;
+      roads_r <= '0;
+      combs_r <= '0;
+      enc_done_r <= '0;
+      comb_done_r <= '0;
+      dup_done_r <= '0;
+      flushed_r <= '0;
+      started_r <= '0;
+      input_closed_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+      snapshot_r <= snapshot_nxt;
+      joined_r <= joined_nxt;
+      done_r <= done_nxt;
+      good_r <= good_nxt;
+      marked_r <= marked_nxt;
+      status_r <= status_nxt;
+      roads_r <= roads_nxt;
+      combs_r <= combs_nxt;
+      enc_done_r <= enc_done_nxt;
+      comb_done_r <= comb_done_nxt;
+      dup_done_r <= dup_done_nxt;
+      flushed_r <= flushed_nxt;
+      started_r <= started_nxt;
+      input_closed_r <= input_closed_nxt;
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUTS
+  // ==========================================================================
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      o_joined[slot] = joined_r[slot] & {LAYERS{busy_r[slot]}};
+      o_input_deadline[slot] = status_r[slot][ST_INPUT_DEADLINE];
+      o_slot_status[slot] = '{
+          event_id: i_agreed[slot],
+          status: status_r[slot],
+          invalid_layers:
+          ~
+          snapshot_r[slot].dead_layers
+          & ~(
+          good_r[slot] & ~marked_r[slot]
+          ) &
+          {LAYERS{busy_r[slot]}},
+          roads: roads_r[slot],
+          combs: combs_r[slot]
+      };
+    end
+  end
+
+  assign o_busy_pre = busy_pre;
+  assign o_done_pre = done_pre;
+  assign o_flushed_pre = flushed_pre;
+  assign o_enc_done_pre = enc_done_pre;
+  assign o_comb_done_pre = comb_done_pre;
+  assign o_dup_done_pre = dup_done_pre;
+  assign o_busy = busy_r;
+  assign o_joined_raw = joined_r;
+  assign o_snapshot = snapshot_r;
+  assign o_input_closed = input_closed_r;
+  assign o_flushed = flushed_r;
+  assign o_layer_strobe = layer_strobe;
+  assign o_event_strobe = event_strobe;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
+    // A layer inside an event is joined to a busy slot whose input it holds open
+    a_layer_in_busy_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_in_event[layer] |-> busy_r[i_layer_slot[layer]]
+        && joined_r[i_layer_slot[layer]][layer] && !done_r[i_layer_slot[layer]][layer]);
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
+    a_input_closed_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) input_closed_r[slot] |-> busy_r[slot]);
+  end
+
+  // Reports name busy slots
+  for (genvar reporter = 0; reporter < REPORTERS; reporter++) begin : g_report_checks
+    a_report_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_report[reporter].valid |-> busy_r[i_report[reporter].slot]);
+  end
+
+  // The output starts once per event, on a busy slot, and a started event is never flushed
+  a_start_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_out_start |-> busy_r[i_out_start_slot] && !started_r[i_out_start_slot]);
+
+  a_flush_spares_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (flushed_r & ~$past(
+      flushed_r
+  ) & started_r) == '0);
+
+  // An opening replaces the whole slot, so it must find the slot free
+  a_open_into_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_opened & busy_pre) == '0);
+`endif
+
+endmodule
