@@ -192,44 +192,4 @@ module eam_evt_mgr_formal
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       event_strobe[EV_ACCEPTED] && ref_next_r == '0 && ref_oldest_r != '0);
 
-  // ==========================================================================
-  // CONCURRENT FORMS FOR SIMULATION
-  // ==========================================================================
-`ifndef SYNTHESIS
-  // Already in the unit: a_open_free, a_open_follows_ring, a_release_oldest, a_busy_ring
-  logic [LAYERS-1:0] rsp_enters_new;
-
-  always_comb begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      rsp_enters_new[layer] = u_evt_mgr.u_header.rsp_r[layer].valid
-          && u_evt_mgr.u_header.rsp_r[layer].action == HDR_ENTER
-          && u_evt_mgr.u_header.rsp_r[layer].slot == u_evt_mgr.u_header.next_slot_r - 1'b1;
-    end
-  end
-
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_sva
-    a_busy_until_release :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_evt_mgr.u_table.busy_r[slot]
-        && !(u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot))
-        |=> u_evt_mgr.u_table.busy_r[slot]);
-
-    a_release_frees :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_evt_mgr.release_valid_r && u_evt_mgr.release_slot_r == SLOT_W'(slot)
-        |=> !u_evt_mgr.u_table.busy_r[slot] || u_evt_mgr.event_strobe_r[EV_ACCEPTED]);
-  end
-
-  a_open_entered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_evt_mgr.event_strobe_r[EV_ACCEPTED] |-> rsp_enters_new != '0);
-
-  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_sva
-    a_enter_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        u_evt_mgr.u_header.rsp_r[layer].valid && u_evt_mgr.u_header.rsp_r[layer].action == HDR_ENTER
-        |-> u_evt_mgr.u_table.busy_r[u_evt_mgr.u_header.rsp_r[layer].slot]);
-  end
-`endif
-
 endmodule

@@ -432,8 +432,16 @@ module eam_evt_mgr
   // ==========================================================================
 `ifndef SYNTHESIS
   logic [SLOT_W-1:0] in_flight;
+  logic [LAYERS-1:0] rsp_enters_new;
 
   assign in_flight = next_slot - oldest_slot;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      rsp_enters_new[layer] = o_hdr_rsp[layer].valid && o_hdr_rsp[layer].action == HDR_ENTER
+          && o_hdr_rsp[layer].slot == next_slot - 1'b1;
+    end
+  end
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     // Every header is answered exactly HDR_LATENCY cycles later
@@ -464,6 +472,11 @@ module eam_evt_mgr
         o_hdr_rsp[layer].valid && o_hdr_rsp[layer].action != HDR_DROP
         |-> joined_raw[o_hdr_rsp[layer].slot][layer]);
 
+    // A layer only ever enters a busy slot
+    a_enter_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_hdr_rsp[layer].valid && o_hdr_rsp[layer].action == HDR_ENTER
+        |-> busy[o_hdr_rsp[layer].slot]);
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
@@ -475,6 +488,15 @@ module eam_evt_mgr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         in_flight == '0 |-> busy[slot] == busy[oldest_slot]);
 
+    // A slot stays busy until out releases it, and the release frees it
+    a_busy_until_release :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        busy[slot] && !(release_valid_r && release_slot_r == SLOT_W'(slot)) |=> busy[slot]);
+
+    a_release_frees :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_valid_r && release_slot_r == SLOT_W'(slot)
+        |=> !busy[slot] || event_strobe_r[EV_ACCEPTED]);
   end
 
   a_slot_count :
@@ -482,6 +504,10 @@ module eam_evt_mgr
       busy
   )) == ((in_flight == '0 && busy[oldest_slot]) ? SLOTS : 32'(in_flight)));
 
+  // The header that opens an event enters it
+  a_open_entered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      event_strobe_r[EV_ACCEPTED] |-> rsp_enters_new != '0);
 `endif
 
 endmodule
