@@ -753,6 +753,73 @@ module tb_eam_evt_mgr;
     drain();
   endtask
 
+  // A corrupted header joins the oldest awaiting event and takes its agreed ID as the last ID.
+  // The layer's next header, a cycle later, brings that ID just as a flush aborts the layer, so
+  // only the last ID forwarded from the corrupted join makes it stale.
+  task automatic test_last_id_after_mismatch();
+    do_reset();
+    all_hdr(300, 6'b011111);
+    tick(6);
+    all_trailer(6'b011111);
+    tick(150);
+    clear_seen();
+    hdr(5, 9999);
+    tick();
+    hdr(5, 300);
+    flush = 1'b1;
+    tick(HDR_LATENCY - 1);
+    check(model.rsp[5].action == HDR_ENTER && model.layer_strobe[5][CLS_ID_MISMATCH],
+          "model: corrupted header joins 300");
+    tick();
+    check(model.rsp[5].action == HDR_DROP && model.layer_strobe[5][CLS_STALE_HEADER],
+          "model: last ID after the corrupted join is stale");
+    check(hdr_rsp[5] == model.rsp[5] && layer_strobe[5] == model.layer_strobe[5], $sformatf(
+          "last ID after corrupted join: response %p, model %p", hdr_rsp[5], model.rsp[5]));
+    tick(4);
+    check(strobe_seen[5][CLS_STALE_HEADER] == 1 && event_seen[EV_ACCEPTED] == 0,
+          "last ID after corrupted join: stale, no event opened");
+    drain();
+  endtask
+
+  // A restore sets the expected ID, and the opener of the restored slot jumps in the same
+  // cycle. The new jump slot keeps the restored ID plus one as the ID that restores it, and a
+  // header with that ID a cycle later must restore it.
+  task automatic test_jump_after_restore();
+    int s;
+    do_reset();
+    all_hdr(99);
+    tick(6);
+    all_trailer();
+    tick(150);
+    clear_seen();
+    hdr(5, 5000);
+    tick();
+    hdr(1, 100);
+    hdr(5, 7000);
+    tick();
+    hdr(2, 101);
+    tick(HDR_LATENCY - 1);
+    check(
+        model.rsp[1].action == HDR_ENTER && model.rsp[5].action == HDR_ENTER
+          && model.event_strobe[EV_ID_JUMP],
+        "model: restore and jump in one cycle");
+    tick();
+    check(
+        model.rsp[2].action == HDR_ENTER && model.event_id[model.rsp[2].slot] == 101
+          && !model.layer_strobe[2][CLS_ID_MISMATCH],
+        "model: 101 restores the new jump slot");
+    check(hdr_rsp[2] == model.rsp[2] && layer_strobe[2] == model.layer_strobe[2], $sformatf(
+          "expected ID carried into a jump: response %p, model %p", hdr_rsp[2], model.rsp[2]));
+    tick(4);
+    s = slot_of(101);
+    check(
+        s != NO_EVENT && slot_status[s].status[ST_ID_MISMATCH]
+          && !slot_status[s].status[ST_ID_JUMP],
+        "jump slot restored to 101");
+    check(slot_of(100) != NO_EVENT && slot_of(7000) == NO_EVENT, "100 kept, no event 7000");
+    drain();
+  endtask
+
   task automatic test_refusal();
     do_reset();
     clear_seen();
@@ -1031,6 +1098,8 @@ module tb_eam_evt_mgr;
     test_restore();
     test_next_guard();
     test_stale_and_jump();
+    test_last_id_after_mismatch();
+    test_jump_after_restore();
     test_boundaries();
     test_refusal();
     test_input_deadline();
