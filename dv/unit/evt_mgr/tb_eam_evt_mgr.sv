@@ -226,6 +226,7 @@ module tb_eam_evt_mgr;
 
   bit auto_downstream;
   int hold_release;  // per mille of cycles the output is held
+  bit encoder_stall;  // the encoder reports only when its deadline aborts it
   int lane_report_rate;  // per mille
 
   function automatic void idle_inputs();
@@ -322,7 +323,7 @@ module tb_eam_evt_mgr;
     for (int st = 2; st >= 0; st--) begin
       if (stage_queue[st].size() > 0) begin
         int s = stage_queue[st][0];
-        bit ready = st == 0 ? input_closed[s] : 1'b1;
+        bit ready = st == 0 ? input_closed[s] && !encoder_stall : 1'b1;
         if (slot_busy[s] && ((ready && $urandom_range(99) < 30) || stage_abort[st][s])) begin
           stage_report_t r;
           r = '0;
@@ -1040,6 +1041,7 @@ module tb_eam_evt_mgr;
       if ($urandom_range(9999) < 10) active.out_latency = 10'($urandom_range(700, 200));
       if ($urandom_range(9999) < 10) active.enc_deadline = 10'($urandom_range(600, 150));
       if ($urandom_range(9999) < 20) hold_release = $urandom_range(99) < 30 ? 995 : 0;
+      if ($urandom_range(9999) < 20) encoder_stall = $urandom_range(99) < 15;
     end
   endtask
 
@@ -1087,6 +1089,7 @@ module tb_eam_evt_mgr;
     checks = 0;
     errors = 0;
     hold_release = 0;
+    encoder_stall = 1'b0;
     lane_report_rate = 20;
     idle_inputs();
     active = reset_active();
@@ -1126,7 +1129,8 @@ module tb_eam_evt_mgr;
           "first event after reset is accepted as next");
     auto_downstream = 1'b1;
     random_phase(100, 0);
-    hold_release = 0;
+    hold_release  = 0;
+    encoder_stall = 1'b0;
     tick(2000);
     drain();
 
