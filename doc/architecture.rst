@@ -144,6 +144,55 @@ A layer is valid for an event when it joined, left by a good trailer, and no
 later stage marked it invalid (broadcast FIFO overflow). The snapshot is taken
 from the active registers in the opening cycle.
 
+Event manager structure
+-----------------------
+
+``eam_evt_mgr`` registers its inputs in two stages (s1 and s2) and holds the
+registers of the counter strobes. The work is done by four modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - registers
+     - work
+   * - eam_evt_mgr_compare
+     - compare results of the headers in s2
+     - header IDs in s1 against each other, the ID state and the headers in s2
+   * - eam_evt_mgr_header
+     - ID state, agreed IDs, layer state, responses, layer aborts
+     - trailer frames, layer aborts, the header rules
+   * - eam_evt_mgr_table
+     - slot table (busy, snapshot, layers, status, counts, stage progress)
+     - release, trailers, output start, flush, input deadline, stage reports,
+       writes of the header rules
+   * - eam_evt_mgr_release
+     - oldest slot, ages, due and abort levels, latency mark
+     - release, ages, due level, stage deadlines
+
+Within a cycle the slot table first applies the release, trailers, output
+start, flush, input deadline and stage reports. The header rules then run as
+one chain over the six layers on that table. They write back only by setting
+bits (done, joined, marked, link error and ID mismatch) and by clearing the ID
+jump bit on a restore, so the table merges them with a few gates per bit. An
+opening replaces the whole entry of the next slot, and the header rules drop
+their own earlier writes to that slot. Ages, due and abort levels are worked
+out for both outcomes of an opening and selected at the end, to keep the
+deadline compares off the chain.
+
+Every compare of a header ID with a register is made a cycle early, in s1,
+against the registered state, so the chain carries single bits. Where the
+header rules write that register in the same cycle, from the headers in s2,
+the compare module takes instead the compare of the header in s1 with the
+header in s2 whose ID was written. Two of these cases are easy to miss:
+
+* after a corrupted join the layer's last ID is the agreed ID of the oldest
+  slot that awaited it, so the compare with that slot's agreed ID is taken;
+* a jump that opens in the same cycle as a restore or refusal keeps the
+  expected ID set by that earlier layer, plus one, as the ID that restores it.
+
+The unit test has a directed case for each.
+
 Input path tokens
 -----------------
 
