@@ -9,6 +9,8 @@ module tb_eam_dup;
   localparam int EVENTS = 120;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int COMB_CAP_TB = 512;
+  localparam int FLOOD_EVENTS = 16;
+  localparam int FLOOD_LATENCY = 12;  // first track in to report, beyond one cycle per group
 
   // ==========================================================================
   // DUT
@@ -63,6 +65,9 @@ module tb_eam_dup;
   int hit_tie = 0;
   int hit_threshold_off = 0;
   int hit_abort = 0;
+  int hit_multiple = 0;  // tracks that removed two or more kept tracks
+  int hit_cap_track = 0;
+  int hit_same_group = 0;  // flood tracks that replace a track of their own group
 
   function automatic int shared(input track_t a, input track_t b);
     int count = 0;
@@ -72,12 +77,39 @@ module tb_eam_dup;
     return count;
   endfunction
 
+  // One passing track against the keep list
+  function automatic void model_keep(inout track_t list[$], input track_t track,
+                                     input int threshold, inout bit cap);
+    int removed = 0;
+    if (threshold != 0) begin
+      foreach (list[k]) begin
+        if (shared(list[k], track) >= threshold && list[k].chi2 <= track.chi2) begin
+          if (list[k].chi2 == track.chi2) hit_tie++;
+          return;
+        end
+      end
+      for (int k = list.size() - 1; k >= 0; k--) begin
+        if (shared(list[k], track) >= threshold) begin
+          list.delete(k);
+          removed++;
+        end
+      end
+      hit_removed += removed;
+      if (removed > 1) hit_multiple++;
+    end
+    if (list.size() == TRACK_CAP) begin
+      cap = 1;
+      hit_cap_track++;
+      return;
+    end
+    list.push_back(track);
+  endfunction
+
   function automatic track_list_t model_event(input track_t tracks[$], input int threshold,
                                               output bit cap);
     track_t list[$];
     int road = -1;
     bit road_full = 0;
-    bit drop;
     cap = 0;
     foreach (tracks[i]) begin
       track_t track = tracks[i];
@@ -92,27 +124,7 @@ module tb_eam_dup;
       end
       if (track.left_out) hit_left_out_kept++;
       if (!track.left_out) road_full = 1;
-      if (threshold != 0) begin
-        drop = 0;
-        foreach (list[k]) begin
-          if (shared(list[k], track) >= threshold && list[k].chi2 <= track.chi2) begin
-            drop = 1;
-            if (list[k].chi2 == track.chi2) hit_tie++;
-          end
-        end
-        if (drop) continue;
-        for (int k = list.size() - 1; k >= 0; k--) begin
-          if (shared(list[k], track) >= threshold) begin
-            list.delete(k);
-            hit_removed++;
-          end
-        end
-      end
-      if (list.size() == TRACK_CAP) begin
-        cap = 1;
-        continue;
-      end
-      list.push_back(track);
+      model_keep(list, track, threshold, cap);
     end
     return list;
   endfunction
@@ -126,6 +138,7 @@ module tb_eam_dup;
   track_beat_t expect_kept[$];
   report_t expect_report[$];
   bit event_aborted[SLOTS];
+  int event_groups[SLOTS];
 
   function automatic track_t random_track(input int slot, input int road, input int index,
                                           input bit left_out, input int missing, input int spread,
@@ -151,15 +164,10 @@ module tb_eam_dup;
   task automatic build_event(input int event_number, input int slot);
     track_t tracks[$];
     track_t base;
-    track_t list[$];
     int roads = $urandom_range(0, 40);
     int threshold = $urandom_range(0, 5);
     int spread = $urandom_range(0, 1) ? 3 : 127;
-    int combs;
-    int g = 0;
-    bit cap;
     bit aborted = event_number % 17 == 5;
-    lanes_t beat;
 
     if (event_number % 9 == 3) begin
       // A flood of distinct tracks that reaches the cap
@@ -167,7 +175,6 @@ module tb_eam_dup;
       spread = 127;
       threshold = event_number % 2 == 0 ? 0 : 6;
     end
-    snapshot[slot].dup_threshold = 3'(threshold);
     if (threshold == 0) hit_threshold_off++;
     for (int road = 0; road < roads; road++) begin
       int full = $urandom_range(1, 6);
@@ -182,27 +189,41 @@ module tb_eam_dup;
       end
     end
     while (tracks.size() > COMB_CAP_TB) void'(tracks.pop_back());
+    if (aborted) hit_abort++;
+    queue_event(tracks, slot, threshold, aborted, 0);
+  endtask
 
-    // Cycles of up to four consecutive combinations, lane g mod LANES
-    combs = tracks.size();
+  // Issues the tracks in cycles of up to four consecutive combinations, lane g mod LANES, and
+  // queues the model's kept list and report. A packed event fills every lane of every cycle.
+  task automatic queue_event(input track_t tracks[$], input int slot, input int threshold,
+                             input bit aborted, input bit packed_lanes);
+    track_t list[$];
+    int combs = tracks.size();
+    int g = 0;
+    int groups = 0;
+    bit cap;
+    lanes_t beat;
+
+    snapshot[slot].dup_threshold = 3'(threshold);
     while (g < combs) begin
-      int n = $urandom_range(0, LANES);
+      int n = packed_lanes ? LANES : $urandom_range(0, LANES);
       beat = '0;
       for (int k = 0; k < n && g < combs; k++) begin
         beat[g%LANES].valid = 1'b1;
         beat[g%LANES].track = tracks[g];
         g++;
       end
+      if (n > 0) groups++;
       issue_q.push_back(beat);
     end
     beat = '0;
     beat[0].last = 1'b1;
     beat[0].track.slot = SLOT_W'(slot);
     issue_q.push_back(beat);
+    event_groups[slot]  = groups;
 
     event_aborted[slot] = aborted;
     if (aborted) begin
-      hit_abort++;
       list.delete();
       cap = 0;
     end else begin
@@ -226,10 +247,74 @@ module tb_eam_dup;
   endtask
 
   // ==========================================================================
+  // FLOOD: EVERY TRACK REPLACES KEPT ONES AT A FULL OR NEARLY FULL LIST
+  // ==========================================================================
+  // Kinds by event number mod 4:
+  // 0: threshold 5, 64 distinct tracks, then tracks that differ from a kept one in one layer
+  // 1: as 0, but 58 to 63 distinct tracks first
+  // 2: threshold 3, as 0, and while more than 57 are kept a quarter of the tracks take three
+  //    layers from each of two kept tracks and so replace both
+  // 3: threshold 3, a mix of new tracks, single and double replacements and dropped
+  //    duplicates, so that the cap is decided after removals in the same cycle
+  // Chi-square falls from track to track, so a replacement is never dropped.
+  function automatic track_t flood_track(input int slot, input int number, input int chi2);
+    track_t track = '0;
+    track.slot = SLOT_W'(slot);
+    track.road = ROAD_ID_W'(number / ROAD_COMB_CAP);
+    track.index = COMB_IDX_W'(number % ROAD_COMB_CAP);
+    track.present = '1;
+    for (int p = 0; p < FIT_PARAMS; p++) track.param[p] = FIT_W'($urandom);
+    track.chi2 = FIT_W'(chi2);
+    track.pass = 1'b1;
+    return track;
+  endfunction
+
+  task automatic build_flood_event(input int event_number, input int slot);
+    track_t tracks[$];
+    track_t list[$];
+    int kind = event_number % 4;
+    int threshold = kind < 2 ? 5 : 3;
+    int fill = kind == 1 ? 58 + $urandom_range(0, 5) : TRACK_CAP;
+    int chi2 = 200_000;
+    int group_chi2 = 0;
+    bit cap = 0;
+
+    for (int number = 0; number < COMB_CAP_TB; number++) begin
+      track_t track = flood_track(slot, number, chi2--);
+      int pick = $urandom_range(0, 99);
+      if (number % LANES == 0) group_chi2 = int'(track.chi2);
+      if (number < fill) begin
+        for (int layer = 0; layer < LAYERS; layer++) track.stub[layer] = STUB_IDX_W'(number);
+      end else if (kind == 3 && pick < 30) begin
+        for (int layer = 0; layer < LAYERS; layer++) track.stub[layer] = STUB_IDX_W'($urandom);
+      end else begin
+        int first = $urandom_range(0, list.size() - 1);
+        int layer = $urandom_range(0, LAYERS - 1);
+        track.stub = list[first].stub;
+        if ((kind == 2 && list.size() > TRACK_CAP - 2 * LANES && pick < 25)
+            || (kind == 3 && pick >= 30 && pick < 50)) begin
+          int second = (first + $urandom_range(1, list.size() - 1)) % list.size();
+          for (int l = LAYERS / 2; l < LAYERS; l++) track.stub[l] = list[second].stub[l];
+        end else if (kind == 3 && pick >= 90) begin
+          track.chi2 = FIT_W'(250_000);
+        end else begin
+          track.stub[layer] = STUB_IDX_W'($urandom);
+          if (track.stub[layer] == list[first].stub[layer]) track.stub[layer] += 1'b1;
+        end
+        if (int'(list[first].chi2) <= group_chi2) hit_same_group++;
+      end
+      model_keep(list, track, threshold, cap);
+      tracks.push_back(track);
+    end
+    queue_event(tracks, slot, threshold, 0, 1);
+  endtask
+
+  // ==========================================================================
   // DRIVER: COMB ISSUES WHILE READY, THE FITTER DELAYS BY FIT_LATENCY
   // ==========================================================================
   lanes_t fitter_line[$];
   bit driving = 1'b0;
+  bit flood = 1'b0;
 
   always @(posedge clk) begin
     automatic lanes_t next_beat = '0;
@@ -239,7 +324,7 @@ module tb_eam_dup;
       $display("TEST FAILED");
       $finish;
     end
-    if (driving && comb_ready && issue_q.size() > 0 && $urandom_range(0, 9) != 0) begin
+    if (driving && comb_ready && issue_q.size() > 0 && (flood || $urandom_range(0, 9) != 0)) begin
       next_beat = issue_q.pop_front();
     end
     fitter_line.push_back(next_beat);
@@ -262,6 +347,36 @@ module tb_eam_dup;
   // CHECKERS
   // ==========================================================================
   int events_done = 0;
+  int first_in[SLOTS];
+  bit started[SLOTS];
+  int flood_groups = 0;
+  int flood_cycles = 0;
+
+  // Cycles from an event's first track at the input to its report
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_n && track_in[lane].valid && !started[track_in[lane].track.slot]) begin
+        started[track_in[lane].track.slot]  = 1'b1;
+        first_in[track_in[lane].track.slot] = cycle;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && report.valid) started[report.slot] = 1'b0;
+    if (rst_n && report.valid && flood) begin
+      automatic int span = cycle - first_in[report.slot];
+      automatic int groups = event_groups[report.slot];
+      flood_groups += groups;
+      flood_cycles += span;
+      checks++;
+      if (span > groups + FLOOD_LATENCY) begin
+        errors++;
+        $error("slot %0d: %0d groups of four took %0d cycles, more than one a group", report.slot,
+               groups, span);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && (kept.valid || kept.last) && kept_ready) begin
@@ -320,8 +435,11 @@ module tb_eam_dup;
   // ==========================================================================
   initial begin
     automatic int seed = SEED_DEFAULT;
+    automatic string test = "random";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("TEST=%s", test));
     void'($urandom(seed));
+    flood = test == "flood";
     track_in = '0;
     abort = '0;
     kept_ready = 1'b0;
@@ -333,23 +451,37 @@ module tb_eam_dup;
 
     // Events are generated in slot order; a slot is reused only after its
     // report, as evt_mgr guarantees.
-    for (int event_number = 0; event_number < EVENTS; event_number++) begin
+    for (int event_number = 0; event_number < (flood ? FLOOD_EVENTS : EVENTS); event_number++) begin
       automatic int slot = event_number % SLOTS;
       while (expect_report.size() >= SLOTS - 1) @(posedge clk);
-      build_event(event_number, slot);
+      if (flood) build_flood_event(event_number, slot);
+      else build_event(event_number, slot);
     end
     while (expect_kept.size() > 0 || expect_report.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
 
     $display("checks %0d, errors %0d, events %0d", checks, errors, events_done);
-    $display(
-        "cap %0d, left-out dropped %0d kept %0d, removed %0d, ties %0d, threshold off %0d, aborted %0d",
-        hit_cap, hit_left_out_dropped, hit_left_out_kept, hit_removed, hit_tie, hit_threshold_off,
-        hit_abort);
-    if (hit_cap == 0 || hit_left_out_dropped == 0 || hit_left_out_kept == 0 || hit_removed == 0
-        || hit_tie == 0 || hit_threshold_off == 0 || hit_abort == 0 || events_done != EVENTS) begin
-      errors++;
-      $error("a required case was never reached");
+    if (flood) begin
+      $display("flood: %0d groups in %0d cycles, %0.3f cycles per group", flood_groups,
+               flood_cycles, real'(flood_cycles) / real'(flood_groups));
+      $display("removed %0d, multiple %0d, same group %0d, cap tracks %0d, cap events %0d",
+               hit_removed, hit_multiple, hit_same_group, hit_cap_track, hit_cap);
+      if (hit_multiple == 0 || hit_same_group == 0 || hit_cap == 0 || flood_groups == 0
+          || events_done != FLOOD_EVENTS) begin
+        errors++;
+        $error("a required case was never reached");
+      end
+    end else begin
+      $display(
+          "cap %0d, left-out dropped %0d kept %0d, removed %0d, ties %0d, threshold off %0d, aborted %0d",
+          hit_cap, hit_left_out_dropped, hit_left_out_kept, hit_removed, hit_tie,
+          hit_threshold_off, hit_abort);
+      if (hit_cap == 0 || hit_left_out_dropped == 0 || hit_left_out_kept == 0 || hit_removed == 0
+          || hit_tie == 0 || hit_threshold_off == 0 || hit_abort == 0 || events_done != EVENTS)
+      begin
+        errors++;
+        $error("a required case was never reached");
+      end
     end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
