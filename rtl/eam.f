@@ -1,6 +1,7 @@
 eam_pkg.sv
 eam_link_rx_pkg.sv
 eam_comb_pkg.sv
+eam_dup_pkg.sv
 eam_ram_pkg.sv
 eam_ram_1p.sv
 eam_ram_1r1w.sv
@@ -35,6 +36,8 @@ eam_comb_enum.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv
+eam_dup_resolve.sv
+eam_dup_list.sv
 eam_dup.sv
 eam_out.sv
 eam_top.sv

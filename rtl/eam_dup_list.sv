@@ -1,0 +1,259 @@
+// Double-buffered keep list of duplicate removal, with append order and drain.
+module eam_dup_list
+  import eam_pkg::*;
+  import eam_dup_pkg::*;
+#(
+    parameter int LANES   = 4,
+    parameter int ENTRIES = TRACK_CAP + 2 * LANES
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic        [  LANES-1:0]              i_write,
+    input  cand_t       [  LANES-1:0]              i_cand,
+    input  logic        [  LANES-1:0]              i_keep,
+    input  logic        [ENTRIES-1:0]              i_removed,
+    input  logic                                   i_close,
+    input  logic        [ SLOT_W-1:0]              i_close_slot,
+    output cand_t       [ENTRIES-1:0]              o_fill_entry,
+    output logic        [ENTRIES-1:0]              o_fill_valid,
+    output logic        [  LANES-1:0][ENTRIES-1:0] o_free,
+    output logic                                   o_drain_busy,
+    output track_beat_t                            o_track,
+    input  logic                                   i_track_ready
+);
+
+  localparam int BANKS = 2;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+  // Entries are flops: every entry is compared with four tracks per cycle and
+  // up to four entries are written per cycle.
+  cand_t entry_r[BANKS][ENTRIES];
+  logic [BANKS-1:0][ENTRIES-1:0] valid_r;
+  logic [BANKS-1:0][ENTRIES-1:0] valid_nxt;
+  logic [ENTRIES-1:0] older_r[BANKS][ENTRIES];  // older_r[b][i][j]: j was appended before i
+  logic fill_r;  // bank that the current event fills
+  logic drain_busy_r;
+  logic [SLOT_W-1:0] drain_slot_r;
+  logic [ENTRIES-1:0] fill_valid;
+  logic [ENTRIES-1:0] drain_valid;
+
+  assign fill_valid   = valid_r[fill_r];
+  assign drain_valid  = valid_r[!fill_r];
+  assign o_fill_valid = fill_valid;
+  assign o_drain_busy = drain_busy_r;
+
+  always_comb begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      o_fill_entry[k] = entry_r[fill_r][k];
+    end
+  end
+
+  // ==========================================================================
+  // PREALLOCATION
+  // ==========================================================================
+  // Next cycle's entries avoid this cycle's, because those may be kept now.
+  logic [LANES-1:0][ENTRIES-1:0] free_r;
+  logic [LANES-1:0][ENTRIES-1:0] free_nxt;
+  logic [ENTRIES-1:0] free_mask;
+  logic [ENTRIES-1:0] written;
+  logic [ENTRIES-1:0] appended;
+
+  always_comb begin
+    free_mask = ~fill_valid;
+    for (int n = 0; n < LANES; n++) begin
+      free_mask = free_mask & ~free_r[n];
+    end
+    for (int n = 0; n < LANES; n++) begin
+      free_nxt[n] = free_mask & (~free_mask + ENTRIES'(1));
+      free_mask   = free_mask & ~free_nxt[n];
+    end
+  end
+
+  assign o_free = free_r;
+
+  always_comb begin
+    written  = '0;
+    appended = '0;
+    for (int n = 0; n < LANES; n++) begin
+      if (i_write[n]) begin
+        written = written | free_r[n];
+      end
+      if (i_keep[n]) begin
+        appended = appended | free_r[n];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // UPDATE
+  // ==========================================================================
+  logic [ENTRIES-1:0] drain_head;
+  logic drain_take;
+  logic drain_end;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (1'(bank) == fill_r) begin
+        valid_nxt[bank] = (valid_r[bank] & ~i_removed) | appended;
+      end else begin
+        valid_nxt[bank] = valid_r[bank] & ~(drain_take ? drain_head : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      free_r <= '0;
+      fill_r <= 1'b0;
+      drain_busy_r <= 1'b0;
+      drain_slot_r <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      free_r  <= free_nxt;
+      if (i_close) begin
+        fill_r <= !fill_r;
+        drain_busy_r <= 1'b1;
+        drain_slot_r <= i_close_slot;
+      end else if (drain_end) begin
+        drain_busy_r <= 1'b0;
+      end
+    end
+  end
+
+  // Entries preallocated to written positions before n
+  function automatic logic [ENTRIES-1:0] older_mask(input int n);
+    logic [ENTRIES-1:0] mask = '0;
+    for (int m = 0; m < LANES; m++) begin
+      if (m < n && i_write[m]) begin
+        mask = mask | free_r[m];
+      end
+    end
+    return mask;
+  endfunction
+
+  // Every track of the group is written to its preallocated entry whether it
+  // is kept or not, so that no write enable waits for the decision. An entry
+  // that was not kept stays invalid. A written entry becomes younger than
+  // every entry in the list and every track written before it in this cycle.
+  always_ff @(posedge i_clk) begin
+    for (int n = 0; n < LANES; n++) begin
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (i_write[n] && free_r[n][k]) begin
+          entry_r[fill_r][k] <= i_cand[n];
+        end
+      end
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < ENTRIES; j++) begin
+        if (written[j] && !written[i]) begin
+          older_r[fill_r][i][j] <= 1'b0;
+        end
+      end
+    end
+    for (int n = 0; n < LANES; n++) begin
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (i_write[n] && free_r[n][k]) begin
+          older_r[fill_r][k] <= fill_valid | older_mask(n);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // DRAIN
+  // ==========================================================================
+  track_beat_t out_r;
+  cand_t head_entry;
+  logic out_free;
+
+  assign out_free = !(out_r.valid || out_r.last) || i_track_ready;
+
+  always_comb begin
+    head_entry = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      drain_head[i] = drain_valid[i] && (older_r[!fill_r][i] & drain_valid) == '0;
+      if (drain_head[i]) begin
+        head_entry = head_entry | entry_r[!fill_r][i];
+      end
+    end
+  end
+
+  assign drain_take = drain_busy_r && out_free && drain_valid != '0;
+  assign drain_end  = drain_busy_r && out_free && drain_valid == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_r.valid <= 1'b0;
+      out_r.last  <= 1'b0;
+    end else if (out_free) begin
+      out_r.valid <= drain_take;
+      out_r.last  <= drain_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain_take || drain_end) begin
+      out_r.track.slot <= drain_slot_r;
+      out_r.track.road <= head_entry.road;
+      out_r.track.index <= head_entry.index;
+      out_r.track.set <= head_entry.set;
+      out_r.track.left_out <= head_entry.left_out;
+      out_r.track.present <= head_entry.stubs.present;
+      out_r.track.stub <= head_entry.stubs.stub;
+      out_r.track.param <= head_entry.param;
+      out_r.track.chi2 <= head_entry.chi2;
+      out_r.track.pass <= 1'b1;
+    end
+  end
+
+  assign o_track = out_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_list_cap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(fill_valid)) <= TRACK_CAP)
+  else $error("keep list holds more than %0d tracks", TRACK_CAP);
+
+  a_free_entries :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid) == '0)
+  else $error("track written over a kept entry");
+
+  a_keep_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_keep & ~i_write) == '0)
+  else $error("track kept without its entry written");
+
+  a_removed_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid) == '0)
+  else $error("removal of an entry that is not kept");
+
+  a_close_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> !drain_busy_r)
+  else $error("event closed while the other bank drains");
+
+  for (genvar n = 0; n < LANES; n++) begin : g_free_check
+    a_free_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write[n] |-> $onehot(free_r[n]))
+    else $error("no free entry preallocated for position %0d", n);
+  end
+
+  a_drain_one_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_busy_r && drain_valid != '0 |-> $onehot(
+      drain_head
+  ))
+  else $error("age order of the drained list is broken");
+
+  a_out_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_track.valid || o_track.last) && !i_track_ready |=> $stable(
+      o_track
+  ))
+  else $error("kept track changed while not taken");
+`endif
+
+endmodule

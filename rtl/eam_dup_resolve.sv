@@ -1,0 +1,294 @@
+// Resolve stage of duplicate removal: keep decisions for a group of up to four tracks per cycle.
+module eam_dup_resolve
+  import eam_pkg::*;
+  import eam_dup_pkg::*;
+#(
+    parameter int LANES   = 4,
+    parameter int ENTRIES = TRACK_CAP + 2 * LANES
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    // Compare stage
+    input  logic                                        i_group_valid,
+    input  logic                                        i_group_last,
+    input  logic          [    SLOT_W-1:0]              i_group_slot,
+    input  logic          [     LANES-1:0]              i_group_lanes,
+    input  cand_t         [     LANES-1:0]              i_group_cand,
+    input  logic          [     LANES-1:0][ENTRIES-1:0] i_dup,
+    input  logic          [     LANES-1:0][ENTRIES-1:0] i_better,
+    input  logic          [     LANES-1:0][  LANES-1:0] i_pair_dup,      // [n][m], m earlier
+    input  logic          [     LANES-1:0][  LANES-1:0] i_pair_better,
+    input  logic          [     LANES-1:0][  LANES-1:0] i_cross_dup,     // [n][m], m in this stage
+    input  logic          [     LANES-1:0][  LANES-1:0] i_cross_better,
+    output logic                                        o_advance,
+    // Keep list
+    input  logic          [   ENTRIES-1:0]              i_list_valid,
+    input  logic          [     LANES-1:0][ENTRIES-1:0] i_free,
+    input  logic                                        i_drain_busy,
+    output logic          [     LANES-1:0]              o_write,
+    output cand_t         [     LANES-1:0]              o_cand,
+    output logic          [     LANES-1:0]              o_keep,
+    output logic          [   ENTRIES-1:0]              o_removed,
+    output logic                                        o_close,
+    output logic          [    SLOT_W-1:0]              o_slot,
+    // Event state
+    input  logic          [     SLOTS-1:0]              i_abort,
+    output stage_report_t                               o_report,
+    output logic          [EV_STROBES-1:0]              o_event_strobe
+);
+
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
+  localparam int EARLIER = LANES > 1 ? LANES - 1 : 1;  // lanes whose removals a later lane sees
+  localparam int SUBSETS = 2 ** (LANES - 1);  // sets of kept earlier lanes
+  localparam int APPENDED_W = LANES > 1 ? $clog2(LANES) : 1;
+
+  // ==========================================================================
+  // STAGE REGISTERS
+  // ==========================================================================
+  logic valid_r;
+  logic last_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic [LANES-1:0] lanes_r;  // tracks not yet resolved
+  cand_t [LANES-1:0] cand_r;
+  logic [LANES-1:0][ENTRIES-1:0] dup_r;  // duplicates among the fill bank's entries
+  logic [LANES-1:0][ENTRIES-1:0] better_r;  // entry chi-square lower or equal
+  logic [LANES-1:0][LANES-1:0] pair_dup_r;
+  logic [LANES-1:0][LANES-1:0] pair_better_r;
+
+  logic advance;
+  logic close;
+  logic abort_now;
+
+  assign close     = valid_r && last_r && !i_drain_busy;
+  assign advance   = !valid_r || !last_r || close;
+  assign abort_now = i_abort[slot_r];
+
+  assign o_advance = advance;
+  assign o_write   = lanes_r;
+  assign o_cand    = cand_r;
+  assign o_close   = close;
+  assign o_slot    = slot_r;
+
+  // ==========================================================================
+  // OUTCOMES FOR EVERY SET OF KEPT EARLIER TRACKS
+  // ==========================================================================
+  // Each subset s of the earlier lanes gives the entries left after their
+  // removals, the count left and whether a later track hits or loses against
+  // them. The lane chain below then only selects, so that the cap decision is
+  // exact after any removals in the same cycle.
+  logic [SUBSETS-1:0][ENTRIES-1:0] left;
+  logic [SUBSETS-1:0][COUNT_W-1:0] remain;
+  logic [SUBSETS-1:0][  LANES-1:0] full;  // [s][a]: remain plus a appended reaches the cap
+  logic [  LANES-1:0][SUBSETS-1:0] hit_list;
+  logic [  LANES-1:0][SUBSETS-1:0] win_list;  // a hit entry has lower or equal chi-square
+
+  always_comb begin
+    for (int s = 0; s < SUBSETS; s++) begin
+      left[s] = i_list_valid;
+      for (int m = 0; m < EARLIER; m++) begin
+        if (s[m]) begin
+          left[s] = left[s] & ~dup_r[m];
+        end
+      end
+      remain[s] = COUNT_W'($countones(left[s]));
+      for (int a = 0; a < LANES; a++) begin
+        full[s][a] = 32'(remain[s]) + a == TRACK_CAP;
+      end
+    end
+    for (int n = 0; n < LANES; n++) begin
+      for (int s = 0; s < SUBSETS; s++) begin
+        hit_list[n][s] = |(dup_r[n] & left[s]);
+        win_list[n][s] = |(dup_r[n] & better_r[n] & left[s]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // LANE CHAIN
+  // ==========================================================================
+  logic [LANES-1:0] keep;  // decision of each track
+  logic [LANES-1:0] alive;  // kept and not removed by a later track of the group
+  logic [EARLIER-1:0] subset;  // kept earlier lanes
+  logic [APPENDED_W-1:0] appended;  // alive tracks before the lane
+  logic hit;
+  logic win;
+  logic at_cap;
+  logic cap_now;
+
+  always_comb begin
+    keep = '0;
+    alive = '0;
+    cap_now = 1'b0;
+    subset = '0;
+    appended = '0;
+    hit = 1'b0;
+    win = 1'b0;
+    at_cap = 1'b0;
+    for (int n = 0; n < LANES; n++) begin
+      subset = '0;
+      for (int m = 0; m < EARLIER; m++) begin
+        if (m < n && keep[m]) begin
+          subset = subset | EARLIER'(1 << m);
+        end
+      end
+      appended = APPENDED_W'($countones(alive));
+      hit = hit_list[n][subset] || (alive & pair_dup_r[n]) != '0;
+      win = win_list[n][subset] || (alive & pair_dup_r[n] & pair_better_r[n]) != '0;
+      at_cap = full[subset][appended];
+      keep[n] = lanes_r[n] && !abort_now && !win && (hit || !at_cap);
+      if (lanes_r[n] && !abort_now && !win && !hit && at_cap) begin
+        cap_now = 1'b1;
+      end
+      if (keep[n]) begin
+        alive = (alive & ~pair_dup_r[n]) | LANES'(1 << n);
+      end
+    end
+  end
+
+  always_comb begin
+    o_removed = '0;
+    for (int n = 0; n < LANES; n++) begin
+      if (keep[n]) begin
+        o_removed = o_removed | (dup_r[n] & i_list_valid);
+      end
+    end
+  end
+
+  assign o_keep = alive;
+
+  // ==========================================================================
+  // MASK UPKEEP
+  // ==========================================================================
+  // The compare stage saw the entries before this cycle's writes, so the bits
+  // of a written entry are replaced by those of the track written there.
+  logic [ENTRIES-1:0] written;
+  logic [LANES-1:0][ENTRIES-1:0] dup_nxt;
+  logic [LANES-1:0][ENTRIES-1:0] better_nxt;
+
+  always_comb begin
+    written = '0;
+    for (int m = 0; m < LANES; m++) begin
+      if (lanes_r[m]) begin
+        written = written | i_free[m];
+      end
+    end
+    for (int n = 0; n < LANES; n++) begin
+      if (advance) begin
+        dup_nxt[n] = i_dup[n] & ~written;
+        better_nxt[n] = i_better[n] & ~written;
+      end else begin
+        dup_nxt[n] = dup_r[n] & ~written;
+        better_nxt[n] = better_r[n] & ~written;
+      end
+      for (int m = 0; m < LANES; m++) begin
+        if (lanes_r[m]) begin
+          if (advance ? i_cross_dup[n][m] : pair_dup_r[n][m]) begin
+            dup_nxt[n] = dup_nxt[n] | i_free[m];
+          end
+          if (advance ? i_cross_better[n][m] : pair_better_r[n][m]) begin
+            better_nxt[n] = better_nxt[n] | i_free[m];
+          end
+        end
+      end
+    end
+  end
+
+  // A group resolves in one cycle. Only an event end waits here, for the
+  // other bank to drain, and it carries no tracks.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+      lanes_r <= '0;
+    end else if (advance) begin
+      valid_r <= i_group_valid;
+      lanes_r <= i_group_valid ? i_group_lanes : '0;
+    end else begin
+      lanes_r <= '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && i_group_valid) begin
+      last_r <= i_group_last;
+      slot_r <= i_group_slot;
+      cand_r <= i_group_cand;
+      pair_dup_r <= i_pair_dup;
+      pair_better_r <= i_pair_better;
+    end
+    dup_r <= dup_nxt;
+    better_r <= better_nxt;
+  end
+
+  // ==========================================================================
+  // EVENT STATE AND REPORT
+  // ==========================================================================
+  logic event_cap_r;
+  logic event_abort_r;
+  stage_report_t report_r;
+  logic [EV_STROBES-1:0] strobe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_cap_r <= 1'b0;
+      event_abort_r <= 1'b0;
+      report_r <= '0;
+      strobe_r <= '0;
+    end else begin
+      report_r <= '0;
+      strobe_r <= '0;
+      if (close) begin
+        event_cap_r <= 1'b0;
+        event_abort_r <= 1'b0;
+        report_r.valid <= 1'b1;
+        report_r.slot <= slot_r;
+        report_r.status[ST_TRACK_CAP] <= event_cap_r;
+        report_r.status[ST_DUP_DEADLINE] <= event_abort_r || abort_now;
+        report_r.count <= COMB_COUNT_W'(remain[0]);
+        strobe_r[EV_TRACK_CAP] <= event_cap_r;
+      end else begin
+        if (cap_now) begin
+          event_cap_r <= 1'b1;
+        end
+        if (valid_r && abort_now) begin
+          event_abort_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_report = report_r;
+  assign o_event_strobe = strobe_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && last_r |-> lanes_r == '0)
+  else $error("event end carries tracks");
+
+  a_lanes_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_r != '0 |-> valid_r)
+  else $error("tracks without a group");
+
+  a_count_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      (i_list_valid & ~o_removed)
+  )) + 32'($countones(
+      o_keep
+  )) <= TRACK_CAP)
+  else $error("group leaves more than %0d tracks kept", TRACK_CAP);
+
+  for (genvar n = 0; n < LANES; n++) begin : g_pair_check
+    a_pair_earlier :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lanes_r[n] |-> (pair_dup_r[n] >> n) == '0)
+    else $error("lane %0d has a pair bit for itself or a later lane", n);
+  end
+
+  a_report_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !close)
+  else $error("event reported twice");
+`endif
+
+endmodule
