@@ -59,7 +59,7 @@ Pipeline
      - constant store, 12-coordinate linear fit, chi-square, cut
    * - eam_dup
      - 1
-     - duplicate removal, 64-track cap
+     - duplicate removal, 64-track cap, four tracks per cycle
    * - eam_out
      - 1
      - track records, trailer at a fixed latency
@@ -229,10 +229,21 @@ cut. comb issues only while dup's ``o_comb_ready`` is high; dup holds enough
 room to absorb ``FIT_LATENCY`` cycles of four tracks.
 
 dup takes the lanes in combination order, starting each cycle at the lane after
-the last one taken, resolves up to four tracks per cycle and keeps up to 64
-tracks per event in one of two keep lists. At the end of the event it hands
-the list to out as a stream of ``track_beat_t`` closed by a beat with
-``last``, and reports the track count and caps.
+the last one taken, and keeps up to 64 tracks per event in one of two keep
+lists of 72 flop entries each. At the end of the event it hands the list to out
+as a stream of ``track_beat_t`` closed by a beat with ``last``, and reports the
+track count and caps.
+
+dup resolves a group of up to four tracks in every cycle, at every list fill.
+The compare stage compares each track with every entry of the list and with the
+other tracks of its group. The resolve stage (``eam_dup_resolve``) then works
+out, for every set of kept earlier tracks in the group, the entries that are
+left, their count and whether a later track hits or loses against them. The
+chain through the four tracks only selects among these outcomes, so the cap
+decision is exact after any removals in the same cycle. Each track is written
+to an entry preallocated for its lane whether it is kept or not, and only the
+entry's valid bit waits for the decision. The keep list (``eam_dup_list``)
+keeps the append order in an age matrix for the drain.
 
 out stores records in its record buffer, sends an event's records once the
 previous trailer has left, and sends the trailer when the slot's due level is
