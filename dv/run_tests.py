@@ -206,7 +206,7 @@ def main():
             "top": test.top,
             "seed": str(seed),
             "flags": " ".join(shlex.quote(flag) for flag in test.flags.get(sim, [])),
-            "args": " ".join(shlex.quote(arg) for arg in test.args),
+            "args": " ".join(shlex.quote(arg.replace("{root}", str(root))) for arg in test.args),
             "objdir": shlex.quote(str(objdir)),
         }
 
