@@ -61,6 +61,7 @@ class Layer:
         ss, phi, z, keep = map_stubs(words, map_words)
         self.ss, self.phi, self.z, self.truth = [], [], [], []
         self.by_superstrip = {}
+        self.capped = False
         seen = set()
         for i in np.flatnonzero(keep):
             if hot is not None and hot[ss[i]]:
@@ -70,6 +71,7 @@ class Layer:
             seen.add(words[i])
             stored = self.by_superstrip.setdefault(int(ss[i]), [])
             if len(stored) == SUPERSTRIP_CAP:
+                self.capped = True
                 continue
             stored.append(len(self.ss))
             self.ss.append(int(ss[i]))

@@ -7,12 +7,14 @@ from pathlib import Path
 import numpy as np
 
 import block
+import cases
 import detector
 
 # RUN SIZES AND SEEDS
 BANK_SEED = 1
 FIT_SEED = 2
 TEST_SEED = 3
+LINK_SEED = 4
 BANK_TRACKS = 2_000_000
 FIT_TRACKS = 400_000
 TEST_EVENTS = 3000
@@ -20,12 +22,18 @@ CHECK_EVENTS = 300
 TRACKS_PER_EVENT = 4
 NOISE_PER_LAYER = 40
 PATTERNS = 16384
+RTL_EVENTS = 100
+SMOKE_EVENTS = 8
 
 # BLOCK SETTINGS
 MAJORITY = 5
 CHI2_CUT = 24 * 64  # chi-square of 24, in units of 1/64
 DUP_THRESHOLD = 3
 COMB_CAP = 512
+
+# SMALL BUILD
+SMALL_PATTERNS = 2048
+SMALL_COMB_CAP = 256
 
 # OUTPUT SCALES
 PARAM_NAMES = ("q/pT", "phi0", "cot theta", "z0")
@@ -152,7 +160,12 @@ def quantize_row(row, covariance):
 
 
 # TEST EVENTS
-def make_event(rng, map_table, maps, bank_keys, drop=True):
+def make_event(rng, link_rng, map_table, maps, bank_keys, drop=True):
+    """Tracks, layer streams and the stored stubs of one event.
+
+    The dropped layer still sends its stubs, which the block stores and then ignores because
+    the layer is invalid. Its noise comes from link_rng, so that the events stay those of rng.
+    """
     params = detector.generate_tracks(rng, TRACKS_PER_EVENT)
     words, superstrips, _, accepted = track_stubs(params, map_table)
     covered = accepted & np.isin(pattern_keys(superstrips), bank_keys)
@@ -161,53 +174,69 @@ def make_event(rng, map_table, maps, bank_keys, drop=True):
     if drop:
         valid[dropped] = False
 
+    streams = []
     layers = []
     for layer in range(detector.LAYERS):
-        if layer == dropped:
-            layers.append(block.Layer([], [], map_table[layer]))
-            continue
-        noise = detector.noise_stubs(rng, maps, layer, NOISE_PER_LAYER)
+        source = link_rng if layer == dropped else rng
+        noise = detector.noise_stubs(source, maps, layer, NOISE_PER_LAYER)
         stream = np.concatenate([words[accepted, layer], noise])
         truth = np.concatenate([np.flatnonzero(accepted), np.full(len(noise), -1)])
-        order = rng.permutation(len(stream))
+        order = source.permutation(len(stream))
+        streams.append((stream[order], truth[order]))
         layers.append(block.Layer(stream[order], truth[order], map_table[layer]))
-    return params, accepted, covered, valid, layers
+    return dict(params=params, accepted=accepted, covered=covered, valid=valid,
+                dropped=dropped, streams=streams), layers
 
 
-def truth_stubs(layers, track):
+def truth_stubs(layers, valid, track):
     stubs = {}
     for layer, stored in enumerate(layers):
-        if track in stored.truth:
+        if valid[layer] and track in stored.truth:
             stubs[layer] = stored.truth.index(track)
     return stubs
 
 
+def generate_events(map_table, maps, bank_keys, count, drop=True):
+    rng = np.random.default_rng(TEST_SEED)
+    link_rng = np.random.default_rng(LINK_SEED)
+    for _ in range(count):
+        yield make_event(rng, link_rng, map_table, maps, bank_keys, drop)
+
+
+def run_model(bank, layers, event, coefficients, offsets, comb_cap=COMB_CAP):
+    dead = np.zeros(detector.LAYERS, dtype=bool)
+    return block.run_event(bank, layers, event["valid"], dead, MAJORITY, CHI2_CUT, DUP_THRESHOLD,
+                           comb_cap, coefficients, offsets)
+
+
+def float_offsets(comb, params, rows, origins):
+    """Distance in output LSBs of fitted parameters from the float64 fit of the same stubs."""
+    exact = origins[comb["set"], :4] + rows[comb["set"], :4] @ comb["x"]
+    return np.abs(np.asarray(params) - exact)
+
+
 def evaluate(bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets,
              events=TEST_EVENTS, drop=True):
-    rng = np.random.default_rng(TEST_SEED)
-    dead = np.zeros(detector.LAYERS, dtype=bool)
     tally = dict(tracks=0, accepted=0, covered=0, found=0, found_any=0, fits=0, within=0,
                  far_off=0, largest=0.0, roads=0, combinations=0, kept=0, caps=0)
     misses = []
     far = []
     residuals = []
-    for event in range(events):
-        params, accepted, covered, valid, layers = make_event(
-            rng, map_table, maps, bank_keys, drop)
-        kept, combinations, status = block.run_event(
-            bank, layers, valid, dead, MAJORITY, CHI2_CUT, DUP_THRESHOLD, COMB_CAP,
-            coefficients, offsets)
+    generated = generate_events(map_table, maps, bank_keys, events, drop)
+    for number, (event, layers) in enumerate(generated):
+        params, accepted, covered, valid = (event[k] for k in
+                                            ("params", "accepted", "covered", "valid"))
+        kept, combinations, status = run_model(bank, layers, event, coefficients, offsets)
 
         # parameter agreement
         for comb in combinations:
-            exact = origins[comb["set"], :4] + rows[comb["set"], :4] @ comb["x"]
-            off = np.abs(comb["params"] - exact)
+            off = float_offsets(comb, comb["params"], rows, origins)
             tally["fits"] += 1
             tally["within"] += int((off <= 1).sum())
             tally["far_off"] += int((off > 2).sum())
             tally["largest"] = max(tally["largest"], off.max())
             if (off > 2).any():
-                far.append((event, comb["road"], comb["index"], off.max()))
+                far.append((number, comb["road"], comb["index"], off.max()))
 
         # efficiency
         tally["tracks"] += len(params)
@@ -218,14 +247,14 @@ def evaluate(bank, bank_keys, maps, map_table, rows, origins, coefficients, offs
         tally["caps"] += int(any(status[k] for k in
                                  ("road_cap", "road_comb_cap", "comb_cap", "track_cap")))
         for track in np.flatnonzero(accepted):
-            stubs = truth_stubs(layers, track)
+            stubs = truth_stubs(layers, valid, track)
             matches = [t for t in kept if block.shared_stubs(t, {"stubs": stubs}) >= 4]
             tally["found_any"] += bool(matches)
             if covered[track]:
                 tally["covered"] += 1
                 tally["found"] += bool(matches)
                 if not matches:
-                    misses.append((event, track, params[track], reason(
+                    misses.append((number, track, params[track], reason(
                         bank, layers, valid, stubs, combinations)))
             if matches:
                 best = min(matches, key=lambda t: t["chi2"])
@@ -256,39 +285,43 @@ def reason(bank, layers, valid, stubs, combinations):
     return f"road {own[0]} cut by the event's combination cap ({granted} granted)"
 
 
-# LOADER BEATS
-def write_cases(directory, bank, maps, coefficients, offsets):
-    header = "// Generated by dv/physics/tracker.py. Loader beats, one 128-bit word a line.\n"
-    directory.mkdir(parents=True, exist_ok=True)
+# RTL CASES
+def write_rtl_cases(directory, note, trained, count, patterns, comb_cap, keep_state):
+    """Inputs of the top-level test for the first events of the study, with the model's output.
 
-    def beat(target, address, data):
-        return f"{(target << 124) | (address << 96) | data:032x}\n"
+    Only the first patterns of the bank are loaded, so the model runs on those alone.
+    """
+    bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets = trained
+    loaded = bank.loaded & (np.arange(len(bank.loaded)) < patterns)
+    limited = block.Bank(bank.words, loaded)
+    events = []
+    streams = []
+    expected = []
+    for number, (event, layers) in enumerate(generate_events(map_table, maps, bank_keys, count)):
+        identifier = cases.event_id(number)
+        streams.append([cases.link_beats(identifier, event["streams"][layer][0],
+                                         not event["valid"][layer])
+                        for layer in range(detector.LAYERS)])
+        kept, combinations, status = run_model(limited, layers, event, coefficients, offsets,
+                                               comb_cap)
+        for track in kept:
+            expected.extend(cases.record_beats(track))
+        expected.append(cases.trailer_beat(identifier, kept, combinations, status, layers,
+                                           event["valid"]))
+        events.append(event)
 
-    with open(directory / "physics_bank.hex", "w") as out:
-        out.write(header)
-        for road in np.flatnonzero(bank.loaded):
-            data = 1 << 72
-            for layer in range(detector.LAYERS):
-                data |= int(bank.words[road, layer]) << (12 * layer)
-            out.write(beat(0, int(road), data))
-    with open(directory / "physics_map.hex", "w") as out:
-        out.write(header)
-        for layer, entries in enumerate(maps):
-            for module, word in sorted(entries.items()):
-                out.write(beat(1, (layer << 12) | module, word))
-    with open(directory / "physics_constants.hex", "w") as out:
-        out.write(header)
-        for constant_set in range(7):
-            for row in range(12):
-                address = (constant_set << 6) | (row << 2)
-                for group in range(3):
-                    data = 0
-                    for i in range(4):
-                        value = int(coefficients[constant_set, row, 4 * group + i])
-                        data |= (value & 0x3FFFF) << (18 * i)
-                    out.write(beat(3, address | group, data))
-                offset = int(offsets[constant_set, row]) & (2 ** 36 - 1)
-                out.write(beat(3, address | 3, offset))
+    registers = [(cases.MAJORITY, MAJORITY), (cases.CHI2_CUT, CHI2_CUT),
+                 (cases.DUP_THRESHOLD, DUP_THRESHOLD)]
+    state = None
+    if keep_state:
+        state = dict(patterns=patterns, comb_cap=comb_cap, rows=rows, origins=origins,
+                     coefficients=coefficients, offsets=offsets, words=bank.words,
+                     loaded=loaded, map_table=map_table, events=events)
+    loader = cases.loader_beats(bank, patterns, maps, coefficients, offsets)
+    cases.write(directory, note, loader, registers, streams, expected, state)
+    print(f"{directory}: {count} events, {int(loaded.sum())} patterns, {len(loader)} loader "
+          f"beats, {sum(len(b) for layers in streams for b in layers)} layer beats, "
+          f"{len(expected)} track beats expected")
 
 
 # MAIN
@@ -303,7 +336,10 @@ def report(title, tally, events):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cases", type=Path, help="write the loader beats to this folder")
+    parser.add_argument("--rtl", type=Path, help="write the large build's test inputs here")
+    parser.add_argument("--rtl-events", type=int, default=RTL_EVENTS)
+    parser.add_argument("--smoke", type=Path, help="write the small build's smoke inputs here")
+    parser.add_argument("--cases-only", action="store_true", help="skip the NumPy study")
     args = parser.parse_args()
     start = time.time()
 
@@ -313,8 +349,17 @@ def main():
     rows, origins, coefficients, offsets = train_constants(map_table)
     print(f"bank: {len(bank_keys)} patterns of {distinct} distinct, "
           f"{100 * share:.1f}% of training tracks")
-    if args.cases:
-        write_cases(args.cases, bank, maps, coefficients, offsets)
+    trained = (bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets)
+    if args.rtl:
+        note = f"dv/physics/tracker.py --rtl {args.rtl} --rtl-events {args.rtl_events}"
+        write_rtl_cases(args.rtl, note, trained, args.rtl_events,
+                        PATTERNS, COMB_CAP, keep_state=True)
+    if args.smoke:
+        note = f"dv/physics/tracker.py --cases-only --smoke {args.smoke}"
+        write_rtl_cases(args.smoke, note, trained, SMOKE_EVENTS,
+                        SMALL_PATTERNS, SMALL_COMB_CAP, keep_state=False)
+    if args.cases_only:
+        return 0
 
     # all six layers, which also runs the left-out combinations
     check, _, _, _ = evaluate(bank, bank_keys, maps, map_table, rows, origins, coefficients,
