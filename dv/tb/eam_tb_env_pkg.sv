@@ -278,6 +278,8 @@ package eam_tb_env_pkg;
     longint trailer_first;
     logic [15:0] trailer_ids[$];
     int trailers_late;
+    bit keep_taken;
+    logic [65:0] taken_beats[$];  // type and data of every beat taken, when keep_taken is set
 
     // Internal stream observations per slot
     stream_item road_obs[SLOTS][$];
@@ -312,6 +314,7 @@ package eam_tb_env_pkg;
       out_held = 0;
       trailer_seen = 0;
       trailers_late = 0;
+      keep_taken = 0;
       reset_seen = 0;
     endfunction
 
@@ -641,6 +644,7 @@ package eam_tb_env_pkg;
         out_held_beat = beat;
         return;
       end
+      if (keep_taken) taken_beats.push_back({vif.trk_tuser, vif.trk_tdata});
       case (vif.trk_tuser)
         OUT_FIRST, OUT_SECOND: begin
           if (vif.trk_tlast) fail("TLAST on a record beat");

@@ -92,6 +92,7 @@ package eam_tb_tests_pkg;
         "top_backpressure": backpressure();
         "top_fifo_overflow": fifo_overflow();
         "top_dead_silent": dead_and_silent();
+        "top_physics": physics();
         default: env.fail({"unknown test ", name});
       endcase
       env.finish();
@@ -1570,6 +1571,142 @@ package eam_tb_tests_pkg;
       end
       env.drain();
       env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // PHYSICS
+    // ------------------------------------------------------------------------
+    // Lines of a text file without comments (//) and empty lines
+    function bit read_lines(string path, ref string lines[$]);
+      int file = $fopen(path, "r");
+      string line;
+      lines.delete();
+      if (file == 0) begin
+        env.fail({"cannot open ", path});
+        return 0;
+      end
+      while ($fgets(line, file) > 0) begin
+        if (line.len() < 2 || line.substr(0, 1) == "//") continue;
+        lines.push_back(line);
+      end
+      $fclose(file);
+      return 1;
+    endfunction
+
+    // The toy tracker's tables, registers and events from the folder given by +PHYSICS=, one
+    // event per period. The taken track beats go to track_beats.txt in the run folder and are
+    // compared with the beats that the tracker's model expects.
+    task physics();
+      string folder;
+      string lines[$];
+      logic [127:0] beats[$];
+      logic [65:0] expected[$];
+      int last_event[LAYERS];
+      int position[LAYERS];
+      int events = 0;
+      int file;
+      longint open;
+      if (!$value$plusargs("PHYSICS=%s", folder)) begin
+        env.fail("no +PHYSICS=folder given");
+        return;
+      end
+
+      // Tables and registers
+      env.reset();
+      repeat (4) @(posedge env.vif.clk);
+      if (!read_lines({folder, "/loader.hex"}, lines)) return;
+      foreach (lines[i]) begin
+        logic [127:0] beat;
+        if ($sscanf(lines[i], "%h", beat) != 1) begin
+          env.fail({"cannot read loader beat ", lines[i]});
+          return;
+        end
+        beats.push_back(beat);
+      end
+      env.watchdog_limit = env.now + 4 * beats.size() + 20_000;
+      env.load(beats);
+      if (!read_lines({folder, "/registers.txt"}, lines)) return;
+      foreach (lines[i]) begin
+        logic [11:0] address;
+        logic [31:0] value;
+        if ($sscanf(lines[i], "%h %h", address, value) != 2) begin
+          env.fail({"cannot read register write ", lines[i]});
+          return;
+        end
+        env.axil_write(address, value);
+      end
+      env.keep_taken = 1;
+      env.set_run(1);
+
+      // Layer beats, each layer's beats of an event back to back from the event's start
+      if (!read_lines({folder, "/events.txt"}, lines)) return;
+      open = env.now + LEAD_IN;
+      foreach (last_event[layer]) begin
+        last_event[layer] = -1;
+        position[layer]   = 0;
+      end
+      foreach (lines[i]) begin
+        int number;
+        int layer;
+        int kind;
+        int last;
+        logic [31:0] data;
+        link_beat_t beat;
+        if ($sscanf(lines[i], "%d %d %d %d %h", number, layer, kind, last, data) != 5
+            || layer < 0 || layer >= LAYERS || number < events - 1) begin
+          env.fail({"cannot read layer beat ", lines[i]});
+          return;
+        end
+        if (number != last_event[layer]) begin
+          last_event[layer] = number;
+          position[layer]   = 0;
+        end
+        beat.kind  = 2'(kind);
+        beat.data  = data;
+        beat.last  = 1'(last);
+        beat.cycle = open + longint'(number) * PERIOD + position[layer];
+        position[layer]++;
+        env.stub_queue[layer].push_back(beat);
+        events = number + 1;
+      end
+      env.watchdog_limit = open + longint'(events) * PERIOD + 20_000;
+      env.drain();
+
+      // Track beats
+      file = $fopen("track_beats.txt", "w");
+      if (file == 0) begin
+        env.fail("cannot write track_beats.txt");
+        return;
+      end
+      foreach (env.taken_beats[i]) begin
+        $fdisplay(file, "%0d %016h", env.taken_beats[i][65:64], env.taken_beats[i][63:0]);
+      end
+      $fclose(file);
+      if (!read_lines({folder, "/expected.txt"}, lines)) return;
+      foreach (lines[i]) begin
+        int kind;
+        logic [63:0] data;
+        if ($sscanf(lines[i], "%d %h", kind, data) != 2) begin
+          env.fail({"cannot read expected track beat ", lines[i]});
+          return;
+        end
+        expected.push_back({2'(kind), data});
+      end
+      env.compared++;
+      if (env.taken_beats.size() != expected.size()) begin
+        env.fail($sformatf("%0d track beats taken, the tracker expects %0d",
+                           env.taken_beats.size(), expected.size()));
+      end
+      foreach (expected[i]) begin
+        if (i >= env.taken_beats.size()) break;
+        if (env.taken_beats[i] !== expected[i]) begin
+          env.fail($sformatf("track beat %0d is type %0d 0x%016h, the tracker expects type %0d 0x%016h",
+                             i, env.taken_beats[i][65:64], env.taken_beats[i][63:0],
+                             expected[i][65:64], expected[i][63:0]));
+        end
+      end
+      $display("physics: %0d events, %0d loader beats, %0d track beats taken", events,
+               beats.size(), env.taken_beats.size());
     endtask
   endclass
 
