@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+import argparse
+import pickle
+import sys
+from pathlib import Path
+
+import numpy as np
+
+import block
+import cases
+import tracker
+
+MIN_TRACKS = 200
+
+
+# TRACK STREAM
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def decode_record(first, second):
+    return dict(params=[signed(first, 18), signed(first >> 18, 18), signed(first >> 36, 18),
+                        signed(second, 18)],
+                chi2=(second >> 18) & 0x3FFFF, road=(second >> 36) & 0x3FFF,
+                index=(second >> 50) & 15, set=(second >> 54) & 7)
+
+
+def split_events(beats):
+    """The taken beats as (trailer word, records) per event; raises ValueError when malformed."""
+    events = []
+    records = []
+    first = None
+    for number, (kind, data) in enumerate(beats):
+        if kind == cases.FIRST and first is None:
+            first = data
+        elif kind == cases.SECOND and first is not None:
+            records.append(decode_record(first, data))
+            first = None
+        elif kind == cases.TRAILER and first is None:
+            if (data >> 16) & 127 != len(records):
+                raise ValueError(f"trailer beat {number} counts {(data >> 16) & 127} tracks, "
+                                 f"{len(records)} records came")
+            events.append((data, records))
+            records = []
+        else:
+            raise ValueError(f"track beat {number} of type {kind} out of order")
+    if records or first is not None:
+        raise ValueError("record beats after the last trailer")
+    return events
+
+
+# MEASUREMENT
+class Tally:
+    def __init__(self):
+        self.covered = 0
+        self.found = 0
+        self.found_any = 0
+        self.params = 0
+        self.within = 0
+        self.far_off = 0
+        self.largest = 0.0
+        self.largest_loaded = 0.0
+
+    def add_fit(self, off, off_loaded):
+        self.params += len(off)
+        self.within += int((off <= 1).sum())
+        self.far_off += int((off > 2).sum())
+        self.largest = max(self.largest, float(off.max()))
+        self.largest_loaded = max(self.largest_loaded, float(off_loaded.max()))
+
+    def add_unknown_fit(self):
+        self.params += 4
+        self.far_off += 4
+        self.largest = float("inf")
+
+
+def loaded_offsets(comb, params, coefficients, offsets):
+    """Distance in output LSBs from the float64 fit with the loaded constants."""
+    exact = (offsets[comb["set"], :4] + coefficients[comb["set"], :4] @ comb["x"]) / 4096
+    return np.abs(np.asarray(params) - exact)
+
+
+def measure(state, taken):
+    bank = block.Bank(state["words"], state["loaded"])
+    rows, origins = state["rows"], state["origins"]
+    coefficients, offsets = state["coefficients"], state["offsets"]
+    rtl = Tally()
+    model = Tally()
+    lines = []
+    disagreements = []
+    equal_records = 0
+    records_total = 0
+    tracks_in_acceptance = 0
+
+    if len(taken) != len(state["events"]):
+        disagreements.append(f"{len(taken)} trailers for {len(state['events'])} events")
+    for number, (event, (trailer, records)) in enumerate(zip(state["events"], taken)):
+        if trailer & 0xFFFF != cases.event_id(number):
+            disagreements.append(f"event {number}: trailer ID 0x{trailer & 0xFFFF:04x}, "
+                                 f"expected 0x{cases.event_id(number):04x}")
+        layers = [block.Layer(words, truth, state["map_table"][layer])
+                  for layer, (words, truth) in enumerate(event["streams"])]
+        kept, combinations, status = tracker.run_model(bank, layers, event, coefficients,
+                                                       offsets, state["comb_cap"])
+        _, expected_trailer = cases.trailer_beat(trailer & 0xFFFF, kept, combinations, status,
+                                                 layers, event["valid"])
+        if trailer != expected_trailer:
+            disagreements.append(f"event {number}: trailer 0x{trailer:016x}, "
+                                 f"expected 0x{expected_trailer:016x}")
+
+        # records against the model's combinations
+        granted = {(comb["road"], comb["index"]): comb for comb in combinations}
+        found_records = []
+        for record in records:
+            records_total += 1
+            comb = granted.get((record["road"], record["index"]))
+            if comb is None:
+                disagreements.append(f"event {number}: record of road {record['road']} "
+                                     f"combination {record['index']}, which the model does "
+                                     f"not grant")
+                rtl.add_unknown_fit()
+                continue
+            fields = [("set", comb["set"], record["set"]), ("chi2", comb["chi2"], record["chi2"])]
+            fields += [(f"parameter {k}", int(comb["params"][k]), record["params"][k])
+                       for k in range(4)]
+            for name, expected, got in fields:
+                if expected != got:
+                    disagreements.append(f"event {number}: road {record['road']} combination "
+                                         f"{record['index']} {name} expected {expected} got {got}")
+            rtl.add_fit(tracker.float_offsets(comb, record["params"], rows, origins),
+                        loaded_offsets(comb, record["params"], coefficients, offsets))
+            found_records.append(dict(record, stubs=comb["stubs"]))
+        mine = [(r["road"], r["index"], r["set"], r["chi2"], *r["params"]) for r in records]
+        theirs = [(t["road"], t["index"], t["set"], t["chi2"], *map(int, t["params"]))
+                  for t in kept]
+        equal_records += sum(1 for record in mine if record in theirs)
+        if mine != theirs:
+            disagreements.append(f"event {number}: {len(mine)} records, the model keeps "
+                                 f"{len(theirs)}, {len(set(mine) ^ set(theirs))} differ")
+        for track in kept:
+            model.add_fit(tracker.float_offsets(track, track["params"], rows, origins),
+                          loaded_offsets(track, track["params"], coefficients, offsets))
+
+        # efficiency
+        tracks_in_acceptance += int(event["accepted"].sum())
+        for track in np.flatnonzero(event["accepted"]):
+            stubs = tracker.truth_stubs(layers, event["valid"], track)
+            truth = {"stubs": stubs}
+            by_rtl = any(block.shared_stubs(r, truth) >= 4 for r in found_records)
+            by_model = any(block.shared_stubs(t, truth) >= 4 for t in kept)
+            rtl.found_any += by_rtl
+            model.found_any += by_model
+            if not event["covered"][track]:
+                continue
+            rtl.covered += 1
+            model.covered += 1
+            rtl.found += by_rtl
+            model.found += by_model
+            if not by_rtl:
+                params = event["params"][track]
+                why = tracker.reason(bank, layers, event["valid"], stubs, combinations)
+                lines.append(f"miss: event {number} track {track} q/pT {params[0]:+.3f} "
+                             f"phi0 {params[1]:.4f} cot {params[2]:.3f} z0 {params[3]:+.2f}: "
+                             f"{why}, {'found' if by_model else 'missed'} by the model")
+    return rtl, model, lines, disagreements, equal_records, records_total, tracks_in_acceptance
+
+
+# REPORT
+def percent(part, whole):
+    return f"{100 * part / whole:.2f}% ({part} of {whole})" if whole else "none"
+
+
+def main():
+    parser = argparse.ArgumentParser(
+        description="Efficiency and fit agreement of the block's track records")
+    parser.add_argument("--cases", type=Path, required=True, help="folder of tracker.py --rtl")
+    parser.add_argument("--beats", type=Path, required=True, help="track beats of the run")
+    args = parser.parse_args()
+
+    try:
+        with open(args.cases / "state.pkl", "rb") as source:
+            state = pickle.load(source)
+        taken = split_events(cases.read_track_beats(args.beats))
+    except (OSError, ValueError, pickle.UnpicklingError) as error:
+        print(f"physics on the RTL: no figures, {error}")
+        print("found of covered (RTL): none (target >= 0.95) FAIL")
+        return 1
+
+    rtl, model, lines, disagreements, equal, total, accepted = measure(state, taken)
+    events = len(state["events"])
+    print(f"RTL run: {events} events of {tracker.TRACKS_PER_EVENT} tracks, {accepted} in "
+          f"acceptance, {rtl.covered} covered by the {int(state['loaded'].sum())} patterns "
+          f"loaded, {total} records in {len(taken)} trailers")
+    for line in lines:
+        print(line)
+    for line in disagreements:
+        print(f"disagreement: {line}")
+
+    print(f"{'figure':<34} {'RTL':<30} {'NumPy model, same events':<30}")
+    rows = [
+        ("covered tracks found", percent(rtl.found, rtl.covered),
+         percent(model.found, model.covered)),
+        ("tracks in acceptance found", percent(rtl.found_any, accepted),
+         percent(model.found_any, accepted)),
+        ("parameters within 1 LSB", percent(rtl.within, rtl.params),
+         percent(model.within, model.params)),
+        ("parameters over 2 LSB off", f"{rtl.far_off}", f"{model.far_off}"),
+        ("largest difference (LSB)", f"{rtl.largest:.3f}", f"{model.largest:.3f}"),
+        ("largest, loaded constants (LSB)", f"{rtl.largest_loaded:.3f}",
+         f"{model.largest_loaded:.3f}"),
+        ("records equal to the model's", f"{equal} of {total}", ""),
+    ]
+    for name, mine, theirs in rows:
+        print(f"{name:<34} {mine:<30} {theirs:<30}")
+
+    found = rtl.found / rtl.covered if rtl.covered else None
+    within = rtl.within / rtl.params if rtl.params else None
+    results = [
+        ("found of covered (RTL)", found, f">= {tracker.FOUND_TARGET}",
+         found is not None and found >= tracker.FOUND_TARGET),
+        ("parameters within 1 LSB (RTL)", within, f">= {tracker.AGREEMENT_TARGET}",
+         within is not None and within >= tracker.AGREEMENT_TARGET),
+        ("parameters over 2 LSB off (RTL)", rtl.far_off if rtl.params else None,
+         f"<= {tracker.FAR_OFF_TARGET}", rtl.params > 0 and rtl.far_off <= tracker.FAR_OFF_TARGET),
+    ]
+    for name, value, target, ok in results:
+        shown = "none" if value is None else f"{value:.5f}" if isinstance(value, float) else value
+        print(f"{name}: {shown} (target {target}) {'PASS' if ok else 'FAIL'}")
+    if accepted < MIN_TRACKS:
+        print(f"sample: {accepted} tracks in acceptance, fewer than {MIN_TRACKS} FAIL")
+    return 0 if all(ok for *_, ok in results) and accepted >= MIN_TRACKS else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
