@@ -93,19 +93,21 @@ def measure(state, taken):
     records_total = 0
     tracks_in_acceptance = 0
 
+    # An event without its trailer has no records, so its tracks count as missed
     if len(taken) != len(state["events"]):
         disagreements.append(f"{len(taken)} trailers for {len(state['events'])} events")
+    taken = taken + [(None, [])] * (len(state["events"]) - len(taken))
     for number, (event, (trailer, records)) in enumerate(zip(state["events"], taken)):
-        if trailer & 0xFFFF != cases.event_id(number):
+        if trailer is not None and trailer & 0xFFFF != cases.event_id(number):
             disagreements.append(f"event {number}: trailer ID 0x{trailer & 0xFFFF:04x}, "
                                  f"expected 0x{cases.event_id(number):04x}")
         layers = [block.Layer(words, truth, state["map_table"][layer])
                   for layer, (words, truth) in enumerate(event["streams"])]
         kept, combinations, status = tracker.run_model(bank, layers, event, coefficients,
                                                        offsets, state["comb_cap"])
-        _, expected_trailer = cases.trailer_beat(trailer & 0xFFFF, kept, combinations, status,
-                                                 layers, event["valid"])
-        if trailer != expected_trailer:
+        _, expected_trailer = cases.trailer_beat(cases.event_id(number), kept, combinations,
+                                                 status, layers, event["valid"])
+        if trailer is not None and trailer != expected_trailer:
             disagreements.append(f"event {number}: trailer 0x{trailer:016x}, "
                                  f"expected 0x{expected_trailer:016x}")
 
@@ -128,8 +130,11 @@ def measure(state, taken):
                 if expected != got:
                     disagreements.append(f"event {number}: road {record['road']} combination "
                                          f"{record['index']} {name} expected {expected} got {got}")
-            rtl.add_fit(tracker.float_offsets(comb, record["params"], rows, origins),
-                        loaded_offsets(comb, record["params"], coefficients, offsets))
+            off = tracker.float_offsets(comb, record["params"], rows, origins)
+            rtl.add_fit(off, loaded_offsets(comb, record["params"], coefficients, offsets))
+            for k in np.flatnonzero(off > 2):
+                lines.append(f"far off: event {number} road {record['road']} combination "
+                             f"{record['index']} parameter {k} by {off[k]:.2f} LSB")
             found_records.append(dict(record, stubs=comb["stubs"]))
         mine = [(r["road"], r["index"], r["set"], r["chi2"], *r["params"]) for r in records]
         theirs = [(t["road"], t["index"], t["set"], t["chi2"], *map(int, t["params"]))
