@@ -1,14 +1,13 @@
 Physics performance
 ===================
 
-We measure track finding and fitting on a toy geometry with a NumPy model of
-the block's data rules (``dv/physics/``). The model follows the superstrip,
-matching, combination, fit and duplicate-removal rules of the interface
-specification bit for bit, but it is Python and not the RTL. The RTL is held
-to the same rules by the reference model of the testbench, so these figures
-say how well a bank and a constant set of this kind work, and not that the
-RTL reaches them. ``make physics`` runs the whole study on fixed seeds in
-about 45 s and fails when a target is missed.
+We measure track finding and fitting on a toy geometry in two ways. A NumPy
+model of the block's data rules (``dv/physics/``) runs a large study, and the
+first events of that study run through the RTL of the large build in the
+simulator. The model follows the superstrip, matching, combination, fit and
+duplicate-removal rules of the interface specification bit for bit, so the two
+must give the same records. ``make physics`` runs both on fixed seeds and fails
+when a target is missed on either, or when a figure cannot be computed.
 
 Toy detector
 ------------
@@ -140,12 +139,13 @@ floor and ceiling choice of its coefficients and keeping the one with the
 least error over the covariance of the training coordinates, and the mean of
 the remaining error is folded into the offset.
 
-Results
--------
+Results on the NumPy model
+--------------------------
 
 The acceptance run has 3,000 events of four tracks, with 40 noise stubs per
-layer, one random layer per event lost on its link (invalid for the event),
-5/6 majority, duplicate threshold 3 and a combination cap of 512. A track
+layer, one random layer per event lost on its link, 5/6 majority, duplicate
+threshold 3 and a combination cap of 512. The lost layer sends its stubs with a
+wrong CRC, so it is invalid for the event and its stored stubs are not used. A track
 counts as found when a track that leaves the block shares at least four stubs
 with it. Parameters are compared with a float64 evaluation of the same fit
 with the constants before quantization.
@@ -186,10 +186,92 @@ combination cap. This run has no target. It exercises the left-out
 combinations, and it shows that a sector with this noise should run at 6/6
 while all its layers are valid.
 
-Loader files
-------------
+Run on the RTL
+--------------
 
-``python3 dv/physics/tracker.py --cases dv/tests/cases`` writes the bank, the
-module maps and the constants as loader beats, one 128-bit word in hex a line
-(``physics_bank.hex``, ``physics_map.hex``, ``physics_constants.hex``). No
-test loads them yet, so they are not kept in the repository.
+The tracker writes the inputs of the top-level test ``top_physics`` into
+``build/physics/cases/`` as text, one beat or write a line:
+
+* ``loader.hex`` holds the module maps, the hot-strip masks (all clear), the
+  fit constants and all 16,384 patterns of the bank, which fill the 16 banks
+  of 1,024. These are 16,987 loader beats.
+* ``registers.txt`` sets the majority to 5, the chi-square cut to 1,536 and the
+  duplicate threshold to 3. The other registers keep their reset values.
+* ``events.txt`` holds the first 100 events of the study as layer beats
+  (header, stubs, count and CRC-32). The lost layer's CRC has bit 0 inverted.
+* ``expected.txt`` holds the track beats that the NumPy model gives for these
+  events, and ``state.pkl`` what the measurement needs.
+
+The test resets the block, loads the tables through the loader stream, writes
+the registers and sets run. It then starts an event every 144 cycles, with
+each layer's beats back to back from the event's start. The testbench's
+reference model checks every stage as in the other top-level tests, and the
+test writes each track beat taken to ``track_beats.txt`` and compares the beats
+with ``expected.txt``.
+
+``dv/physics/measure.py`` splits the beats into events at the trailers. A
+record carries its road ID and combination index, but not its stubs, so we take
+the stubs from the model's combination of that road and index and check that
+the constant set, the parameters and the chi-square agree. A covered track is
+found when a record shares at least four stubs with it. Each parameter of a
+record is compared with the float64 evaluation of the fit before quantization
+on the same coordinates, as in the study. A record that names a combination
+the model does not grant counts as four parameters more than 2 LSB off. Only
+kept tracks leave the block, so on the RTL the fit agreement covers the
+parameters of the records, while the study covers every fitted combination.
+
+Results on the RTL
+------------------
+
+The sample is the first 100 events of the acceptance run, with 400 tracks in
+acceptance, of which 304 are covered by the bank. Larger samples are limited
+by the simulator's speed. The run takes about 31,000 cycles, more than half of
+them for the loader, and about 7 minutes of processor time. ``make physics``
+took 14 minutes in all on a shared machine, so it stays outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make physics``)
+     - target
+     - RTL
+     - NumPy model, same events
+   * - covered tracks found
+     - at least 95%
+     - 99.34% (302 of 304)
+     - 99.34% (302 of 304)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%
+     - 100% of 1,292 (largest 0.542 LSB)
+     - 100% of 1,292 (largest 0.542 LSB)
+   * - fitted parameters more than 2 LSB off
+     - none
+     - none
+     - none
+   * - records equal to the model's
+     - all
+     - 323 of 323, and all 100 trailers
+     - 
+   * - all tracks found
+     - 
+     - 80.75% (323 of 400)
+     - 80.75% (323 of 400)
+
+Against the float64 evaluation with the loaded constants, no parameter is more
+than 0.500 LSB off, which is the rounding of the output alone. Both misses are
+also misses of the model, and ``make physics`` prints them:
+
+* Event 26, track 1, whose road 12041 was cut by the event's combination cap.
+* Event 91, track 3, whose road 5405 reached its cap of 16 combinations.
+
+The RTL and the model have not disagreed on any record or trailer.
+
+Smoke test
+----------
+
+``top_physics_smoke`` in ``dv/tests.list`` runs the first 8 events on the small
+build, with the first 2,048 patterns of the bank and its combination cap of
+256, and compares the track beats with those of the NumPy model. Its inputs in
+``dv/tests/cases/physics_smoke/`` are generated by ``python3
+dv/physics/tracker.py --cases-only --smoke dv/tests/cases/physics_smoke`` and
+must be written again whenever the tracker or its seeds change.
