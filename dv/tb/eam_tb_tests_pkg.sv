@@ -1694,15 +1694,23 @@ package eam_tb_tests_pkg;
       end
       env.compared++;
       if (env.taken_beats.size() != expected.size()) begin
-        env.fail($sformatf("%0d track beats taken, the tracker expects %0d",
-                           env.taken_beats.size(), expected.size()));
+        env.fail($sformatf(
+                 "%0d track beats taken, the tracker expects %0d",
+                 env.taken_beats.size(),
+                 expected.size()
+                 ));
       end
       foreach (expected[i]) begin
         if (i >= env.taken_beats.size()) break;
         if (env.taken_beats[i] !== expected[i]) begin
-          env.fail($sformatf("track beat %0d is type %0d 0x%016h, the tracker expects type %0d 0x%016h",
-                             i, env.taken_beats[i][65:64], env.taken_beats[i][63:0],
-                             expected[i][65:64], expected[i][63:0]));
+          env.fail($sformatf(
+                   "track beat %0d is type %0d 0x%016h, the tracker expects type %0d 0x%016h",
+                   i,
+                   env.taken_beats[i][65:64],
+                   env.taken_beats[i][63:0],
+                   expected[i][65:64],
+                   expected[i][63:0]
+                   ));
         end
       end
       $display("physics: %0d events, %0d loader beats, %0d track beats taken", events,
