@@ -50,7 +50,7 @@ as such.
    * - A noise stub in the superstrip of a track's missing layer made the only combination fail the chi-square cut, losing 4 to 15 percent of tracks at 40 noise stubs per layer.
      - high
      - When a road has more present layers than the threshold and five, comb also issues the combinations that leave one layer out.
-     - comb unit test, left-out order; ``make physics`` (97.7% of covered tracks found, on a NumPy model of the rules).
+     - comb unit test, left-out order; ``make physics`` (99.3% of covered tracks found on the RTL, 97.7% on the NumPy model's larger sample).
    * - dup's single keep list could not take the next event while 64 tracks drained, giving 192 cycles per event at the caps.
      - high
      - The keep list is double-buffered.
