@@ -309,6 +309,15 @@ Memories
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
 
+Every RAM sits behind one of two wrappers, which map larger arrays to the kit's
+macros. Both return the old word when a read meets a write of the same word in
+one cycle. The kit does not say what its register files read in that case, so
+the one-read one-write wrapper never lets a macro see it. It holds each write
+in flops for one cycle before it reaches the macros, and a read of the held word
+takes the data from those flops. This costs about twice the word width in flops
+per macro-mapped instance. The pin models that the wrapper test uses read
+unknown data on such a collision, so a wrapper that let one through would fail.
+
 Budgets
 -------
 

@@ -46,17 +46,56 @@ module eam_ram_1r1w
     logic [WIDE_W-1:0] wdata_wide;
     logic [ROW_SLOTS-1:0][WIDE_W-1:0] rdata_wide;  // rows past ROWS read zero
 
+    // ========================================================================
+    // DELAYED WRITE
+    // ========================================================================
+    // The kit does not say what a register file reads from the word it writes
+    // in the same cycle. Each write is held for a cycle before it reaches the
+    // macros, and a read of the held word takes it from the flops, so the
+    // macros never read the word they write and the old word is returned.
+    logic pending_valid_r;
+    logic [ADDR_W-1:0] pending_addr_r;
+    logic [WIDTH-1:0] pending_data_r;
+    logic bypass_nxt;
+    logic bypass_r;
+    logic [WIDTH-1:0] bypass_data_r;
+
+    always_ff @(posedge i_clk) begin
+      pending_valid_r <= i_we;
+      if (i_we) begin
+        pending_addr_r <= i_waddr;
+        pending_data_r <= i_wdata;
+      end
+    end
+
+    assign bypass_nxt = pending_valid_r && pending_addr_r == i_raddr;
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        bypass_r <= bypass_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_re && bypass_nxt) begin
+        bypass_data_r <= pending_data_r;
+      end
+    end
+
+    // ========================================================================
+    // TILE ADDRESSES
+    // ========================================================================
     if (ROWS > 1) begin : g_rows
       assign tile_raddr = i_raddr[TILE_ADDR_W-1:0];
-      assign tile_waddr = i_waddr[TILE_ADDR_W-1:0];
+      assign tile_waddr = pending_addr_r[TILE_ADDR_W-1:0];
       assign read_row   = i_raddr[ADDR_W-1:TILE_ADDR_W];
-      assign write_row  = i_waddr[ADDR_W-1:TILE_ADDR_W];
+      assign write_row  = pending_addr_r[ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_row
       always_comb begin
         tile_raddr = '0;
         tile_raddr[ADDR_W-1:0] = i_raddr;
         tile_waddr = '0;
-        tile_waddr[ADDR_W-1:0] = i_waddr;
+        tile_waddr[ADDR_W-1:0] = pending_addr_r;
       end
       assign read_row  = '0;
       assign write_row = '0;
@@ -64,7 +103,7 @@ module eam_ram_1r1w
 
     always_comb begin
       wdata_wide = '0;
-      wdata_wide[WIDTH-1:0] = i_wdata;
+      wdata_wide[WIDTH-1:0] = pending_data_r;
     end
 
     always_ff @(posedge i_clk) begin
@@ -73,7 +112,7 @@ module eam_ram_1r1w
       end
     end
 
-    assign o_rdata = rdata_wide[read_row_r][WIDTH-1:0];
+    assign o_rdata = bypass_r ? bypass_data_r : rdata_wide[read_row_r][WIDTH-1:0];
 
     for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_no_row
       assign rdata_wide[r] = '0;
@@ -83,7 +122,7 @@ module eam_ram_1r1w
       logic read_enable;
       logic write_enable;
       assign read_enable  = i_re && read_row == ROW_W'(r);
-      assign write_enable = i_we && write_row == ROW_W'(r);
+      assign write_enable = pending_valid_r && write_row == ROW_W'(r);
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [TILE_WIDTH-1:0] wdata;

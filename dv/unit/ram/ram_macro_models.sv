@@ -1,7 +1,7 @@
 // Pin-level models of the kit's RAM macros, for simulating the wrappers' macro tiles.
 
-// Read data is unknown after a cycle without an access, so a wrapper that relies on it holding
-// fails its test.
+// Read data is unknown after a cycle without an access, and after a register-file read of the word
+// written in the same cycle, so a wrapper that relies on either fails its test.
 module ram_macro_model_1p #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32
@@ -49,8 +49,11 @@ module ram_macro_model_1r1w #(
     end
   end
 
+  // The kit does not say what a read of the word being written returns, so it reads unknown
   always @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && wen_in && raddr_in == waddr_in) begin
+      rdata_out <= 'x;
+    end else if (ren_in) begin
       rdata_out <= mem[raddr_in];
     end else begin
       rdata_out <= 'x;

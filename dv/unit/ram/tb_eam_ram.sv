@@ -2,6 +2,8 @@
 module tb_eam_ram;
 
   localparam int CYCLES = 20000;
+  localparam int COLLISION_CYCLES = 2000;
+  localparam int COLLISION_RUN = 8;  // cycles on one word before the next
   localparam int MIN_CHECKED = 1000;  // checked reads per instance
 
   // Flop arrays, one macro, tiles in rows and columns, a depth short of a power of two
@@ -15,11 +17,13 @@ module tb_eam_ram;
 
   logic clk;
   logic running;
+  logic colliding;
   int one_port_errors[ONE_PORT_SHAPES];
   int one_port_checked[ONE_PORT_SHAPES];
   int two_port_errors[TWO_PORT_SHAPES];
   int two_port_checked[TWO_PORT_SHAPES];
   int two_port_collisions[TWO_PORT_SHAPES];
+  int two_port_directed[TWO_PORT_SHAPES];
 
   initial begin
     clk = 1'b0;
@@ -157,6 +161,7 @@ module tb_eam_ram;
       two_port_errors[shape] = 0;
       two_port_checked[shape] = 0;
       two_port_collisions[shape] = 0;
+      two_port_directed[shape] = 0;
     end
 
     function automatic logic [WIDTH-1:0] random_data();
@@ -167,13 +172,30 @@ module tb_eam_ram;
       return value[WIDTH-1:0];
     endfunction
 
+    // Collision case: runs of cycles that read and write one word, so that every read meets a
+    // write in its own cycle and the write of the cycle before. One cycle of each run writes
+    // nothing.
+    int run_cycle = 0;
+    int run_address = 0;
+
     always @(negedge clk) begin
       int write_address;
-      write_address = pick_address(DEPTH);
-      re <= running && $urandom_range(3) != 0;
-      we <= running && $urandom_range(1) != 0;
-      waddr <= ADDR_W'(write_address);
-      raddr <= ADDR_W'($urandom_range(3) == 0 ? write_address : pick_address(DEPTH));
+      if (colliding) begin
+        if (run_cycle == 0) begin
+          run_address = pick_address(DEPTH);
+        end
+        re <= 1'b1;
+        we <= run_cycle != COLLISION_RUN / 2;
+        waddr <= ADDR_W'(run_address);
+        raddr <= ADDR_W'(run_address);
+        run_cycle = (run_cycle + 1) % COLLISION_RUN;
+      end else begin
+        write_address = pick_address(DEPTH);
+        re <= running && $urandom_range(3) != 0;
+        we <= running && $urandom_range(1) != 0;
+        waddr <= ADDR_W'(write_address);
+        raddr <= ADDR_W'($urandom_range(3) == 0 ? write_address : pick_address(DEPTH));
+      end
       wdata <= random_data();
     end
 
@@ -193,6 +215,9 @@ module tb_eam_ram;
         expect_data  <= model[raddr];
         if (we === 1'b1 && waddr == raddr && known[raddr]) begin
           two_port_collisions[shape]++;
+          if (colliding) begin
+            two_port_directed[shape]++;
+          end
         end
       end
       if (we === 1'b1) begin
@@ -207,11 +232,17 @@ module tb_eam_ram;
   // ==========================================================================
   initial begin
     int errors;
-    running = 1'b0;
+    running   = 1'b0;
+    colliding = 1'b0;
     repeat (4) @(posedge clk);
     running = 1'b1;
     repeat (CYCLES) @(posedge clk);
     running = 1'b0;
+    repeat (4) @(posedge clk);
+
+    colliding = 1'b1;
+    repeat (COLLISION_CYCLES) @(posedge clk);
+    colliding = 1'b0;
     repeat (4) @(posedge clk);
 
     errors = 0;
@@ -226,11 +257,13 @@ module tb_eam_ram;
       end
     end
     for (int shape = 0; shape < TWO_PORT_SHAPES; shape++) begin
-      $display("ram_1r1w %0dx%0d: %0d reads checked, %0d on the word being written, %0d errors",
-               TWO_PORT_DEPTH[shape], TWO_PORT_WIDTH[shape], two_port_checked[shape],
-               two_port_collisions[shape], two_port_errors[shape]);
+      $display(
+          "ram_1r1w %0dx%0d: %0d reads checked, %0d on the word being written (%0d in runs), %0d errors",
+          TWO_PORT_DEPTH[shape], TWO_PORT_WIDTH[shape], two_port_checked[shape],
+          two_port_collisions[shape], two_port_directed[shape], two_port_errors[shape]);
       errors += two_port_errors[shape];
-      if (two_port_checked[shape] < MIN_CHECKED || two_port_collisions[shape] == 0) begin
+      if (two_port_checked[shape] < MIN_CHECKED || two_port_collisions[shape] == 0
+          || two_port_directed[shape] < COLLISION_CYCLES / 2) begin
         $display("ram_1r1w %0dx%0d: too few reads or collisions checked", TWO_PORT_DEPTH[shape],
                  TWO_PORT_WIDTH[shape]);
         errors++;
