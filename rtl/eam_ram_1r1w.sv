@@ -56,7 +56,7 @@ module eam_ram_1r1w
     logic pending_valid_r;
     logic [ADDR_W-1:0] pending_addr_r;
     logic [WIDTH-1:0] pending_data_r;
-    logic bypass_nxt;
+    logic [ADDR_W-1:0] compare_addr_r;
     logic bypass_r;
     logic [WIDTH-1:0] bypass_data_r;
 
@@ -68,18 +68,13 @@ module eam_ram_1r1w
       end
     end
 
-    assign bypass_nxt = pending_valid_r && pending_addr_r == i_raddr;
-
+    // The compare takes its own copy of the write address, loaded in every
+    // cycle. Synthesis joins equal registers, and the copy that drives the
+    // address pins of every tile is far too slow for the compare.
     always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        bypass_r <= bypass_nxt;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_re && bypass_nxt) begin
-        bypass_data_r <= pending_data_r;
-      end
+      compare_addr_r <= i_waddr;
+      bypass_r <= i_re && pending_valid_r && compare_addr_r == i_raddr;
+      bypass_data_r <= pending_data_r;
     end
 
     // ========================================================================
