@@ -99,14 +99,17 @@ module eam_data_org
   // ==========================================================================
   // FIFO DEPTH
   // ==========================================================================
+  // Pairs first, so that three compares stand in series instead of five
+  logic [LAYERS/2-1:0][FIFO_COUNT_W-1:0] pair_deepest;
   logic [FIFO_COUNT_W-1:0] deepest;
 
   always_comb begin
-    deepest = '0;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (count[layer] > deepest) begin
-        deepest = count[layer];
-      end
+    for (int pair = 0; pair < LAYERS / 2; pair++) begin
+      pair_deepest[pair] = count[2*pair] > count[2*pair+1] ? count[2*pair] : count[2*pair+1];
+    end
+    deepest = pair_deepest[0] > pair_deepest[1] ? pair_deepest[0] : pair_deepest[1];
+    if (pair_deepest[2] > deepest) begin
+      deepest = pair_deepest[2];
     end
   end
 
