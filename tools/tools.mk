@@ -20,3 +20,11 @@ SYNTH_ELAB = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
 SYNTH_RUN = $(SYNTH) tools/synth.tcl top=$(1) list=$(2) params='$(3)' out=$(4) \
   sdc=$(SYNTH_SDC) libs='$(SYNTH_LIBS)' macros='$(SYNTH_MACRO_LIBS)' \
   dont_use='$(SYNTH_DONT_USE)' threads=$(SYNTH_THREADS)
+
+# Runs the top-level testbench on a netlist from unknown state: four-state with no initial
+# values, the kit's cell models read as libraries, specify blocks off. $(1) is the testbench's
+# file list, $(2) the netlist and $(3) more options (parameters and plusargs).
+GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+SIM_GATES = $(SIM) sim -nospecify $(addprefix -v ,$(GATE_CELL_MODELS)) $(2) -F $(1) \
+  --top tb_eam_top --seed 1 $(3)
