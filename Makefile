@@ -168,6 +168,41 @@ $(SYNTH_OUT)/%/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) too
 	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 
 # ============================================================================
+# GATE-LEVEL CHECK
+# ============================================================================
+# The small build is synthesized at 64 patterns per bank, which keeps the netlist small enough
+# to simulate, and runs one top-level test from unknown state. The testbench checks that every
+# control output is known from the last reset cycle on. The synthesized top has no parameters,
+# so empty ones are added to a copy of the netlist for the testbench's instance.
+GATES_OUT := $(OUT)/gates
+GATES_TEST ?= top_one_track
+GATES_PATTERNS := 64
+GATES_PARAMS := $(filter-out -GPATTERNS_PER_BANK=%,$(shell grep '^-G' $(RTL)/build_small.f)) \
+  -GPATTERNS_PER_BANK=$(GATES_PATTERNS)
+
+.PHONY: gates
+gates: $(GATES_OUT)/synth/summary.json
+	@start=$$(date +%s); status=0; \
+	sed -E 's/^module eam_top ?\(/module eam_top #(parameter int BANKS = 0, parameter int PATTERNS_PER_BANK = 0, parameter int LANES = 0, parameter int COMB_CAP = 0) (/' \
+	  $(GATES_OUT)/synth/netlist.v > $(GATES_OUT)/netlist_tb.v; \
+	grep -q '^module eam_top #(parameter' $(GATES_OUT)/netlist_tb.v \
+	  || { echo "gates: top module header not found in the netlist"; exit 1; }; \
+	$(call SIM_GATES,dv/gates/gates.f,$(GATES_OUT)/netlist_tb.v,$(GATES_PARAMS) +TEST=$(GATES_TEST)) \
+	  > $(GATES_OUT)/sim.log 2>&1 || status=1; \
+	grep -E 'TEST (PASSED|FAILED)|reset check|MISMATCH|rror' $(GATES_OUT)/sim.log | head -20; \
+	grep -q '^TEST PASSED' $(GATES_OUT)/sim.log || status=1; \
+	grep -q '^reset check: control outputs known' $(GATES_OUT)/sim.log || status=1; \
+	! grep -qiE '^(error|fatal)|assertion.*fail|TEST FAILED' $(GATES_OUT)/sim.log || status=1; \
+	echo "gates: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+$(GATES_OUT)/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "synth eam_top at PATTERNS_PER_BANK=$(GATES_PATTERNS)"
+	@$(call SYNTH_RUN,eam_top,$(RTL)/build_small.f,PATTERNS_PER_BANK=$(GATES_PATTERNS),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# ============================================================================
 # FORMAL
 # ============================================================================
 FORMAL_OUT := $(OUT)/formal

@@ -263,6 +263,7 @@ package eam_tb_env_pkg;
     int loader_gap_percent;
     bit check_counters_at_end;
     bit loose_stages;  // internal streams compared at the trailer, which tells of cuts
+    bit internal_streams;  // cleared for a netlist, which has no monitor inside
     int overflow_events[LAYERS];
 
     bit road_taken[int];
@@ -307,6 +308,7 @@ package eam_tb_env_pkg;
       loader_gap_percent = 0;
       check_counters_at_end = 0;
       loose_stages = 0;
+      internal_streams = 1;
       foreach (overflow_events[layer]) overflow_events[layer] = 0;
       loader_held = 0;
       out_held = 0;
@@ -774,7 +776,7 @@ package eam_tb_env_pkg;
       end
 
       // Internal streams of the event must be complete by now
-      if (!ev.flushed) begin
+      if (!ev.flushed && internal_streams) begin
         if (!ev.roads_checked) fail({ev.name(), ": road stream never closed the event"});
         if (!ev.combs_checked) fail({ev.name(), ": combination stream never closed the event"});
         if (!ev.tracks_checked) fail({ev.name(), ": fitter stream never closed the event"});

@@ -87,6 +87,10 @@ module tb_eam_top;
       .o_axil_rresp(port_if.axil_rresp)
   );
 
+`ifdef GATE_LEVEL
+  // A netlist has no internal streams, so only the ports are checked
+  eam_gates_reset_check u_reset_check (.port_if(port_if));
+`else
   bind eam_top eam_tb_stream_monitor #(
       .LANES(LANES)
   ) u_stream_monitor (
@@ -98,6 +102,7 @@ module tb_eam_top;
       .i_comb(comb),
       .i_fitted(fitted)
   );
+`endif
 
   // ==========================================================================
   // TEST
@@ -109,7 +114,10 @@ module tb_eam_top;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
              PATTERNS_PER_BANK, LANES, COMB_CAP);
-    env   = new(port_if, BANKS, PATTERNS_PER_BANK, LANES, COMB_CAP, name);
+    env = new(port_if, BANKS, PATTERNS_PER_BANK, LANES, COMB_CAP, name);
+`ifdef GATE_LEVEL
+    env.internal_streams = 0;
+`endif
     tests = new(env);
     fork
       env.run_clock();

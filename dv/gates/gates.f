@@ -1,0 +1,9 @@
++define+GATE_LEVEL
+../tb/eam_tb_pkg.sv
+../tb/eam_tb_model_pkg.sv
+../tb/eam_tb_env_pkg.sv
+../tb/eam_tb_tests_pkg.sv
+../tb/eam_tb_if.sv
+eam_gates_reset_check.sv
+../tb/tb_eam_top.sv
+../unit/ram/ram_macro_models.sv
