@@ -3,6 +3,7 @@ module tb_eam_top;
   import eam_tb_pkg::*;
   import eam_tb_env_pkg::*;
   import eam_tb_tests_pkg::*;
+  import eam_tb_probe_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -99,12 +100,88 @@ module tb_eam_top;
       .i_fitted(fitted)
   );
 
+  bind eam_dup eam_tb_dup_monitor #(
+      .LANES(LANES)
+  ) u_dup_monitor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_track(i_track),
+      .i_comb_ready(o_comb_ready),
+      .i_out(o_track),
+      .i_out_ready(i_track_ready)
+  );
+
+  bind eam_road_enc eam_tb_road_side_monitor #(
+      .COMB_SIDE(0)
+  ) u_road_side_monitor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_road(o_road),
+      .i_valid(o_road_valid),
+      .i_ready(i_road_ready)
+  );
+
+  bind eam_comb eam_tb_road_side_monitor #(
+      .COMB_SIDE(1)
+  ) u_road_side_monitor (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_road(i_road),
+      .i_valid(i_road_valid),
+      .i_ready(o_road_ready)
+  );
+
+  // ==========================================================================
+  // ROAD STREAM STALL
+  // ==========================================================================
+  // A stall of the road stream between the encoder and comb is forced on the ready between
+  // them, because no port of the block can hold that stream at a chosen beat. Where the force
+  // does not reach comb's own ready (a four-state simulator keeps the port's driver apart from
+  // the net), the valid is forced low as well, or comb would take the held beat every cycle.
+  longint cycle = 0;
+
+  always @(posedge clk) cycle++;
+
+  initial begin
+    logic seen_high;
+    @(negedge clk);
+    force dut.road_ready = 1'b1;
+    @(negedge clk);
+    seen_high = road_stall::comb_ready_now;
+    force dut.road_ready = 1'b0;
+    @(negedge clk);
+    road_stall::force_reaches_comb = seen_high === 1'b1 && road_stall::comb_ready_now === 1'b0;
+    release dut.road_ready;
+  end
+
+  function automatic bit stall_due();
+    if (road_stall::mode == STALL_AT_LAST) return dut.road.last;
+    return road_stall::sent.size() + $countones(dut.road.valid) > road_stall::from_road;
+  endfunction
+
+  always @(negedge clk) begin
+    if (road_stall::armed && !road_stall::holding && port_if.rst_n && dut.road_valid === 1'b1
+        && int'(dut.road.slot) == road_stall::slot && stall_due()) begin
+      force dut.road_ready = 1'b0;
+      if (!road_stall::force_reaches_comb) force dut.road_valid = 1'b0;
+      road_stall::holding = 1;
+      road_stall::started = cycle + 1;
+      road_stall::roads_before = road_stall::sent.size();
+    end else if (road_stall::holding && cycle >= road_stall::last_held) begin
+      release dut.road_ready;
+      if (!road_stall::force_reaches_comb) release dut.road_valid;
+      road_stall::holding = 0;
+      road_stall::armed = 0;
+      road_stall::ended = cycle;
+    end
+  end
+
   // ==========================================================================
   // TEST
   // ==========================================================================
   initial begin
-    tb_env   env;
-    tb_tests tests;
+    tb_env         env;
+    tb_extra_tests tests;
     string   name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,

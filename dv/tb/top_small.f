@@ -4,9 +4,12 @@
 -GLANES=2
 -GCOMB_CAP=256
 eam_tb_pkg.sv
+eam_tb_probe_pkg.sv
 eam_tb_model_pkg.sv
 eam_tb_env_pkg.sv
 eam_tb_tests_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
+eam_tb_dup_monitor.sv
+eam_tb_road_side_monitor.sv
 tb_eam_top.sv
