@@ -52,14 +52,16 @@ lint-slang-%:
 # ============================================================================
 # TEST
 # ============================================================================
-# TESTS=NAME,NAME (shell patterns) and SIMS=sim,verilator pick a part of the manifest
+# TESTS=NAME,NAME (shell patterns) and SIMS=sim,verilator pick a part of the manifest, and
+# TAGS=long adds the tests of that tag, which are left out otherwise
 TESTS ?=
 SIMS ?=
+TAGS ?=
 
 test:
 	$(PYTHON) dv/run_tests.py --manifest dv/tests.list --known-issues doc/known_issues.rst \
 	  --rtl $(RTL) --out $(OUT)/test --jobs $(JOBS) --only '$(TESTS)' --sims '$(SIMS)' \
-	  --run sim='$(SIM_TEST)' \
+	  --tags '$(TAGS)' --run sim='$(SIM_TEST)' \
 	  --build verilator='$(VERILATOR_TEST_BUILD)' --run verilator='$(VERILATOR_TEST_RUN)'
 
 # ============================================================================

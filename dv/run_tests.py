@@ -43,9 +43,12 @@ class Test:
         self.flags = {}
         self.args = []
         self.shared = name
+        self.tags = []
         for option in options:
             key, _, value = option.partition("=")
-            if key == "timeout":
+            if key == "tag":
+                self.tags = value.split(",")
+            elif key == "timeout":
                 self.timeout = int(value)
             elif key == "args":
                 self.args = value.split(",")
@@ -147,6 +150,8 @@ def main():
                         help="run only these tests of the manifest (shell patterns)")
     parser.add_argument("--sims", default="", metavar="SIM,SIM",
                         help="run only on these simulators")
+    parser.add_argument("--tags", default="", metavar="TAG,TAG",
+                        help="also run the tests that carry one of these tags")
     args = parser.parse_args()
 
     run_commands = dict(item.split("=", 1) for item in args.run)
@@ -165,6 +170,10 @@ def main():
                      if any(fnmatch.fnmatchcase(test.name, pattern) for pattern in patterns)]
             if not tests:
                 problems.append(f"no test of {args.manifest} matches {args.only}")
+        chosen_tags = set(args.tags.split(",")) - {""}
+        for test in [test for test in tests if test.tags and not chosen_tags & set(test.tags)]:
+            say(f"NOTE  {test.name} left out, it runs with tag {' or '.join(test.tags)}")
+            tests.remove(test)
         if args.sims:
             chosen = args.sims.split(",")
             for test in tests:
