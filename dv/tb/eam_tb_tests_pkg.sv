@@ -3,6 +3,7 @@ package eam_tb_tests_pkg;
   import eam_tb_pkg::*;
   import eam_tb_model_pkg::*;
   import eam_tb_env_pkg::*;
+  import eam_tb_probe_pkg::*;
 
   localparam int PERIOD = EVENT_PERIOD;
   localparam int MIDWAY = 72;
@@ -1571,6 +1572,616 @@ package eam_tb_tests_pkg;
       env.drain();
       env.check_counters();
     endtask
+  endclass
+
+  // ==========================================================================
+  // ROAD FLOOD AT THE TRACK CAP, ROAD STREAM STALL, FULL READBACK, LARGE ERROR MIX
+  // ==========================================================================
+  class tb_extra_tests extends tb_tests;
+
+    function new(tb_env env);
+      super.new(env);
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_dup_flood": dup_flood(env.banks > 2 ? 3 : 6);
+        "top_road_stall": road_stall_at_end();
+        "top_readback_full": readback_full();
+        "top_errors_large": random_stream(24, 45, 0);
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ROAD FLOOD AT THE TRACK CAP
+    // ------------------------------------------------------------------------
+    // Fill roads 0 to 63 give one track each, apart on layers 0 and 1. Chain road j repeats
+    // fill road j on layers 0 to 4 and has 16 stubs on layer 5, so its 16 combinations share
+    // five stubs with fill track j and with each other. The chi-square falls along them, so
+    // once 64 tracks are kept every later track replaces one.
+    localparam int CHAIN_TOP = 40;  // chi-square row 4 of the fill tracks
+    localparam int CHAIN_STEP = 8;  // row 4 step from one layer-5 superstrip to the next
+
+    int flood_module[LAYERS];
+    int fill_ss[2][TRACK_CAP];  // layers 0 and 1
+    int shared_ss[LAYERS];  // layers 2 to 5
+    int chain_base;  // first of the four layer-5 superstrips of the chain roads
+    int chain_roads;
+
+    function bit near_flood(int layer, int ss);
+      return (ss >> 2) == (flood_track.ss[layer] >> 2);
+    endfunction
+
+    // Superstrips of one layer, distinct and clear of the road flood's
+    function void pick_superstrips(int layer, int count, ref int picked[$], input bit used[int]);
+      while (picked.size() < count) begin
+        int ss = 8 + $urandom % (SUPERSTRIPS - 16);
+        if (used.exists(ss) || near_flood(layer, ss)) continue;
+        used[ss] = 1;
+        picked.push_back(ss);
+      end
+    endfunction
+
+    // Set 0: row 4 falls with the layer-5 strip and z strip, rows 5 to 11 add a term fixed by
+    // layers 0 to 4; other sets as loaded before
+    function void chain_constants(ref logic [127:0] beats[$]);
+      for (int row = 0; row < FIT_ROWS; row++) begin
+        longint coef[FIT_COORDS];
+        longint offset;
+        for (int j = 0; j < FIT_COORDS; j++) begin
+          if (row < FIT_PARAMS) coef[j] = longint'($urandom % 8193) - 4096;
+          else if (row == FIT_PARAMS || j >= 2 * (LAYERS - 1)) coef[j] = 0;
+          else coef[j] = longint'($urandom % 3) - 1;
+        end
+        if (row < FIT_PARAMS) begin
+          offset = longint'($signed($urandom)) <<< 3;
+        end else if (row == FIT_PARAMS) begin
+          coef[2*(LAYERS-1)] = -CHAIN_STEP * 4096;
+          coef[2*(LAYERS-1)+1] = -4096;
+          offset = longint'(CHAIN_TOP + CHAIN_STEP * (chain_base - 1)) * 4096;
+        end else begin
+          offset = longint'($urandom % 400_001) - 200_000;
+        end
+        for (int group = 0; group < FIT_GROUPS; group++) begin
+          logic [95:0] data = '0;
+          if (group == FIT_GROUPS - 1) data[35:0] = 36'(offset);
+          else for (int i = 0; i < GROUP_COEFS; i++) data[18*i+:18] = 18'(coef[GROUP_COEFS*group+i]);
+          beats.push_back(const_beat(0, row, group, data));
+        end
+      end
+    endfunction
+
+    task load_chain();
+      logic [127:0] beats[$];
+      logic [71:0] words;
+      chain_roads = (env.comb_cap - TRACK_CAP) / ROAD_COMB_CAP;
+
+      // One module per layer whose superstrip is its strip
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        bit used;
+        do begin
+          flood_module[layer] = $urandom % MODULES;
+          used = 0;
+          foreach (env.geometry.module_id[layer][i])
+          if (env.geometry.module_id[layer][i] == flood_module[layer]) used = 1;
+        end while (used);
+        beats.push_back(map_beat(layer, flood_module[layer], map_entry(1, 0, 1023, 0, 0, 5, 0, 0)));
+      end
+
+      // Superstrips
+      for (int layer = 0; layer < 2; layer++) begin
+        int picked[$];
+        bit used[int];
+        pick_superstrips(layer, TRACK_CAP, picked, used);
+        foreach (picked[j]) fill_ss[layer][j] = picked[j];
+      end
+      for (int layer = 2; layer < LAYERS - 1; layer++) begin
+        int picked[$];
+        bit used[int];
+        pick_superstrips(layer, 1, picked, used);
+        shared_ss[layer] = picked[0];
+      end
+      do chain_base = 4 * (2 + $urandom % (SUPERSTRIPS / 4 - 4));
+      while (near_flood(LAYERS - 1, chain_base) || near_flood(LAYERS - 1, chain_base - 1));
+      shared_ss[LAYERS-1] = chain_base - 1;
+
+      // Fill roads, then chain roads
+      for (int j = 0; j < TRACK_CAP + chain_roads; j++) begin
+        int fill = j < TRACK_CAP ? j : j - TRACK_CAP;
+        words[11:0]  = {2'd0, 10'(fill_ss[0][fill])};
+        words[23:12] = {2'd0, 10'(fill_ss[1][fill])};
+        for (int layer = 2; layer < LAYERS; layer++) words[12*layer+:12] = {2'd0, 10'(shared_ss[layer])};
+        if (j >= TRACK_CAP) words[12*(LAYERS-1)+:12] = {2'd2, 10'(chain_base)};
+        beats.push_back(pattern_beat(j, words, 1'b1));
+      end
+      chain_constants(beats);
+      env.load(beats);
+    endtask
+
+    function tb_event chain_event();
+      tb_event ev = new(next_id++);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        logic [31:0] stubs[$];
+        if (layer < 2) begin
+          for (int j = 0; j < TRACK_CAP; j++) begin
+            stubs.push_back(stub_word(flood_module[layer], fill_ss[layer][j], $urandom % 32,
+                                      $urandom % 32));
+          end
+          stubs.push_back(flood_track.stub(layer));
+          stubs.shuffle();
+        end else if (layer < LAYERS - 1) begin
+          stubs = '{flood_track.stub(layer), stub_word(flood_module[layer], shared_ss[layer],
+                                                       $urandom % 32, $urandom % 32)};
+          stubs.shuffle();
+        end else begin
+          // Newest first within a superstrip, so the z strips go down as they are sent
+          stubs.push_back(stub_word(flood_module[layer], chain_base - 1, $urandom % SS_CAP,
+                                    $urandom % 32));
+          for (int ss = chain_base; ss < chain_base + 2; ss++) begin
+            for (int z = SS_CAP - 1; z >= 0; z--) begin
+              stubs.push_back(stub_word(flood_module[layer], ss, z, $urandom % 32));
+            end
+          end
+          stubs.push_back(flood_track.stub(layer));
+        end
+        ev.layer[layer].stubs = stubs;
+        ev.skew[layer] = $urandom % 4;
+      end
+      return ev;
+    endfunction
+
+    // 128 stubs a layer (two more on layer 0), a crowded superstrip and the road flood
+    function tb_event capped_event(tb_track tracks[$]);
+      tb_event ev = tracks_event(tracks, 8, 0, 4);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int bend = 0; bend < SS_CAP + 2; bend++) begin
+          ev.layer[layer].stubs.push_back(stub_word(
+                                          flood_track.module_id[layer],
+                                          flood_track.strip[layer],
+                                          flood_track.zstrip[layer],
+                                          bend
+                                          ));
+        end
+        while (ev.layer[layer].stubs.size() < MAX_STUBS + (layer == 0 ? 2 : 0)) begin
+          int ss;
+          ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+        end
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
+    task dup_flood(int pairs);
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int flood_cycles[$];
+      int good_cycles[$];
+      start(16, 0, 0);
+      for (int j = 0; j < 2 * TRACK_CAP; j++) env.road_taken[j] = 1;
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood(300);
+      load_chain();
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd5);
+      env.set_run(1);
+      dup_timing::passes.delete();
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < 2 * pairs; i++) begin
+        env.send(i % 2 == 0 ? chain_event() : capped_event(tracks), open + i * PERIOD);
+        env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+
+      // Stimulus: chain events keep 64 tracks, the last of every chain road among them
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int index = ev.serial - first;
+        dup_pass_t pass;
+        bit timed;
+        if (index < 0) continue;
+        timed = dup_timing::take(ev.slot, pass);
+        if (!timed) env.fail($sformatf("%s: no pass through duplicate removal seen", ev.name()));
+        if (index % 2 == 0) begin
+          int chain_last = 0;
+          foreach (ev.kept[t]) begin
+            if (ev.kept[t].road >= TRACK_CAP && ev.kept[t].index == ROAD_COMB_CAP - 1) chain_last++;
+          end
+          check_value($sformatf("combinations of %s", ev.name()), ev.granted, env.comb_cap);
+          check_value($sformatf("tracks kept by the model in %s", ev.name()), ev.kept.size(),
+                      TRACK_CAP);
+          check_value($sformatf("chain roads ending the kept list of %s", ev.name()), chain_last,
+                      chain_roads);
+          check_value($sformatf("road cap of %s", ev.name()), ev.status[ST_ROAD_CAP], 1);
+        end else if (!(ev.flags_set > ROAD_CAP && ev.status[ST_SS_CAP] && ev.status[ST_OVERLONG]
+            && ev.status[ST_ROAD_COMB_CAP] && ev.status[ST_COMB_CAP])) begin
+          env.fail($sformatf(
+                   "%s: stimulus missed a cap (flags %0d status %b)", ev.name(), ev.flags_set,
+                   ev.status));
+        end
+        if (timed) begin
+          int cycles = int'(pass.end_out - pass.first_in + 1);
+          if (index % 2 == 0) flood_cycles.push_back(cycles);
+          else good_cycles.push_back(cycles);
+          $display("dup %s event %0d: %0d tracks in over cycles %0d to %0d, %0d out, end at %0d, %0d cycles in the unit, ready low %0d",
+                   index % 2 == 0 ? "flood" : "capped", ev.serial, pass.tracks_in,
+                   pass.first_in - ev.t_open, pass.last_in - ev.t_open, pass.tracks_out,
+                   pass.end_out - ev.t_open, cycles, pass.ready_low);
+        end
+      end
+      if (flood_cycles.size() > 0 && good_cycles.size() > 0) begin
+        flood_cycles.sort();
+        good_cycles.sort();
+        $display("dup cycles per flood event: %0d to %0d, per capped event: %0d to %0d",
+                 flood_cycles[0], flood_cycles[$], good_cycles[0], good_cycles[$]);
+      end
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ROAD STREAM STALL
+    // ------------------------------------------------------------------------
+    // Every third event is held, with a lower encoder deadline that falls in the hold. The
+    // held events take three forms in turn: the hold starts at the beat that ends the event, or
+    // three roads before the end, or in the middle of a road flood while the encoder is still
+    // finding roads.
+    localparam int STALL_DEADLINE = 300;
+    localparam int FLOOD_STALL_DEADLINE = 160;
+    localparam int FLOOD_STALL_ROAD = 64;
+    localparam int HOLD_PAST = 8;
+    localparam int STALL_FORMS = 3;
+    localparam int STALL_EVERY = 3;
+    localparam int STALL_HELD = 2 * STALL_FORMS;
+    localparam int STALL_EVENTS = STALL_EVERY * STALL_HELD + 1;
+
+    function ref_event find_event(int serial);
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].serial == serial) return env.model.all_events[k];
+      end
+      return null;
+    endfunction
+
+    function bit same_list(int a[$], int b[$]);
+      if (a.size() != b.size()) return 0;
+      foreach (a[i]) if (a[i] != b[i]) return 0;
+      return 1;
+    endfunction
+
+    task road_stall_at_end();
+      regs_t defaults = reset_regs(env.banks);
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int held_serial[$];
+      stall_mode_e held_mode[$];
+      int held_form[$];
+      int full[$][$];
+      int sent[$][$];
+      int taken[$][$];
+      longint held_from[$];
+      longint held_to[$];
+      int counts[$][6];
+      int form[STALL_EVENTS];
+      int deadline[STALL_EVENTS];
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood(300);
+
+      // One combination a flood road, so that comb finishes the held flood before its deadline
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.set_run(1);
+      env.loose_stages = 1;
+      $display("the forced ready %s comb's own port", road_stall::force_reaches_comb ?
+               "reaches" : "does not reach");
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < STALL_EVENTS; i++) begin
+        tb_event ev = tracks_event(tracks, 8, 6, 3);
+        form[i] = i % STALL_EVERY == 1 ? (i / STALL_EVERY) % STALL_FORMS : -1;
+        deadline[i] = form[i] == 2 ? FLOOD_STALL_DEADLINE : STALL_DEADLINE;
+        if (form[i] == 2) add_flood(ev, 1);
+        env.send(ev, open + i * PERIOD);
+      end
+      for (int i = 0; i < STALL_EVENTS; i++) begin
+        bit held = form[i] >= 0;
+        if (i + 1 < STALL_EVENTS && form[i+1] >= 0) begin
+          write_midway(open + i * PERIOD, REG_ENC_DEADLINE, 32'(deadline[i+1]));
+        end else if (!held) begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+        if (held) begin
+          ref_event ev;
+          int road_ids[$];
+          stall_mode_e mode = form[i] == 0 ? STALL_AT_LAST : STALL_AT_ROAD;
+          int idle = 0;
+          while (env.model.serial <= first + i && idle++ < PERIOD) @(posedge env.vif.clk);
+          ev = env.model.all_events[$];
+          while (!ev.computed && idle++ < PERIOD) @(posedge env.vif.clk);
+          if (ev.serial != first + i || !ev.computed) begin
+            env.fail($sformatf("stimulus: held event %0d not open and closed in time", i));
+            continue;
+          end
+          foreach (ev.roads[r]) road_ids.push_back(ev.roads[r].road);
+          if (road_ids.size() < 2) env.fail({"stimulus: fewer than two roads in ", ev.name()});
+          if (form[i] == 2 && road_ids.size() < 2 * FLOOD_STALL_ROAD) begin
+            env.fail({"stimulus: too few roads in the flood of ", ev.name()});
+          end
+          road_stall::arm(ev.slot, mode, form[i] == 2 ? FLOOD_STALL_ROAD :
+                          road_ids.size() >= 4 ? road_ids.size() - 3 : 0,
+                          ev.t_open + deadline[i] + HOLD_PAST);
+          write_midway(open + i * PERIOD, REG_ENC_DEADLINE, 32'(defaults.enc_deadline));
+
+          // Both ends of the stream done with the event
+          while ((road_stall::armed || !road_stall::taken_last)
+                 && env.now < ev.t_open + deadline[i] + 2 * PERIOD) begin
+            @(posedge env.vif.clk);
+          end
+          held_serial.push_back(ev.serial);
+          held_form.push_back(form[i]);
+          held_mode.push_back(mode);
+          full.push_back(road_ids);
+          sent.push_back(road_stall::sent);
+          taken.push_back(road_stall::taken);
+          held_from.push_back(road_stall::started);
+          held_to.push_back(road_stall::ended);
+          counts.push_back('{road_stall::sent_last_count, road_stall::taken_last_count,
+                             road_stall::enc_ready_high, road_stall::comb_took,
+                             road_stall::enc_valid_low, road_stall::roads_before});
+          road_stall::recording = 0;
+          road_stall::armed = 0;
+        end
+      end
+      env.drain();
+
+      foreach (held_serial[h]) begin
+        ref_event ev = find_event(held_serial[h]);
+        longint due = ev.t_open + (held_form[h] == 2 ? FLOOD_STALL_DEADLINE : STALL_DEADLINE);
+        bit cut = ev.seen_trailer[48+ST_ENC_DEADLINE];
+        int reported = int'(ev.seen_trailer[31:23]);
+        int next = 0;
+        string name = ev.name();
+        $display("%s held %s from %0d to %0d after the opening: %0d of %0d roads crossed, %0d before the hold, encoder deadline bit %0d",
+                 name, held_mode[h].name(), held_from[h] - ev.t_open, held_to[h] - ev.t_open,
+                 taken[h].size(), full[h].size(), counts[h][5], cut);
+
+        // The hold covered the deadline and both ends saw it
+        if (held_from[h] < 0 || held_from[h] > due || held_to[h] < due) begin
+          env.fail($sformatf("stimulus: %s held from %0d to %0d, deadline at %0d", name,
+                             held_from[h], held_to[h], due));
+        end
+        check_value({"encoder ready high in the hold of ", name}, counts[h][2], 0);
+        check_value({"beats taken by comb in the hold of ", name}, counts[h][3], 0);
+        check_value({"encoder beat withdrawn in the hold of ", name}, counts[h][4], 0);
+
+        // Every road that left the encoder reached comb once, in order, and the trailer counts it
+        check_value({"event ends sent by the encoder for ", name}, counts[h][0], 1);
+        check_value({"event ends taken by comb for ", name}, counts[h][1], 1);
+        check_value({"roads taken by comb against roads sent in ", name}, same_list(taken[h], sent[h]), 1);
+        check_value({"roads at the top against roads taken by comb in ", name},
+                    ev.seen_roads.size(), taken[h].size());
+        foreach (ev.seen_roads[r]) begin
+          if (r < taken[h].size() && ev.seen_roads[r].road != taken[h][r]) begin
+            env.fail($sformatf("%s: road %0d at the top is %0d, comb took %0d", name, r,
+                               ev.seen_roads[r].road, taken[h][r]));
+            break;
+          end
+        end
+        foreach (taken[h][r]) begin
+          while (next < full[h].size() && full[h][next] != taken[h][r]) next++;
+          if (next == full[h].size()) begin
+            env.fail($sformatf("%s: road %0d taken by comb (number %0d) is lost, repeated or out of order",
+                               name, taken[h][r], r));
+            break;
+          end
+          next++;
+        end
+        check_value({"roads in the trailer of ", name}, reported, taken[h].size());
+        if (taken[h].size() < full[h].size() && !cut) begin
+          env.fail($sformatf("%s: %0d of %0d roads reported without the encoder deadline bit",
+                             name, taken[h].size(), full[h].size()));
+        end
+        if (held_mode[h] == STALL_AT_LAST) begin
+          check_value({"roads crossed with only the end held in ", name}, taken[h].size(),
+                      full[h].size());
+        end
+      end
+      check_value("events held", held_serial.size(), STALL_HELD);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // FULL READBACK
+    // ------------------------------------------------------------------------
+    localparam int READBACK_CYCLES = 40;  // watchdog allowance per entry
+
+    int entries_read = 0;
+
+    function logic [95:0] random_data();
+      return {$urandom, $urandom, $urandom};
+    endfunction
+
+    // AXI4-Lite accesses with every valid and ready high at once, for the bulk readback
+    task quick_write(logic [11:0] address, logic [31:0] data);
+      bit aw_done = 0;
+      bit w_done = 0;
+      int cycles = 0;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = address;
+      env.vif.axil_wdata   = data;
+      env.vif.axil_wstrb   = 4'hF;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
+        if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
+        if (env.vif.axil_bvalid && aw_done && w_done) break;
+        @(negedge env.vif.clk);
+        if (aw_done) env.vif.axil_awvalid = 1'b0;
+        if (w_done) env.vif.axil_wvalid = 1'b0;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail($sformatf("AXI write to 0x%03h not answered", address));
+          break;
+        end
+      end
+      if (env.vif.axil_bresp != 2'b00) env.fail($sformatf("write response %0d", env.vif.axil_bresp));
+      env.model.reg_write(address, data, env.now);
+      @(negedge env.vif.clk);
+      env.vif.axil_awvalid = 1'b0;
+      env.vif.axil_wvalid  = 1'b0;
+      env.vif.axil_bready  = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    task quick_read(logic [11:0] address, output logic [31:0] data);
+      bit ar_done = 0;
+      int cycles = 0;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      data = '0;
+      @(negedge env.vif.clk);
+      env.vif.axil_araddr  = address;
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_rready  = 1'b1;
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.axil_arvalid && env.vif.axil_arready) ar_done = 1;
+        if (env.vif.axil_rvalid && ar_done) break;
+        @(negedge env.vif.clk);
+        if (ar_done) env.vif.axil_arvalid = 1'b0;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail($sformatf("AXI read of 0x%03h not answered", address));
+          break;
+        end
+      end
+      data = env.vif.axil_rdata;
+      if (env.vif.axil_rresp != 2'b00) env.fail($sformatf("read response %0d", env.vif.axil_rresp));
+      @(negedge env.vif.clk);
+      env.vif.axil_arvalid = 1'b0;
+      env.vif.axil_rready  = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    // Reads one entry and compares it with the model's table, or with zero when the model
+    // never wrote the entry
+    task readback_entry(int target, int address);
+      logic [95:0] expected;
+      logic [31:0] status;
+      logic [31:0] data[3];
+      int polls = 0;
+      void'(env.tables.readback(target, address, expected));
+      entries_read++;
+      quick_write(REG_READBACK_ADDR, {4'd0, 4'(target), 24'(address)});
+      do begin
+        quick_read(REG_READBACK_STATUS, status);
+        polls++;
+      end while (!status[0] && polls < READBACK_LIMIT);
+      env.compared++;
+      if (!status[0]) begin
+        env.fail($sformatf("readback of target %0d address 0x%06h never valid", target, address));
+        return;
+      end
+      for (int i = 0; i < 3; i++) quick_read(REG_READBACK_DATA0 + 12'(4 * i), data[i]);
+      if ({data[2], data[1], data[0]} !== expected) begin
+        env.fail($sformatf(
+                 "readback of target %0d address 0x%06h is 0x%024h, expected 0x%024h",
+                 target, address, {data[2], data[1], data[0]}, expected));
+      end
+    endtask
+
+    // Every entry of every table loaded with random words, ignored data and address bits
+    // random too, then read back in random order
+    task readback_full();
+      logic [127:0] beats[$];
+      int target[$];
+      int address[$];
+      int order[$];
+      int patterns = env.banks * env.patterns_per_bank;
+      longint started;
+      env.reset();
+      repeat (4) @(posedge env.vif.clk);
+
+      for (int road = 0; road < patterns; road++) begin
+        beats.push_back(loader_beat(TARGET_PATTERN, road, random_data()));
+        target.push_back(TARGET_PATTERN);
+        address.push_back(road);
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int module_id = 0; module_id < MODULES; module_id++) begin
+          int entry = (layer << 12) | module_id;
+          beats.push_back(loader_beat(TARGET_MAP, (($urandom % 512) << 15) | entry, random_data()));
+          target.push_back(TARGET_MAP);
+          address.push_back(entry);
+        end
+        for (int word = 0; word < HOT_WORDS; word++) begin
+          int entry = (layer << 12) | word;
+          beats.push_back(loader_beat(TARGET_HOT, (($urandom % 512) << 15) | (($urandom % 256) << 4)
+                                      | entry, random_data()));
+          target.push_back(TARGET_HOT);
+          address.push_back(entry);
+        end
+      end
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int row = 0; row < FIT_ROWS; row++) begin
+          for (int group = 0; group < FIT_GROUPS; group++) begin
+            int entry = (set << 6) | (row << 2) | group;
+            beats.push_back(loader_beat(TARGET_CONST, (($urandom % 32768) << 9) | entry,
+                                        random_data()));
+            target.push_back(TARGET_CONST);
+            address.push_back(entry);
+          end
+        end
+      end
+      beats.shuffle();
+      env.watchdog_limit = env.now + 2 * beats.size() + READBACK_CYCLES * (beats.size() + 16)
+          + 100_000;
+      started = env.now;
+      env.load(beats);
+      $display("%0d entries loaded in %0d cycles", beats.size(), env.now - started);
+      check_value("loader beats written", env.tables.beats_written, beats.size());
+      env.expect_read(REG_LOADER_STATUS, {16'(beats.size()), 16'd0}, "after the full load");
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD), 32'd0, "after the full load");
+
+      // Outside the build: a road past the last, layers 6 and 7, set 7, rows 12 to 15
+      target.push_back(TARGET_PATTERN);
+      address.push_back(patterns);
+      target.push_back(TARGET_PATTERN);
+      address.push_back(patterns + $urandom % 1024);
+      target.push_back(TARGET_MAP);
+      address.push_back((6 << 12) | ($urandom % MODULES));
+      target.push_back(TARGET_HOT);
+      address.push_back((7 << 12) | ($urandom % HOT_WORDS));
+      target.push_back(TARGET_CONST);
+      address.push_back((7 << 6) | (($urandom % FIT_ROWS) << 2) | ($urandom % FIT_GROUPS));
+      target.push_back(TARGET_CONST);
+      address.push_back(((($urandom % FIT_SETS) << 6) | ((FIT_ROWS + $urandom % 4) << 2)));
+
+      foreach (target[i]) order.push_back(i);
+      order.shuffle();
+      started = env.now;
+      foreach (order[n]) begin
+        readback_entry(target[order[n]], address[order[n]]);
+        if (n % 4096 == 4095) $display("%0d: %0d entries read back", env.now, n + 1);
+      end
+      $display("%0d entries read back in %0d cycles", order.size(), env.now - started);
+      check_value("entries read back", entries_read, order.size());
+    endtask
+
   endclass
 
 endpackage
