@@ -720,7 +720,7 @@ package eam_tb_tests_pkg;
           end
         end
         // A duplicated header directly followed by the count beat
-        if (errors && i == 1) begin
+        if (errors && i == 1 && ev.layer[5] != null) begin
           ev.layer[5].stubs.delete();
           ev.layer[5].dup_header = 1;
           ev.error[5] = ERR_DUP_HEADER;
@@ -1812,7 +1812,7 @@ package eam_tb_tests_pkg;
           int cycles = int'(pass.end_out - pass.first_in + 1);
           if (index % 2 == 0) flood_cycles.push_back(cycles);
           else good_cycles.push_back(cycles);
-          $display("dup %s event %0d: %0d tracks in over cycles %0d to %0d, %0d out, end at %0d, %0d cycles in the unit, ready low %0d",
+          $display("dup %0s event %0d: %0d tracks in over cycles %0d to %0d, %0d out, end at %0d, %0d cycles in the unit, ready low %0d",
                    index % 2 == 0 ? "flood" : "capped", ev.serial, pass.tracks_in,
                    pass.first_in - ev.t_open, pass.last_in - ev.t_open, pass.tracks_out,
                    pass.end_out - ev.t_open, cycles, pass.ready_low);
@@ -1882,7 +1882,7 @@ package eam_tb_tests_pkg;
       env.axil_write(REG_MAJORITY, 32'd6);
       env.set_run(1);
       env.loose_stages = 1;
-      $display("the forced ready %s comb's own port", road_stall::force_reaches_comb ?
+      $display("the forced ready %0s comb's own port", road_stall::force_reaches_comb ?
                "reaches" : "does not reach");
 
       first = env.model.serial;
