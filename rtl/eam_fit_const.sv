@@ -16,7 +16,6 @@ module eam_fit_const
   localparam int GROUP_LSB = 0;
   localparam int ROW_LSB = GROUP_LSB + GROUP_W;
   localparam int SET_LSB = ROW_LSB + ROW_W;
-  localparam int USED_ADDR_W = SET_LSB + SET_W;
   localparam int OFFSET_GROUP = FIT_GROUPS - 1;
 
   typedef struct packed {
@@ -44,14 +43,12 @@ module eam_fit_const
   assign write_addr.set = i_table_write.addr[SET_LSB+:SET_W];
   assign write_addr.row = i_table_write.addr[ROW_LSB+:ROW_W];
   assign write_addr.group = i_table_write.addr[GROUP_LSB+:GROUP_W];
-  assign write_addr.valid = i_table_write.addr[LOADER_ADDR_W-1:USED_ADDR_W] == '0
-      && 32'(write_addr.set) < FIT_SETS && 32'(write_addr.row) < FIT_ROWS;
+  assign write_addr.valid = 32'(write_addr.set) < FIT_SETS && 32'(write_addr.row) < FIT_ROWS;
 
   assign read_addr.set = i_table_read.addr[SET_LSB+:SET_W];
   assign read_addr.row = i_table_read.addr[ROW_LSB+:ROW_W];
   assign read_addr.group = i_table_read.addr[GROUP_LSB+:GROUP_W];
-  assign read_addr.valid = i_table_read.addr[LOADER_ADDR_W-1:USED_ADDR_W] == '0
-      && 32'(read_addr.set) < FIT_SETS && 32'(read_addr.row) < FIT_ROWS;
+  assign read_addr.valid = 32'(read_addr.set) < FIT_SETS && 32'(read_addr.row) < FIT_ROWS;
 
   assign write_hit = i_table_write.valid && i_table_write.target == TGT_FIT_CONST
       && write_addr.valid;

@@ -274,20 +274,38 @@ module tb_eam_fit;
 
   task automatic write_out_of_range();
     logic [LOADER_DATA_W-1:0] ones = '1;
-    // set 7, rows 12 to 15, an address bit above the set field, another target
+    // set 7, rows 12 to 15, another target
     for (int group = 0; group < FIT_GROUPS; group++) begin
       write_word(const_addr(FIT_SETS, 0, group), ones, TGT_FIT_CONST);
       for (int row = FIT_ROWS; row < 16; row++) begin
         write_word(const_addr(0, row, group), ones, TGT_FIT_CONST);
       end
-      write_word(const_addr(1, 2, group) | LOADER_ADDR_W'(1 << 9), ones, TGT_FIT_CONST);
       write_word(const_addr(2, 3, group), ones, TGT_PATTERN);
     end
     end_writes();
     check_read(const_addr(FIT_SETS, 0, 0), TGT_FIT_CONST, 1'b1, '0);
     check_read(const_addr(0, FIT_ROWS, 3), TGT_FIT_CONST, 1'b1, '0);
-    check_read(const_addr(1, 2, 1) | LOADER_ADDR_W'(1 << 20), TGT_FIT_CONST, 1'b1, '0);
     check_read(const_addr(1, 2, 1), TGT_MODULE_MAP, 1'b0, '0);
+  endtask
+
+  // Address bits above the set field are ignored on writes and reads alike
+  task automatic write_stray_address_bits();
+    logic [LOADER_DATA_W-1:0] ones = '1;
+    for (int group = 0; group < FIT_GROUPS; group++) begin
+      write_word(const_addr(1, 2, group) | LOADER_ADDR_W'(1 << (9 + group)), ones,
+                 TGT_FIT_CONST);
+    end
+    end_writes();
+    check_read(const_addr(1, 2, 1) | LOADER_ADDR_W'(1 << 20), TGT_FIT_CONST, 1'b1,
+               LOADER_DATA_W'({(FIT_GROUP_COEFS * COEF_W) {1'b1}}));
+    check_read(const_addr(1, 2, 3) | LOADER_ADDR_W'(1 << 23), TGT_FIT_CONST, 1'b1,
+               LOADER_DATA_W'({OFFSET_W{1'b1}}));
+
+    // restore
+    for (int group = 0; group < FIT_GROUPS; group++) begin
+      write_word(const_addr(1, 2, group), group_data(1, 2, group), TGT_FIT_CONST);
+    end
+    end_writes();
   endtask
 
   // A read and a write of one word in the same cycle return the old word.
@@ -451,6 +469,7 @@ module tb_eam_fit;
       load_tables(round);
       if (round == 0) begin
         write_out_of_range();
+        write_stray_address_bits();
         check_read_during_write();
       end
       check_table();
