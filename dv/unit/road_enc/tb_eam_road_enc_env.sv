@@ -21,7 +21,8 @@ module tb_eam_road_enc_env
   typedef enum int {
     ABORT_NONE,
     ABORT_BEFORE,
-    ABORT_DURING
+    ABORT_DURING,
+    ABORT_AFTER    // due after the last road was issued
   } abort_mode_e;
 
   class expected_event;
@@ -110,9 +111,10 @@ module tb_eam_road_enc_env
   // READY AND MONITORS
   // ==========================================================================
   int ready_percent = 100;
+  bit hold_ready = 1'b0;
 
   always @(posedge i_clk) begin
-    road_ready <= $urandom_range(99) < ready_percent;
+    road_ready <= !hold_ready && $urandom_range(99) < ready_percent;
   end
 
   road_beat_t beats[$];  // beats of the event on the output
@@ -121,6 +123,7 @@ module tb_eam_road_enc_env
   int done_first[$];
   int done_last[$];
   stage_report_t reports[$];
+  int report_cycles[$];
   int release_cycles[$];
   road_beat_t held_beat;
   logic held;
@@ -152,18 +155,24 @@ module tb_eam_road_enc_env
       end
 
       // Report, release, strobes and high-water mark
-      check(release_pulse == report.valid, "release and report differ");
+      if (release_pulse) begin
+        release_cycles.push_back(cycle);
+      end
       check(
           event_strobe == (EV_STROBES'(report.valid && report.status[ST_ROAD_CAP]) << EV_ROAD_CAP),
           "event strobe differs from the report");
-      if (report_seen) begin
-        check(hwm_roads == 16'(report_count), "road high-water mark differs from the last count");
+      // Reports can come in back-to-back cycles, so the mark is checked in every cycle
+      if (report.valid || report_seen) begin
+        check(hwm_roads == 16'(report.valid ? report.count : report_count),
+              "road high-water mark differs from the last count");
       end
-      report_seen  <= report.valid;
-      report_count <= report.count;
+      if (report.valid) begin
+        report_seen  <= 1'b1;
+        report_count <= report.count;
+      end
       if (report.valid) begin
         reports.push_back(report);
-        release_cycles.push_back(cycle);
+        report_cycles.push_back(cycle);
       end
     end
   end
@@ -176,7 +185,8 @@ module tb_eam_road_enc_env
 
   function automatic void compare_event(input expected_event exp, input road_beat_t got_beats[$],
                                         input int first_cycle, input int last_cycle,
-                                        input stage_report_t got_report, input int release_cycle);
+                                        input stage_report_t got_report, input int report_cycle,
+                                        input int release_cycle);
     int got_ids[$];
     logic [LAYERS-1:0] got_matched[$];
     int emit = exp.ids.size();
@@ -201,7 +211,7 @@ module tb_eam_road_enc_env
     end
 
     // Roads against the model: all of them, or a prefix when the encoder was aborted
-    if (exp.abort_mode == ABORT_NONE || !deadline) begin
+    if (exp.abort_mode == ABORT_NONE || exp.abort_mode == ABORT_AFTER || !deadline) begin
       check(exp.abort_mode != ABORT_BEFORE, $sformatf(
             "%s: pre-aborted event without deadline", exp.label));
       check(got_ids.size() == emit, $sformatf(
@@ -251,6 +261,16 @@ module tb_eam_road_enc_env
           ));
     check(!deadline || exp.abort_mode != ABORT_NONE, $sformatf(
           "%s: deadline without abort", exp.label));
+    check(!deadline || exp.abort_mode != ABORT_AFTER, $sformatf(
+          "%s: deadline after the last road was issued", exp.label));
+
+    // Order: release, then the last beat, then the report
+    check(
+        report_cycle > last_cycle, $sformatf(
+        "%s: report in cycle %0d, last beat taken in cycle %0d", exp.label, report_cycle, last_cycle
+        ));
+    check(release_cycle <= report_cycle && release_cycle >= exp.start_cycle, $sformatf(
+          "%s: release in cycle %0d, report in cycle %0d", exp.label, release_cycle, report_cycle));
     check(other_status == '0 && got_report.invalid == '0, $sformatf(
           "%s: stray report bits", exp.label));
 
@@ -274,13 +294,14 @@ module tb_eam_road_enc_env
         check(1'b0, "output for an event that was never presented");
       end else begin
         compare_event(expected[0], done_beats[0], done_first[0], done_last[0], reports[0],
-                      release_cycles[0]);
+                      report_cycles[0], release_cycles[0]);
         void'(expected.pop_front());
       end
       void'(done_beats.pop_front());
       void'(done_first.pop_front());
       void'(done_last.pop_front());
       void'(reports.pop_front());
+      void'(report_cycles.pop_front());
       void'(release_cycles.pop_front());
     end
   end
@@ -361,7 +382,7 @@ module tb_eam_road_enc_env
     expected_event exp;
     int slot = next_slot % SLOTS;
     int waited = 0;
-    bit measure = ready == 100 && abort_mode == ABORT_NONE;
+    bit measure = ready == 100 && abort_mode == ABORT_NONE && !hold_ready;
     new_masks();
     exp = model(label, abort_mode, abort_delay, 1'b0);
     exp.measure = measure && exp.flags_set >= ROAD_CAP;
@@ -404,6 +425,47 @@ module tb_eam_road_enc_env
     repeat ($urandom_range(3)) @(posedge i_clk);
   endtask
 
+  // Holds the output from the release on and lets the deadline fall due while the last beats
+  // wait. The abort stays up until the report, as the event manager holds it, and the next
+  // event is presented behind this one at once.
+  task automatic run_held_end(input string label, input int hold_cycles);
+    expected_event exp;
+    int slot = next_slot % SLOTS;
+    while (hold_ready) @(posedge i_clk);
+    new_masks();
+    exp = model(label, ABORT_AFTER, 0, 1'b0);
+    exp.slot = slot;
+    next_slot++;
+    if (ready_percent != 100) begin
+      wait_idle();
+      ready_percent <= 100;
+    end
+    @(posedge i_clk);
+    flags <= next_flags;
+    masks <= next_masks;
+    flag_full <= 1'b1;
+    flag_slot <= SLOT_W'(slot);
+    exp.start_cycle = cycle + 1;
+    expected.push_back(exp);
+    presented++;
+    do @(posedge i_clk); while (!release_pulse);
+    hold_ready = 1'b1;
+    flag_full <= 1'b0;
+    fork
+      begin
+        repeat (4) @(posedge i_clk);
+        abort[slot] <= 1'b1;
+        repeat (hold_cycles) @(posedge i_clk);
+        hold_ready = 1'b0;
+        for (int guard = 0; guard < 2000; guard++) begin
+          @(posedge i_clk);
+          if (report.valid && report.slot == SLOT_W'(slot)) break;
+        end
+        abort[slot] <= 1'b0;
+      end
+    join_none
+  endtask
+
   task automatic wait_idle();
     int guard = 0;
     while ((expected.size() != 0 || road_valid) && guard < 20000) begin
@@ -423,6 +485,7 @@ module tb_eam_road_enc_env
     done_first.delete();
     done_last.delete();
     reports.delete();
+    report_cycles.delete();
     release_cycles.delete();
     beats.delete();
     beat_cycles.delete();
@@ -500,6 +563,18 @@ module tb_eam_road_enc_env
     next_flags = '0;
     run_event("empty after aborts", 100);
 
+    // Deadline while the end of an event waits at the output, another event behind it
+    next_flags = '1;
+    run_held_end("flood, deadline while the end waits", 40);
+    flags_density(100);
+    run_event("behind a waiting end", 100);
+    flags_count(3, 0, PATTERNS);
+    run_held_end("three roads, deadline while the end waits", 40);
+    next_flags = '0;
+    run_held_end("empty, deadline while the end waits", 40);
+    flags_density(30);
+    run_event("behind a waiting empty event", 100);
+
     // Reset in the middle of an event, then an event in the first cycle after it
     wait_idle();
     next_flags = '1;
@@ -532,8 +607,15 @@ module tb_eam_road_enc_env
     run_event("flood after reset", 100);
 
     wait_idle();
+    repeat (4) @(posedge i_clk);
     check(events_checked == presented, $sformatf(
           "%0d events checked of %0d", events_checked, presented));
+    check(reports.size() == 0 && done_beats.size() == 0 && release_cycles.size() == 0, $sformatf(
+          "%0d reports, %0d closed events and %0d releases left over",
+          reports.size(),
+          done_beats.size(),
+          release_cycles.size()
+          ));
     $display("[%s] %0d events checked, %0d checks, %0d errors", NAME, events_checked, checks,
              errors);
     o_done = 1'b1;
