@@ -187,8 +187,12 @@ road_enc reads the flags while ``i_flag_full`` is high and emits road beats of
 up to two roads, in ascending road ID (``bank * PATTERNS_PER_BANK + index``),
 with valid and ready. The beat with ``last`` set closes the event, also when
 there is no road. The matched-layer mask of each road comes from the banks'
-mask read port one cycle after the address. At the end road_enc reports the
-road count and its caps, and releases the flag buffer.
+mask read port one cycle after the address. road_enc releases the flag buffer
+with the last mask read, so the next event can start while the last beats wait
+in the output queue. It reports the road count and its caps in the cycle after
+the last beat of the event is taken. A deadline that falls due after the last
+road was issued cuts nothing, so the queued beats still leave and the deadline
+bit stays clear.
 
 Combinations
 ------------

@@ -50,6 +50,13 @@ module eam_road_enc
     logic [SLOT_W-1:0] slot;
   } beat_tag_t;
 
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic capped;
+    logic deadline;
+    logic [ROAD_COUNT_W-1:0] roads;
+  } event_end_t;
+
   // ==========================================================================
   // COUNT TREES
   // ==========================================================================
@@ -100,10 +107,6 @@ module eam_road_enc
   logic [BEAT_W-1:0] beat_nxt;
   logic [ROAD_COUNT_W-1:0] roads_r;
   logic [ROAD_COUNT_W-1:0] roads_nxt;
-  logic capped_r;
-  logic capped_nxt;
-  logic deadline_r;
-  logic deadline_nxt;
 
   logic [ROAD_COUNT_W-1:0] total;
   logic [ROAD_COUNT_W-1:0] emit_count;
@@ -113,7 +116,8 @@ module eam_road_enc
   logic [ROADS_PER_CYCLE-1:0][RANK_W-1:0] issue_rank;
   beat_tag_t issue_tag;
   logic [ROADS_PER_CYCLE-1:0] issue_roads;
-  logic report_due;
+  logic [ROAD_COUNT_W-1:0] issue_count;
+  event_end_t issue_end;
 
   assign total = bank_sums_r[BANKS-1];
   assign emit_count = total > ROAD_COUNT_W'(ROAD_CAP) ? ROAD_COUNT_W'(ROAD_CAP) : total;
@@ -137,16 +141,23 @@ module eam_road_enc
     issue_tag.last  = aborted || ROAD_COUNT_W'(issue_rank[ROADS_PER_CYCLE-1]) + 1'b1 >= emit_count;
   end
 
+  // Report fields of the event, taken with its last beat
+  assign issue_count = roads_r + ROAD_COUNT_W'($countones(issue_roads));
+  always_comb begin
+    issue_end.slot = slot_r;
+    issue_end.capped = total > ROAD_COUNT_W'(ROAD_CAP);
+    issue_end.deadline = aborted;
+    issue_end.roads = issue_count;
+  end
+
   assign issue = state_r == ENC_ISSUE && fifo_credit;
 
   always_comb begin
     state_nxt = state_r;
-    wait_nxt = wait_r;
-    slot_nxt = slot_r;
-    beat_nxt = beat_r;
+    wait_nxt  = wait_r;
+    slot_nxt  = slot_r;
+    beat_nxt  = beat_r;
     roads_nxt = roads_r;
-    capped_nxt = capped_r;
-    deadline_nxt = deadline_r;
     unique case (state_r)
       ENC_IDLE: begin
         if (i_flag_full) begin
@@ -166,11 +177,9 @@ module eam_road_enc
       ENC_ISSUE: begin
         if (issue) begin
           beat_nxt  = beat_r + 1'b1;
-          roads_nxt = roads_r + ROAD_COUNT_W'($countones(issue_roads));
+          roads_nxt = issue_count;
           if (issue_tag.last) begin
             state_nxt = ENC_DRAIN;
-            capped_nxt = total > ROAD_COUNT_W'(ROAD_CAP);
-            deadline_nxt = aborted;
           end
         end
       end
@@ -186,20 +195,16 @@ module eam_road_enc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ENC_IDLE;
-      wait_r <= '0;
-      slot_r <= '0;
-      beat_r <= '0;
+      wait_r  <= '0;
+      slot_r  <= '0;
+      beat_r  <= '0;
       roads_r <= '0;
-      capped_r <= 1'b0;
-      deadline_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      wait_r <= wait_nxt;
-      slot_r <= slot_nxt;
-      beat_r <= beat_nxt;
+      wait_r  <= wait_nxt;
+      slot_r  <= slot_nxt;
+      beat_r  <= beat_nxt;
       roads_r <= roads_nxt;
-      capped_r <= capped_nxt;
-      deadline_r <= deadline_nxt;
     end
   end
 
@@ -312,15 +317,59 @@ module eam_road_enc
   assign o_road_valid = fill_r != '0;
 
   // ==========================================================================
-  // REPORT AND RELEASE
+  // EVENT ENDS
   // ==========================================================================
+  // One entry for each event whose last beat is issued and not yet taken. Every such event
+  // holds a FIFO credit, so the queue is as deep as the FIFO.
+  event_end_t [FIFO_DEPTH-1:0] end_queue_r;
+  logic [FIFO_W-1:0] end_write_ptr_r;
+  logic [FIFO_W-1:0] end_read_ptr_r;
+  event_end_t end_head;
+  logic end_push;
+  logic end_pop;
+
+  assign end_push = issue && issue_tag.last;
+  assign end_pop  = pop && o_road.last;
+  assign end_head = end_queue_r[end_read_ptr_r];
+
+  always_ff @(posedge i_clk) begin
+    if (end_push) begin
+      end_queue_r[end_write_ptr_r] <= issue_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_write_ptr_r <= '0;
+      end_read_ptr_r  <= '0;
+    end else begin
+      end_write_ptr_r <= end_write_ptr_r + FIFO_W'(end_push);
+      end_read_ptr_r  <= end_read_ptr_r + FIFO_W'(end_pop);
+    end
+  end
+
+  // ==========================================================================
+  // RELEASE AND REPORT
+  // ==========================================================================
+  logic release_due;
+  logic release_r;
   stage_report_t report_r;
   logic [EV_STROBES-1:0] event_strobe_r;
   logic [15:0] hwm_roads_r;
 
   // The release goes with the last mask read, after the last flag read
-  assign report_due = tag_r[LANE_LATENCY-2].valid && tag_r[LANE_LATENCY-2].last;
+  assign release_due = tag_r[LANE_LATENCY-2].valid && tag_r[LANE_LATENCY-2].last;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= 1'b0;
+    end else begin
+      release_r <= release_due;
+    end
+  end
+
+  // The report follows the handshake of the last beat. A deadline that falls due after the
+  // last issue cuts nothing, so the beats still queued leave and the deadline bit stays clear.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       report_r <= '0;
@@ -329,19 +378,19 @@ module eam_road_enc
     end else begin
       report_r <= '0;
       event_strobe_r <= '0;
-      if (report_due) begin
+      if (end_pop) begin
         report_r.valid <= 1'b1;
-        report_r.slot <= slot_r;
-        report_r.status[ST_ROAD_CAP] <= capped_r;
-        report_r.status[ST_ENC_DEADLINE] <= deadline_r;
-        report_r.count <= COMB_COUNT_W'(roads_r);
-        event_strobe_r[EV_ROAD_CAP] <= capped_r;
-        hwm_roads_r <= 16'(roads_r);
+        report_r.slot <= end_head.slot;
+        report_r.status[ST_ROAD_CAP] <= end_head.capped;
+        report_r.status[ST_ENC_DEADLINE] <= end_head.deadline;
+        report_r.count <= COMB_COUNT_W'(end_head.roads);
+        event_strobe_r[EV_ROAD_CAP] <= end_head.capped;
+        hwm_roads_r <= 16'(end_head.roads);
       end
     end
   end
 
-  assign o_release = report_r.valid;
+  assign o_release = release_r;
   assign o_report = report_r;
   assign o_event_strobe = event_strobe_r;
   assign o_hwm_roads = hwm_roads_r;
@@ -416,21 +465,51 @@ module eam_road_enc
   a_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_beat.valid != 2'b10);
 
-  // Roads emitted and the cap flag match the flags of the event
-  a_report_count :
+  // Roads issued and the cap flag match the flags of the event
+  a_end_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report_r.valid && !report_r.status[ST_ENC_DEADLINE] |-> 32'(report_r.count) == (
+      end_push && !aborted |-> 32'(issue_end.roads) == (
           $countones(
       all_flags
   ) > ROAD_CAP ? ROAD_CAP : $countones(
       all_flags
   )));
 
-  a_report_cap :
+  a_end_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report_r.valid |-> report_r.status[ST_ROAD_CAP] == ($countones(
+      end_push |-> issue_end.capped == ($countones(
       all_flags
   ) > ROAD_CAP));
+
+  // Event ends: never more queued than last beats reserved, and the head matches the last beat
+  logic [FIFO_W:0] ends_queued_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ends_queued_r <= '0;
+    end else begin
+      ends_queued_r <= ends_queued_r + (FIFO_W + 1)'(end_push) - (FIFO_W + 1)'(end_pop);
+    end
+  end
+
+  a_end_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ends_queued_r <= reserved_r && (!end_push || ends_queued_r < (FIFO_W + 1)'(FIFO_DEPTH)));
+
+  a_end_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_road_valid && o_road.last |-> ends_queued_r != '0 && end_head.slot == o_road.slot);
+
+  // The report comes in the cycle after the last beat of its event is taken, never before
+  a_report_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_r.valid |-> $past(
+      end_pop
+  ) && report_r.slot == $past(
+      o_road.slot
+  ));
+
+  a_last_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pop |=> report_r.valid);
 
   a_rank_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
