@@ -9,4 +9,6 @@ eam_tb_env_pkg.sv
 eam_tb_tests_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
+eam_tb_road_enc_check.sv
+eam_tb_road_enc_bind.sv
 tb_eam_top.sv
