@@ -165,6 +165,24 @@ module eam_tb_road_enc_check
     end
   end
 
+  // Each road is the set flag of the next rank, so no flag is skipped or sent twice
+  function automatic int unsigned rank_of(input logic [PATTERNS-1:0] flags,
+                                          input logic [ID_W-1:0] id);
+    return $countones(flags & ((PATTERNS'(1) << id) - PATTERNS'(1)));
+  endfunction
+
+  for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_rank
+    a_road_rank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pop && i_road.valid[lane] |-> rank_of(
+        flags_r[read_r], road_id[lane]
+    ) == 32'(taken_r) + lane)
+    else begin
+      stream_sink::assertion_failures++;
+      $error("road_enc: road %0d on lane %0d after %0d roads has another rank", road_id[lane],
+             lane, taken_r);
+    end
+  end
+
   a_roads_ascending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pop |-> (!(i_road.valid[0] && seen_r) || road_id[0] > last_id_r)
