@@ -3,7 +3,8 @@ module eam_road_enc
   import eam_pkg::*;
 #(
     parameter int BANKS = 16,
-    parameter int PATTERNS_PER_BANK = 1024
+    parameter int PATTERNS_PER_BANK = 1024,
+    parameter int CAP = ROAD_CAP  // roads reported per event, a power of two of at least 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +28,7 @@ module eam_road_enc
   localparam int GROUPS = PATTERNS_PER_BANK / GROUP_FLAGS;
   localparam int BANK_W = $clog2(BANKS);
   localparam int INDEX_W = $clog2(PATTERNS_PER_BANK);
-  localparam int RANK_W = $clog2(ROAD_CAP);
+  localparam int RANK_W = $clog2(CAP);
   localparam int BEAT_W = RANK_W - 1;
   localparam int BANK_TOTAL_W = $clog2(PATTERNS_PER_BANK + 1);
   localparam int TOTAL_W = $clog2(PATTERNS + 1);
@@ -120,7 +121,7 @@ module eam_road_enc
   event_end_t issue_end;
 
   assign total = bank_sums_r[BANKS-1];
-  assign emit_count = total > ROAD_COUNT_W'(ROAD_CAP) ? ROAD_COUNT_W'(ROAD_CAP) : total;
+  assign emit_count = total > ROAD_COUNT_W'(CAP) ? ROAD_COUNT_W'(CAP) : total;
   assign aborted = i_abort[slot_r];
 
   always_comb begin
@@ -145,7 +146,7 @@ module eam_road_enc
   assign issue_count = roads_r + ROAD_COUNT_W'($countones(issue_roads));
   always_comb begin
     issue_end.slot = slot_r;
-    issue_end.capped = total > ROAD_COUNT_W'(ROAD_CAP);
+    issue_end.capped = total > ROAD_COUNT_W'(CAP);
     issue_end.deadline = aborted;
     issue_end.roads = issue_count;
   end
@@ -219,7 +220,8 @@ module eam_road_enc
   for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_lane
     eam_road_enc_lane #(
         .BANKS(BANKS),
-        .PATTERNS_PER_BANK(PATTERNS_PER_BANK)
+        .PATTERNS_PER_BANK(PATTERNS_PER_BANK),
+        .CAP(CAP)
     ) u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -399,7 +401,8 @@ module eam_road_enc
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  if (COUNT_LATENCY - 2 > 3 || LANE_LATENCY < 2 || ROAD_ID_W < BANK_W + INDEX_W)
+  if (COUNT_LATENCY - 2 > 3 || LANE_LATENCY < 2 || ROAD_ID_W < BANK_W + INDEX_W || CAP < 4
+      || CAP > ROAD_CAP || (1 << RANK_W) != CAP)
   begin : g_param_check
     $error("eam_road_enc: pipeline constants out of range");
   end
@@ -471,7 +474,7 @@ module eam_road_enc
       end_push && !aborted |-> 32'(issue_end.roads) == (
           $countones(
       all_flags
-  ) > ROAD_CAP ? ROAD_CAP : $countones(
+  ) > CAP ? CAP : $countones(
       all_flags
   )));
 
@@ -479,7 +482,7 @@ module eam_road_enc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_push |-> issue_end.capped == ($countones(
       all_flags
-  ) > ROAD_CAP));
+  ) > CAP));
 
   // Event ends: never more queued than last beats reserved, and the head matches the last beat
   logic [FIFO_W:0] ends_queued_r;

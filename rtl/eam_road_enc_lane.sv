@@ -4,9 +4,10 @@ module eam_road_enc_lane
 #(
     parameter  int BANKS             = 16,
     parameter  int PATTERNS_PER_BANK = 1024,
+    parameter  int CAP               = ROAD_CAP,
     localparam int GROUP_FLAGS       = 16,
     localparam int GROUPS            = PATTERNS_PER_BANK / GROUP_FLAGS,
-    localparam int RANK_W            = $clog2(ROAD_CAP),
+    localparam int RANK_W            = $clog2(CAP),
     localparam int BANK_W            = $clog2(BANKS),
     localparam int INDEX_W           = $clog2(PATTERNS_PER_BANK)
 ) (
@@ -83,9 +84,9 @@ module eam_road_enc_lane
     for (int group = 0; group < GROUPS; group++) begin
       group_below[group] = ROAD_COUNT_W'(bank_rank_r) < group_sums[group];
       if (group == 0) begin
-        group_offset[group] = bank_rank_r[BIT_W-1:0];
+        group_offset[group] = BIT_W'(bank_rank_r);
       end else begin
-        group_offset[group] = bank_rank_r[BIT_W-1:0] - group_sums[group-1][BIT_W-1:0];
+        group_offset[group] = BIT_W'(bank_rank_r) - group_sums[group-1][BIT_W-1:0];
       end
     end
   end
