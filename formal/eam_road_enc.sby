@@ -1,5 +1,6 @@
-# The proof is bounded at 28 cycles from reset, which covers two back-to-back events of up to
-# eight roads each, the second one behind the first in the output FIFO.
+# The proof is bounded at 26 cycles from reset, which covers two back-to-back events, the second
+# one behind the first in the output FIFO. The instance has 2 banks of 32 patterns with 8 of the
+# 64 flags free and a cap of 4 roads, so events below, at and past the cap are all reached.
 [tasks]
 proof
 cover
@@ -7,7 +8,7 @@ cover
 [options]
 proof: mode bmc
 cover: mode cover
-depth 28
+depth 26
 timeout 600
 
 [engines]

@@ -1,23 +1,25 @@
-// Formal harness of the road encoder: one chosen event leaves every set flag once, in order.
+// Formal harness of the road encoder: a chosen event leaves its first set flags once, in order.
 module eam_road_enc_formal
   import eam_pkg::*;
 #(
     parameter int BANKS = 2,
     parameter int PATTERNS_PER_BANK = 32,
+    parameter int CAP = 4,
     parameter logic [63:0] FLAG_MASK = 64'h1008_2004_4002_8001  // two free flags a group
 ) (
     input logic                                                 i_clk,
     input logic                                                 i_rst_n,
     input logic                                                 i_start,
     input logic [ BANKS-1:0][PATTERNS_PER_BANK-1:0]             i_flags,
+    input logic [ BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] i_masks,
     input logic [SLOT_W-1:0]                                    i_flag_slot,
-    input logic [ BANKS-1:0][  ROADS_PER_CYCLE-1:0][LAYERS-1:0] i_mask,
     input logic [ SLOTS-1:0]                                    i_abort,
     input logic                                                 i_road_ready,
     input logic                                                 i_track
 );
 
   localparam int PATTERNS = BANKS * PATTERNS_PER_BANK;
+  localparam int INDEX_W = $clog2(PATTERNS_PER_BANK);
   localparam int ID_W = $clog2(PATTERNS);
   localparam int COUNT_W = $clog2(PATTERNS + 1);
   localparam int EVENTS_W = 4;  // events started and not yet out, at most nine
@@ -40,10 +42,19 @@ module eam_road_enc_formal
   // ==========================================================================
   // FLAG BUFFER
   // ==========================================================================
-  // New flags load with the rising full level and hold until the release, as in the bank
+  // Flags and masks load with the rising full level and hold until the release, as in the bank.
+  // Only the flags in FLAG_MASK are free, because with all 64 free the solver stalls. The free
+  // ones sit at both ends and inside of every group.
+  logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_in;
+
+  assign flags_in = i_flags & PATTERNS'(FLAG_MASK);
+
   logic full_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_r;
+  logic [BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] masks_r;
   logic [SLOT_W-1:0] flag_slot_r;
+  logic [ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
+  logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data_r;
   logic release_pulse;
   logic start;
 
@@ -59,16 +70,16 @@ module eam_road_enc_formal
     end
   end
 
-  // Only the flags in FLAG_MASK are free, because with all 64 free the solver stalls at the
-  // first road. The free ones sit at both ends and inside of every group.
-  logic [PATTERNS-1:0] flags_in;
-
-  assign flags_in = i_flags & PATTERNS'(FLAG_MASK);
-
   always_ff @(posedge i_clk) begin
     if (!full_r) begin
       flags_r <= flags_in;
+      masks_r <= i_masks;
       flag_slot_r <= i_flag_slot;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      for (int lane = 0; lane < ROADS_PER_CYCLE; lane++) begin
+        mask_data_r[bank][lane] <= masks_r[bank][mask_addr[lane]];
+      end
     end
   end
 
@@ -81,7 +92,8 @@ module eam_road_enc_formal
 
   eam_road_enc #(
       .BANKS(BANKS),
-      .PATTERNS_PER_BANK(PATTERNS_PER_BANK)
+      .PATTERNS_PER_BANK(PATTERNS_PER_BANK),
+      .CAP(CAP)
   ) u_road_enc (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -89,8 +101,8 @@ module eam_road_enc_formal
       .i_flag_full   (full_r),
       .i_flag_slot   (flag_slot_r),
       .o_release     (release_pulse),
-      .o_mask_addr   (),
-      .i_mask        (i_mask),
+      .o_mask_addr   (mask_addr),
+      .i_mask        (mask_data_r),
       .i_abort       (i_abort),
       .o_road        (road),
       .o_road_valid  (road_valid),
@@ -105,34 +117,46 @@ module eam_road_enc_formal
   // ==========================================================================
   logic pop;
   logic last_pop;
+  logic last_pop_r;
   logic [EVENTS_W-1:0] events_r;  // started, last beat not yet taken
-  logic [EVENTS_W-1:0] events_nxt;
   logic tracking_r;
   logic in_encoder_r;  // tracked event holds the flag buffer
-  logic reported_r;
-  logic deadline_r;
   logic [EVENTS_W-1:0] ahead_r;  // earlier events still to leave
+  logic [EVENTS_W-1:0] later_r;  // events started after the tracked one
   logic [PATTERNS-1:0] track_flags_r;
+  logic [PATTERNS-1:0][LAYERS-1:0] track_masks_r;
+  logic [PATTERNS-1:0][COUNT_W-1:0] rank_r;  // set flags of the tracked event below each ID
+  logic [PATTERNS-1:0][COUNT_W-1:0] flag_ranks;
   logic [SLOT_W-1:0] track_slot_r;
   logic [COUNT_W-1:0] taken_r;
-  logic [COMB_COUNT_W-1:0] reported_count_r;
   logic seen_r;  // a road of the tracked event has been taken
   logic behind_r;  // tracked event started behind another one
   logic [ID_W-1:0] last_id_r;
+  logic done_r;  // the last beat of the tracked event was taken in the cycle before
+  logic [COUNT_W-1:0] done_taken_r;
 
   logic [COUNT_W-1:0] flag_count;
   logic [COUNT_W-1:0] expected_count;
   logic ours;
   logic [ROADS_PER_CYCLE-1:0][ID_W-1:0] road_id;
   logic [COUNT_W-1:0] beat_roads;
+  logic [COUNT_W-1:0] taken_total;
 
   assign pop = road_valid && i_road_ready;
   assign last_pop = pop && road.last;
-  assign events_nxt = events_r + EVENTS_W'(start) - EVENTS_W'(last_pop);
-  assign flag_count = COUNT_W'($countones(track_flags_r));
-  assign expected_count = 32'(flag_count) > ROAD_CAP ? COUNT_W'(ROAD_CAP) : flag_count;
+  assign flag_count = rank_r[PATTERNS-1] + COUNT_W'(track_flags_r[PATTERNS-1]);
+
+  always_comb begin
+    automatic logic [COUNT_W-1:0] below = '0;
+    for (int id = 0; id < PATTERNS; id++) begin
+      flag_ranks[id] = below;
+      below += COUNT_W'(flags_in[id/PATTERNS_PER_BANK][id%PATTERNS_PER_BANK]);
+    end
+  end
+  assign expected_count = 32'(flag_count) > CAP ? COUNT_W'(CAP) : flag_count;
   assign ours = tracking_r && ahead_r == '0 && pop;
   assign beat_roads = COUNT_W'($countones(road.valid));
+  assign taken_total = taken_r + beat_roads;
 
   always_comb begin
     for (int lane = 0; lane < ROADS_PER_CYCLE; lane++) begin
@@ -143,37 +167,43 @@ module eam_road_enc_formal
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       events_r <= '0;
+      last_pop_r <= 1'b0;
       tracking_r <= 1'b0;
       in_encoder_r <= 1'b0;
-      reported_r <= 1'b0;
-      deadline_r <= 1'b0;
       ahead_r <= '0;
+      later_r <= '0;
       taken_r <= '0;
-      reported_count_r <= '0;
       seen_r <= 1'b0;
       behind_r <= 1'b0;
       last_id_r <= '0;
+      done_r <= 1'b0;
+      done_taken_r <= '0;
     end else begin
-      events_r <= events_nxt;
+      events_r <= events_r + EVENTS_W'(start) - EVENTS_W'(last_pop);
+      last_pop_r <= last_pop;
+      done_r <= 1'b0;
 
       // Choose an event as it starts, if none is tracked
       if (start && i_track && !tracking_r) begin
         tracking_r <= 1'b1;
         in_encoder_r <= 1'b1;
-        reported_r <= 1'b0;
         ahead_r <= events_r - EVENTS_W'(last_pop);
+        later_r <= '0;
         behind_r <= events_r != EVENTS_W'(last_pop);
         taken_r <= '0;
         seen_r <= 1'b0;
         track_flags_r <= flags_in;
+        track_masks_r <= i_masks;
+        rank_r <= flag_ranks;
         track_slot_r <= i_flag_slot;
+      end
+
+      if (start && tracking_r) begin
+        later_r <= later_r + 1'b1;
       end
 
       if (in_encoder_r && release_pulse) begin
         in_encoder_r <= 1'b0;
-        reported_r <= 1'b1;
-        deadline_r <= report.status[ST_ENC_DEADLINE];
-        reported_count_r <= report.count;
       end
 
       if (tracking_r && ahead_r != '0 && last_pop) begin
@@ -181,7 +211,7 @@ module eam_road_enc_formal
       end
 
       if (ours) begin
-        taken_r <= taken_r + beat_roads;
+        taken_r <= taken_total;
         if (road.valid[ROADS_PER_CYCLE-1]) begin
           seen_r <= 1'b1;
           last_id_r <= road_id[ROADS_PER_CYCLE-1];
@@ -191,53 +221,66 @@ module eam_road_enc_formal
         end
         if (road.last) begin
           tracking_r <= 1'b0;
+          done_r <= 1'b1;
+          done_taken_r <= taken_total;
         end
       end
     end
   end
 
+  function automatic logic [COUNT_W-1:0] rank_of(input logic [ID_W-1:0] id);
+    return rank_r[id];
+  endfunction
+
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
-  logic [COUNT_W-1:0] taken_total;
-
-  assign taken_total = taken_r + beat_roads;
-
   // A release comes only while the buffer is full
   p_release_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !release_pulse || full_r);
 
-  // Report of the tracked event: road count and cap flag from its flags
+  // Every report follows the handshake of a last beat, and the tracked one reports its own event
+  p_report_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !report.valid || last_pop_r);
+
   p_report_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(in_encoder_r && release_pulse) || report.slot == track_slot_r);
+      !done_r || report.valid && report.slot == track_slot_r);
 
   p_report_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(in_encoder_r && release_pulse) || report.status[ST_ENC_DEADLINE]
-      || 32'(report.count) == 32'(expected_count));
+      !done_r || 32'(report.count) == 32'(done_taken_r));
 
   p_report_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(in_encoder_r && release_pulse)
-      || report.status[ST_ROAD_CAP] == (32'(flag_count) > ROAD_CAP));
+      !done_r || report.status[ST_ROAD_CAP] == (32'(flag_count) > CAP));
+
+  p_last_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !done_r || report.status[ST_ENC_DEADLINE] || done_taken_r == expected_count);
 
   // Lanes fill from the lower one
   p_lane_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !road_valid || road.valid != 2'b10);
 
-  // Every road taken from the tracked event is a set flag of its own, above the one before
+  // Every road taken from the tracked event is the set flag of the next rank, with its mask
   p_beat_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !ours || road.slot == track_slot_r);
 
   for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_lane
     p_road_set :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(ours && road.valid[lane]) || track_flags_r[road_id[lane]]);
+        !(ours && road.valid[lane]) || 32'(road.road[lane].id) < PATTERNS
+        && track_flags_r[road_id[lane]]);
 
-    p_road_id_range :
+    p_road_rank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ours && road.valid[lane]) || rank_of(
+        road_id[lane]
+    ) == taken_r + COUNT_W'(lane));
+
+    p_road_mask :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(ours && road.valid[lane]) || 32'(road.road[lane].id) < PATTERNS);
+        !(ours && road.valid[lane]) || road.road[lane].matched == track_masks_r[road_id[lane]]);
   end
 
   p_first_ascending :
@@ -248,18 +291,6 @@ module eam_road_enc_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(ours && road.valid == 2'b11) || road_id[1] > road_id[0]);
 
-  // The last beat closes the event after its report, with every set flag taken
-  p_last_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ours && road.last) || reported_r);
-
-  p_last_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(ours && road.last) || 32'(taken_total) == 32'(reported_count_r));
-
-  p_last_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(ours && road.last) || deadline_r || taken_total == expected_count);
-
   // Never more events in flight than the buffer and the FIFO hold
   p_events_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(events_r) <= 9);
@@ -267,47 +298,16 @@ module eam_road_enc_formal
   // ==========================================================================
   // COVER
   // ==========================================================================
+  // Capped events with every free flag set, alone and behind another event
   c_full_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ours && road.last && !deadline_r && 32'(taken_total) == $countones(
+      done_r && 32'(done_taken_r) == CAP && report.status[ST_ROAD_CAP]
+      && 32'(flag_count) == $countones(
       FLAG_MASK
   ));
 
   c_behind_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ours && road.last && !deadline_r && behind_r && 32'(taken_total) == $countones(
-      FLAG_MASK
-  ));
-
-  // ==========================================================================
-  // CONCURRENT FORMS FOR SIMULATION
-  // ==========================================================================
-`ifndef SYNTHESIS
-  // Already in the unit: a_release_full, a_report_count, a_report_cap, a_lane_order. The rest
-  // need the tracking logic above.
-  a_report_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_road_enc.report_r.valid |-> u_road_enc.report_r.slot == flag_slot_r);
-
-  a_beat_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ours |-> road.slot == track_slot_r);
-
-  for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_lane_sva
-    a_road_set :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ours && road.valid[lane] |-> 32'(road.road[lane].id) < PATTERNS
-        && track_flags_r[road_id[lane]]);
-  end
-
-  a_roads_ascending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ours |-> (!(road.valid[0] && seen_r) || road_id[0] > last_id_r)
-      && (road.valid != 2'b11 || road_id[1] > road_id[0]));
-
-  a_last_complete :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ours && road.last |-> reported_r && 32'(taken_total) == 32'(reported_count_r)
-      && (deadline_r || taken_total == expected_count));
-`endif
+      done_r && behind_r && 32'(done_taken_r) == CAP && report.status[ST_ROAD_CAP]);
 
 endmodule
