@@ -555,6 +555,11 @@ event's work and sets its deadline bit. An event that has not reached a stage
 by that stage's deadline passes through it with no work and with the bit set. The defaults are not reached in a
 stream of one event per 144 cycles at every cap.
 
+An event leaves the encoder stage when its last road has been issued towards
+comb. Roads that wait for comb at the encoder deadline are not cut: they
+still reach comb, the trailer counts them and the encoder deadline bit stays
+clear. The event's report to the event manager follows its last road beat.
+
 .. list-table::
    :header-rows: 1
 

@@ -2140,6 +2140,7 @@ package eam_tb_tests_pkg;
         if (held_mode[h] == STALL_AT_LAST) begin
           check_value({"roads crossed with only the end held in ", name}, taken[h].size(),
                       full[h].size());
+          check_value({"encoder deadline bit with only the end held in ", name}, cut, 0);
         end
       end
       check_value("events held", held_serial.size(), STALL_HELD);
