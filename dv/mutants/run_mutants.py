@@ -8,7 +8,6 @@ import subprocess
 import sys
 from pathlib import Path
 
-MAX_SURVIVORS = 2
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
 PROOF_TIMEOUT = 600  # seconds of wall clock per equivalence proof
@@ -198,18 +197,20 @@ def main():
         print(f"{test:10} {count['killed']:7} {count['proved']:6} {count['survived']:9}"
               f" {count['waived']:7} {other:6}")
     waivers = sum(1 for row in rows if row.get("waiver", "") and not row.get("waiver", "").startswith(PROVED))
+    not_run = len(rows) - sum(counts[key] for key in ("killed", "proved", "survived", "waived"))
     print(f"\n{counts['killed']} killed, {counts['proved']} proved equivalent,"
           f" {counts['survived']} survived, {counts['waived']} waived,"
-          f" {counts['no build'] + counts['error']} not run, of {len(rows)}")
+          f" {not_run} not run, of {len(rows)}")
 
-    if counts["survived"] > MAX_SURVIVORS:
-        print(f"FAIL  more than {MAX_SURVIVORS} mutants survive unwaived")
+    if counts["survived"]:
+        print(f"FAIL  {counts['survived']} mutants survive, neither killed, proved nor waived")
         status = 1
     if waivers > MAX_WAIVED:
         print(f"FAIL  {waivers} waivers, at most {MAX_WAIVED} allowed")
         status = 1
-    if counts["no build"] or counts["error"]:
-        print("FAIL  a row does not build or its line is gone: remove it with a note and draw again")
+    if not_run:
+        print(f"FAIL  {not_run} rows not run: a row that does not build or whose line is gone"
+              " is removed with a note and drawn again")
         status = 1
     return status
 
