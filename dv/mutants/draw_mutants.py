@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """Draws RTL lines with shuf and appends one fault for each to the mutant table."""
 import argparse
+import collections
 import hashlib
 import re
 import subprocess
+import sys
 import tempfile
 from pathlib import Path
 
@@ -220,13 +222,50 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order]
 
 
+def line_present(root, row):
+    """The runner's rule: the old text stands at its line, or once elsewhere in the file."""
+    path = root / row[1]
+    if not path.is_file():
+        return False
+    lines = [text.split("//", 1)[0].strip() for text in path.read_text().splitlines()]
+    wanted = int(row[2]) - 1
+    return (0 <= wanted < len(lines) and lines[wanted] == row[3]) or lines.count(row[3]) == 1
+
+
+def draw(pool, seed, wants, taken, number):
+    """Rows for each (class, test, count) of wants; a test of None takes lines of any unit."""
+    added = []
+    for wanted_class, wanted_test, count in wants:
+        drawn = 0
+        for path, line, old, faults, test, line_class in shuffled(
+                [item for item in pool if item[5] == wanted_class
+                 and wanted_test in (None, item[4])], seed):
+            if drawn == count:
+                break
+            if (path, old) in taken:
+                continue
+            number += 1
+            drawn += 1
+            _, new = faults[number % len(faults)]
+            added.append([f"m{number:02d}", path, str(line), old, new, test, line_class, ""])
+            taken.add((path, old))
+        if drawn < count:
+            sys.exit(f"only {drawn} of {count} {wanted_class} lines left"
+                     f" for {wanted_test or 'the units'}")
+    return added
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--manifest", type=Path, default=Path("dv/tests.list"))
     parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--control", type=int, required=True)
-    parser.add_argument("--data", type=int, required=True)
+    parser.add_argument("--control", type=int, default=0)
+    parser.add_argument("--data", type=int, default=0)
+    parser.add_argument("--replace-gone", action="store_true",
+                        help="remove the rows whose line is gone and draw as many of the same "
+                        "unit and class")
+    parser.add_argument("--reason", default="", help="why the lines are gone, for the notes")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -241,27 +280,27 @@ def main():
 
     reach, top_test = tests_reaching(args.manifest, root)
     pool = candidates(root, reach, top_test)
-    added = []
-    for wanted_class, count in (("control", args.control), ("data", args.data)):
-        for path, line, old, faults, test, line_class in shuffled(
-                [item for item in pool if item[5] == wanted_class], args.seed):
-            if len([row for row in added if row[6] == wanted_class]) == count:
-                break
-            if (path, old) in taken:
-                continue
-            number += 1
-            _, new = faults[number % len(faults)]
-            added.append([f"m{number:02d}", path, str(line), old, new, test, line_class, ""])
-            taken.add((path, old))
+    wants = [("control", None, args.control), ("data", None, args.data)]
+    gone = [row for row in rows if args.replace_gone and not line_present(root, row)]
+    if gone:
+        # Each removed row stays as a note in its place, and its replacement is a new draw
+        notes = {}
+        for row in gone:
+            notes["\t".join(row)] = (f"# removed {row[0]} ({row[1]}:{row[2]}, {row[3]} to {row[4]}):"
+                                     f" line gone{', ' + args.reason if args.reason else ''}")
+        text = "".join(notes.get(line, line) + "\n" for line in text.splitlines())
+        wants = collections.Counter((row[6], row[5]) for row in gone)
+        wants = [(line_class, test, count) for (line_class, test), count in sorted(wants.items())]
+    added = draw(pool, args.seed, wants, taken, number)
 
-    with args.table.open("a") as table:
-        if not text:
-            table.write(HEADER + "\t".join(COLUMNS) + "\n")
-        table.write(f"# draw seed {args.seed}: {args.control} control, {args.data} data,"
-                    f" from {len(pool)} candidate lines\n")
-        for row in added:
-            table.write("\t".join(row) + "\n")
-    print(f"added {len(added)} rows to {args.table}")
+    if added:
+        replaced = f" for {', '.join(row[0] for row in gone)}" if gone else ""
+        text = (text or HEADER + "\t".join(COLUMNS) + "\n") + (
+            f"# draw seed {args.seed}{replaced}: {sum(row[6] == 'control' for row in added)} control,"
+            f" {sum(row[6] == 'data' for row in added)} data, from {len(pool)} candidate lines\n")
+        text += "".join("\t".join(row) + "\n" for row in added)
+        args.table.write_text(text)
+    print(f"removed {len(gone)} rows whose line is gone, added {len(added)} rows to {args.table}")
 
 
 if __name__ == "__main__":
