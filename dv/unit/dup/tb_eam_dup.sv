@@ -63,6 +63,7 @@ module tb_eam_dup;
   int hit_tie = 0;
   int hit_threshold_off = 0;
   int hit_abort = 0;
+  int discarded = 0;  // events cut by the reset in traffic
 
   function automatic int shared(input track_t a, input track_t b);
     int count = 0;
@@ -316,6 +317,44 @@ module tb_eam_dup;
   end
 
   // ==========================================================================
+  // RESET IN TRAFFIC
+  // ==========================================================================
+  // Reset falls while a kept list drains and tracks are still queued. The events in flight
+  // are dropped from the model, and the first beat of the next event reaches the unit in
+  // the first cycle after reset, ahead of the fitter's latency, which the empty track FIFO
+  // allows.
+  task automatic reset_in_traffic(input int event_number);
+    lanes_t first;
+    int waited = 0;
+    while (!(kept.valid && kept_ready && expect_kept.size() > 1 && issue_q.size() > 0)) begin
+      @(posedge clk);
+      if (++waited > 20_000) begin
+        errors++;
+        $error("reset in traffic: no draining list with tracks queued");
+        return;
+      end
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    driving = 1'b0;
+    foreach (expect_kept[k]) discarded += int'(expect_kept[k].last);
+    issue_q.delete();
+    fitter_line.delete();
+    expect_kept.delete();
+    expect_report.delete();
+    foreach (event_aborted[slot]) event_aborted[slot] = 0;
+    repeat (3) @(posedge clk);
+
+    @(negedge clk);
+    build_event(event_number, event_number % SLOTS);
+    first = issue_q.pop_front();
+    repeat (FIT_LATENCY) fitter_line.push_back('0);
+    track_in = first;
+    rst_n = 1'b1;
+    driving = 1'b1;
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
@@ -336,18 +375,24 @@ module tb_eam_dup;
     for (int event_number = 0; event_number < EVENTS; event_number++) begin
       automatic int slot = event_number % SLOTS;
       while (expect_report.size() >= SLOTS - 1) @(posedge clk);
+      if (event_number == EVENTS / 2) begin
+        reset_in_traffic(event_number);
+        continue;
+      end
       build_event(event_number, slot);
     end
     while (expect_kept.size() > 0 || expect_report.size() > 0) @(posedge clk);
     repeat (20) @(posedge clk);
 
-    $display("checks %0d, errors %0d, events %0d", checks, errors, events_done);
+    $display("checks %0d, errors %0d, events %0d, cut by reset %0d", checks, errors, events_done,
+             discarded);
     $display(
         "cap %0d, left-out dropped %0d kept %0d, removed %0d, ties %0d, threshold off %0d, aborted %0d",
         hit_cap, hit_left_out_dropped, hit_left_out_kept, hit_removed, hit_tie, hit_threshold_off,
         hit_abort);
     if (hit_cap == 0 || hit_left_out_dropped == 0 || hit_left_out_kept == 0 || hit_removed == 0
-        || hit_tie == 0 || hit_threshold_off == 0 || hit_abort == 0 || events_done != EVENTS) begin
+        || hit_tie == 0 || hit_threshold_off == 0 || hit_abort == 0 || discarded == 0
+        || events_done != EVENTS - discarded) begin
       errors++;
       $error("a required case was never reached");
     end
