@@ -135,8 +135,9 @@ def file_list(path):
 
 
 def tests_reaching(manifest, root):
-    """Maps each RTL file to the first unit test whose list names it, else a top-level test."""
-    unit, top = {}, None
+    """Maps each RTL file to the first unit test whose list names it, else to the top-level
+    test with the most seeds, because the first top-level test is the model's self-test."""
+    unit, top, seeds = {}, None, {}
     for line in manifest.read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if not words:
@@ -145,8 +146,16 @@ def tests_reaching(manifest, root):
         if build != "none":
             top = top or name
             continue
+        count = sum(int(high or low) - int(low) + 1
+                    for low, _, high in (part.partition("-") for part in words[3].split(",")))
         for path in file_list(root / filelist):
-            unit.setdefault(path, name)
+            if filelist.startswith("dv/tb/"):
+                if count > seeds.get(path, (0, ""))[0]:
+                    seeds[path] = (count, name)
+            else:
+                unit.setdefault(path, name)
+    for path, (_, name) in seeds.items():
+        unit.setdefault(path, name)
     return unit, top
 
 
