@@ -92,6 +92,7 @@ package eam_tb_tests_pkg;
         "top_backpressure": backpressure();
         "top_fifo_overflow": fifo_overflow();
         "top_dead_silent": dead_and_silent();
+        "top_error_sweep": error_sweep();
         default: env.fail({"unknown test ", name});
       endcase
       env.finish();
@@ -1570,6 +1571,55 @@ package eam_tb_tests_pkg;
       end
       env.drain();
       env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ERROR SWEEP
+    // ------------------------------------------------------------------------
+    // Every link error that inject() plants, once on every layer, after an opening header
+    // corrupted into an ID jump that each middle layer restores in turn
+    task error_sweep();
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int index = 0;
+      start(12, 2, 0);
+      random_tracks(200, tracks);
+      env.load_patterns(tracks, roads, 15);
+      env.set_run(1);
+      env.check_counters_at_end = 1;
+      open = env.now + LEAD_IN;
+
+      // Restored jumps: the opener sends a corrupted ID and the restoring layer comes next
+      for (int layer = 1; layer < LAYERS - 1; layer++) begin
+        tb_event ev;
+        int opener = layer == 1 ? 0 : LAYERS - 1;
+        env.send(tracks_event(tracks, 3, 4, 4), open + index * PERIOD);
+        index++;
+        ev = tracks_event(tracks, 3, 4, 0);
+        ev.layer[opener].id ^= 16'h0400;
+        for (int other = 0; other < LAYERS; other++) ev.skew[other] = 5;
+        ev.skew[opener] = 0;
+        ev.skew[layer]  = 2;
+        env.send(ev, open + index * PERIOD);
+        env.wait_until(open + index * PERIOD + MIDWAY);
+        index++;
+      end
+
+      // Link errors
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int kind = ERR_BAD_CRC; kind <= ERR_SECTOR; kind++) begin
+          tb_event ev;
+          if (kind inside {ERR_ID_JUMP, ERR_SILENT, ERR_DEAD}) continue;
+          ev = tracks_event(tracks, 2, 4, 4);
+          inject(ev, error_e'(kind), layer);
+          env.send(ev, open + index * PERIOD);
+          env.wait_until(open + index * PERIOD + MIDWAY);
+          index++;
+        end
+      end
+      env.drain();
+      if (env.check_counters_at_end) env.check_counters();
     endtask
   endclass
 
