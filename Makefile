@@ -77,10 +77,10 @@ physics:
 # MUTANTS
 # ============================================================================
 # Plants each fault of the table in a copy of the RTL and runs its test in the simulator
-mutants:
+mutants: $(RAM_MACRO_STUBS)
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --manifest dv/tests.list \
 	  --out $(OUT)/mutants --jobs $(JOBS) --build '$(SIM_TEST_BUILD)' --run '$(SIM_TEST)' \
-	  --eqy $(EQY)
+	  --eqy $(EQY) --stubs $(RAM_MACRO_STUBS)
 
 # ============================================================================
 # COVERAGE

@@ -13,12 +13,13 @@ RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
 PROOF_TIMEOUT = 600  # seconds of wall clock per equivalence proof
 PROVED = "eqy:"  # waiver column of a survivor that eqy proves equal to the RTL
 
+# The RAM macros are black boxes, declared by the stubs that the Makefile writes
 EQY_CONFIG = """[gold]
-read_slang -D SYNTHESIS -F {gold} --top {top}
+read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gold} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS -F {gate} --top {top}
+read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gate} --top {top}
 prep -top {top}
 
 [strategy sby]
@@ -129,7 +130,8 @@ def prove(row, work, args):
     top = Path(row["file"]).stem
     config = work / "proof.eqy"
     config.write_text(EQY_CONFIG.format(gold=Path("rtl/eam.f").resolve(),
-                                        gate=work / "rtl" / "eam.f", top=top))
+                                        gate=work / "rtl" / "eam.f", top=top,
+                                        stubs=args.stubs.resolve()))
     try:
         done = subprocess.run([args.eqy, "-f", str(config)], cwd=work, capture_output=True,
                               text=True, timeout=PROOF_TIMEOUT)
@@ -150,6 +152,8 @@ def main():
     parser.add_argument("--build", required=True, help="build-only command of the simulator")
     parser.add_argument("--run", required=True, help="run command of the simulator")
     parser.add_argument("--eqy", default="eqy", help="equivalence checker for proved survivors")
+    parser.add_argument("--stubs", type=Path, required=True,
+                        help="port declarations of the RAM macros")
     args = parser.parse_args()
 
     rows = read_table(args.table)
