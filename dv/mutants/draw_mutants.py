@@ -295,8 +295,9 @@ def main():
         # Each removed row stays as a note in its place, and its replacement is a new draw
         notes = {}
         for row in gone:
-            notes["\t".join(row)] = (f"# removed {row[0]} ({row[1]}:{row[2]}, {row[3]} to {row[4]}):"
-                                     f" line gone{', ' + args.reason if args.reason else ''}")
+            notes["\t".join(row)] = (
+                f"# removed {row[0]} ({row[1]}:{row[2]}, {row[3]} to {row[4]}): line gone"
+                + (f", {args.reason}" if args.reason else ""))
         text = "".join(notes.get(line, line) + "\n" for line in text.splitlines())
         wants = collections.Counter((row[6], row[5]) for row in gone)
         wants = [(line_class, test, count) for (line_class, test), count in sorted(wants.items())]
@@ -304,9 +305,10 @@ def main():
 
     if added:
         replaced = f" for {', '.join(row[0] for row in gone)}" if gone else ""
+        control = sum(row[6] == "control" for row in added)
         text = (text or HEADER + "\t".join(COLUMNS) + "\n") + (
-            f"# draw seed {args.seed}{replaced}: {sum(row[6] == 'control' for row in added)} control,"
-            f" {sum(row[6] == 'data' for row in added)} data, from {len(pool)} candidate lines\n")
+            f"# draw seed {args.seed}{replaced}: {control} control, {len(added) - control} data,"
+            f" from {len(pool)} candidate lines\n")
         text += "".join("\t".join(row) + "\n" for row in added)
         args.table.write_text(text)
     print(f"removed {len(gone)} rows whose line is gone, added {len(added)} rows to {args.table}")
