@@ -10,7 +10,7 @@ from pathlib import Path
 
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
-PROOF_TIMEOUT = 600  # seconds of wall clock per equivalence proof
+PROOF_TIMEOUT = 1800  # seconds of wall clock per proof; the loader's took 580 s on a busy machine
 PROVED = "eqy:"  # waiver column of a survivor that eqy proves equal to the RTL
 
 # The RAM macros are black boxes, declared by the stubs that the Makefile writes
