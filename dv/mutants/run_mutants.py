@@ -8,6 +8,9 @@ import subprocess
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
+
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
 PROOF_TIMEOUT = 1800  # seconds of wall clock per proof; the loader's took 580 s on a busy machine
@@ -117,12 +120,25 @@ def run_one(row, words, args):
         kills = [line for line in lines if line.startswith("FAIL") and "timed out" not in line]
         if kills:
             return "killed", f"{note}: {kills[0].split(': ', 1)[-1][:90]}"
+        # A run cut by the wall clock is killed only by an error it logged before the cut
+        log_path = work / "out" / f"{words[0]}-{args.simulator}-{seed}" / "run.log"
+        caught = first_failure(log_path) if lines[0].startswith("FAIL") else None
+        if caught:
+            return "killed", f"{note}: before the time-out, {caught[:80]}"
         results += lines
     if any(line.startswith("FAIL") for line in results):
         return "survived", f"{note}: wall-clock time-out only, no kill"
     if row.get("waiver", "").startswith(PROVED):
         return prove(row, work, args), f"{note}: {len(results)} runs passed, see {work / 'eqy.log'}"
     return "survived", f"{note}: {len(results)} runs passed"
+
+
+def first_failure(path):
+    """The first line of a run log that fails a run, or None."""
+    if not path.is_file():
+        return None
+    with path.open(errors="replace") as log:
+        return next((line.strip() for line in log if run_tests.FAIL_LINE.search(line)), None)
 
 
 def prove(row, work, args):
