@@ -66,12 +66,28 @@ test:
 # PHYSICS
 # ============================================================================
 PHYSICS_OUT := $(OUT)/physics
+PHYSICS_EVENTS ?= 100
 
-# The toy tracker trains its bank and constants, then runs the block's data rules in NumPy
+# The toy tracker trains its bank and constants and runs its study on a NumPy model of the
+# block's rules. It also writes the tables and the first events of the study for the large
+# build, the simulator runs them in top_physics, and measure.py takes the figures from the
+# block's records. A failed step does not stop the later ones, but fails the target.
 .PHONY: physics
 physics:
 	@mkdir -p $(PHYSICS_OUT)
-	$(PYTHON) dv/physics/tracker.py | tee $(PHYSICS_OUT)/physics.log
+	@status=0; \
+	$(PYTHON) dv/physics/tracker.py --rtl $(PHYSICS_OUT)/cases --rtl-events $(PHYSICS_EVENTS) \
+	  | tee $(PHYSICS_OUT)/physics.log || status=1; \
+	echo 'top_physics  dv/tb/top_large.f  tb_eam_top  1  sim  none  timeout=3600' \
+	  'args=+TEST=top_physics,+PHYSICS=$(abspath $(PHYSICS_OUT))/cases' > $(PHYSICS_OUT)/tests.list; \
+	rm -rf $(PHYSICS_OUT)/sim; \
+	$(PYTHON) dv/run_tests.py --manifest $(PHYSICS_OUT)/tests.list \
+	  --known-issues doc/known_issues.rst --rtl $(RTL) --out $(PHYSICS_OUT)/sim --jobs 1 \
+	  --run sim='$(SIM_TEST)' || status=1; \
+	$(PYTHON) dv/physics/measure.py --cases $(PHYSICS_OUT)/cases \
+	  --beats $(PHYSICS_OUT)/sim/top_physics-sim-1/track_beats.txt \
+	  | tee $(PHYSICS_OUT)/rtl.log || status=1; \
+	exit $$status
 
 # ============================================================================
 # MUTANTS
@@ -165,6 +181,41 @@ $(SYNTH_OUT)/%/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) too
 	@mkdir -p $(@D)
 	@echo "synth $*"
 	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D)) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# ============================================================================
+# GATE-LEVEL CHECK
+# ============================================================================
+# The small build is synthesized at 64 patterns per bank, which keeps the netlist small enough
+# to simulate, and runs one top-level test from unknown state. The testbench checks that every
+# control output is known from the last reset cycle on. The synthesized top has no parameters,
+# so empty ones are added to a copy of the netlist for the testbench's instance.
+GATES_OUT := $(OUT)/gates
+GATES_TEST ?= top_one_track
+GATES_PATTERNS := 64
+GATES_PARAMS := $(filter-out -GPATTERNS_PER_BANK=%,$(shell grep '^-G' $(RTL)/build_small.f)) \
+  -GPATTERNS_PER_BANK=$(GATES_PATTERNS)
+
+.PHONY: gates
+gates: $(GATES_OUT)/synth/summary.json
+	@start=$$(date +%s); status=0; \
+	sed -E 's/^module eam_top ?\(/module eam_top #(parameter int BANKS = 0, parameter int PATTERNS_PER_BANK = 0, parameter int LANES = 0, parameter int COMB_CAP = 0) (/' \
+	  $(GATES_OUT)/synth/netlist.v > $(GATES_OUT)/netlist_tb.v; \
+	grep -q '^module eam_top #(parameter' $(GATES_OUT)/netlist_tb.v \
+	  || { echo "gates: top module header not found in the netlist"; exit 1; }; \
+	$(call SIM_GATES,dv/gates/gates.f,$(GATES_OUT)/netlist_tb.v,$(GATES_PARAMS) +TEST=$(GATES_TEST)) \
+	  > $(GATES_OUT)/sim.log 2>&1 || status=1; \
+	grep -E 'TEST (PASSED|FAILED)|reset check|MISMATCH|rror' $(GATES_OUT)/sim.log | head -20; \
+	grep -q '^TEST PASSED' $(GATES_OUT)/sim.log || status=1; \
+	grep -q '^reset check: control outputs known' $(GATES_OUT)/sim.log || status=1; \
+	! grep -qiE '^(error|fatal)|assertion.*fail|TEST FAILED' $(GATES_OUT)/sim.log || status=1; \
+	echo "gates: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+$(GATES_OUT)/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "synth eam_top at PATTERNS_PER_BANK=$(GATES_PATTERNS)"
+	@$(call SYNTH_RUN,eam_top,$(RTL)/build_small.f,PATTERNS_PER_BANK=$(GATES_PATTERNS),$(@D)) \
 	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 
 # ============================================================================

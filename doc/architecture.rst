@@ -59,7 +59,7 @@ Pipeline
      - constant store, 12-coordinate linear fit, chi-square, cut
    * - eam_dup
      - 1
-     - duplicate removal, 64-track cap
+     - duplicate removal, 64-track cap, four tracks per cycle
    * - eam_out
      - 1
      - track records, trailer at a fixed latency
@@ -143,6 +143,55 @@ layer still in the event and marks the layers that never joined as skipped.
 A layer is valid for an event when it joined, left by a good trailer, and no
 later stage marked it invalid (broadcast FIFO overflow). The snapshot is taken
 from the active registers in the opening cycle.
+
+Event manager structure
+-----------------------
+
+``eam_evt_mgr`` registers its inputs in two stages (s1 and s2) and holds the
+registers of the counter strobes. The work is done by four modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - registers
+     - work
+   * - eam_evt_mgr_compare
+     - compare results of the headers in s2
+     - header IDs in s1 against each other, the ID state and the headers in s2
+   * - eam_evt_mgr_header
+     - ID state, agreed IDs, layer state, responses, layer aborts
+     - trailer frames, layer aborts, the header rules
+   * - eam_evt_mgr_table
+     - slot table (busy, snapshot, layers, status, counts, stage progress)
+     - release, trailers, output start, flush, input deadline, stage reports,
+       writes of the header rules
+   * - eam_evt_mgr_release
+     - oldest slot, ages, due and abort levels, latency mark
+     - release, ages, due level, stage deadlines
+
+Within a cycle the slot table first applies the release, trailers, output
+start, flush, input deadline and stage reports. The header rules then run as
+one chain over the six layers on that table. They write back only by setting
+bits (done, joined, marked, link error and ID mismatch) and by clearing the ID
+jump bit on a restore, so the table merges them with a few gates per bit. An
+opening replaces the whole entry of the next slot, and the header rules drop
+their own earlier writes to that slot. Ages, due and abort levels are worked
+out for both outcomes of an opening and selected at the end, to keep the
+deadline compares off the chain.
+
+Every compare of a header ID with a register is made a cycle early, in s1,
+against the registered state, so the chain carries single bits. Where the
+header rules write that register in the same cycle, from the headers in s2,
+the compare module takes instead the compare of the header in s1 with the
+header in s2 whose ID was written. Two of these cases are easy to miss:
+
+* after a corrupted join the layer's last ID is the agreed ID of the oldest
+  slot that awaited it, so the compare with that slot's agreed ID is taken;
+* a jump that opens in the same cycle as a restore or refusal keeps the
+  expected ID set by that earlier layer, plus one, as the ID that restores it.
+
+The unit test has a directed case for each.
 
 Input path tokens
 -----------------
@@ -229,10 +278,21 @@ cut. comb issues only while dup's ``o_comb_ready`` is high; dup holds enough
 room to absorb ``FIT_LATENCY`` cycles of four tracks.
 
 dup takes the lanes in combination order, starting each cycle at the lane after
-the last one taken, resolves up to four tracks per cycle and keeps up to 64
-tracks per event in one of two keep lists. At the end of the event it hands
-the list to out as a stream of ``track_beat_t`` closed by a beat with
-``last``, and reports the track count and caps.
+the last one taken, and keeps up to 64 tracks per event in one of two keep
+lists of 72 flop entries each. At the end of the event it hands the list to out
+as a stream of ``track_beat_t`` closed by a beat with ``last``, and reports the
+track count and caps.
+
+dup resolves a group of up to four tracks in every cycle, at every list fill.
+The compare stage compares each track with every entry of the list and with the
+other tracks of its group. The resolve stage (``eam_dup_resolve``) then works
+out, for every set of kept earlier tracks in the group, the entries that are
+left, their count and whether a later track hits or loses against them. The
+chain through the four tracks only selects among these outcomes, so the cap
+decision is exact after any removals in the same cycle. Each track is written
+to an entry preallocated for its lane whether it is kept or not, and only the
+entry's valid bit waits for the decision. The keep list (``eam_dup_list``)
+keeps the append order in an age matrix for the drain.
 
 out stores records in its record buffer, sends an event's records once the
 previous trailer has left, and sends the trailer when the slot's due level is
@@ -308,6 +368,15 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
+
+Every RAM sits behind one of two wrappers, which map larger arrays to the kit's
+macros. Both return the old word when a read meets a write of the same word in
+one cycle. The kit does not say what its register files read in that case, so
+the one-read one-write wrapper never lets a macro see it. It holds each write
+in flops for one cycle before it reaches the macros, and a read of the held word
+takes the data from those flops. This costs about twice the word width in flops
+per macro-mapped instance. The pin models that the wrapper test uses read
+unknown data on such a collision, so a wrapper that let one through would fail.
 
 Budgets
 -------

@@ -1,6 +1,7 @@
 eam_pkg.sv
 eam_link_rx_pkg.sv
 eam_comb_pkg.sv
+eam_dup_pkg.sv
 eam_ram_pkg.sv
 eam_ram_1p.sv
 eam_ram_1r1w.sv
@@ -15,6 +16,10 @@ eam_data_org_fifo.sv
 eam_data_org_lane.sv
 eam_data_org_bcast.sv
 eam_data_org.sv
+eam_evt_mgr_compare.sv
+eam_evt_mgr_header.sv
+eam_evt_mgr_table.sv
+eam_evt_mgr_release.sv
 eam_evt_mgr.sv
 eam_cfg_table_range.sv
 eam_cfg_axil.sv
@@ -35,6 +40,8 @@ eam_comb_enum.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv
+eam_dup_resolve.sv
+eam_dup_list.sv
 eam_dup.sv
 eam_out.sv
 eam_top.sv
