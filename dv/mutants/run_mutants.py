@@ -8,18 +8,21 @@ import subprocess
 import sys
 from pathlib import Path
 
-MAX_SURVIVORS = 2
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import run_tests  # noqa: E402
+
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
-PROOF_TIMEOUT = 600  # seconds of wall clock per equivalence proof
+PROOF_TIMEOUT = 1800  # seconds of wall clock per proof; the loader's took 580 s on a busy machine
 PROVED = "eqy:"  # waiver column of a survivor that eqy proves equal to the RTL
 
+# The RAM macros are black boxes, declared by the stubs that the Makefile writes
 EQY_CONFIG = """[gold]
-read_slang -D SYNTHESIS -F {gold} --top {top}
+read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gold} --top {top}
 prep -top {top}
 
 [gate]
-read_slang -D SYNTHESIS -F {gate} --top {top}
+read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gate} --top {top}
 prep -top {top}
 
 [strategy sby]
@@ -117,6 +120,11 @@ def run_one(row, words, args):
         kills = [line for line in lines if line.startswith("FAIL") and "timed out" not in line]
         if kills:
             return "killed", f"{note}: {kills[0].split(': ', 1)[-1][:90]}"
+        # A run cut by the wall clock is killed only by an error it logged before the cut
+        log_path = work / "out" / f"{words[0]}-{args.simulator}-{seed}" / "run.log"
+        caught = first_failure(log_path) if lines[0].startswith("FAIL") else None
+        if caught:
+            return "killed", f"{note}: before the time-out, {caught[:80]}"
         results += lines
     if any(line.startswith("FAIL") for line in results):
         return "survived", f"{note}: wall-clock time-out only, no kill"
@@ -125,12 +133,21 @@ def run_one(row, words, args):
     return "survived", f"{note}: {len(results)} runs passed"
 
 
+def first_failure(path):
+    """The first line of a run log that fails a run, or None."""
+    if not path.is_file():
+        return None
+    with path.open(errors="replace") as log:
+        return next((line.strip() for line in log if run_tests.FAIL_LINE.search(line)), None)
+
+
 def prove(row, work, args):
     """Equivalence of the mutated module with the original, by eqy on the whole file list."""
     top = Path(row["file"]).stem
     config = work / "proof.eqy"
     config.write_text(EQY_CONFIG.format(gold=Path("rtl/eam.f").resolve(),
-                                        gate=work / "rtl" / "eam.f", top=top))
+                                        gate=work / "rtl" / "eam.f", top=top,
+                                        stubs=args.stubs.resolve()))
     try:
         done = subprocess.run([args.eqy, "-f", str(config)], cwd=work, capture_output=True,
                               text=True, timeout=PROOF_TIMEOUT)
@@ -151,6 +168,8 @@ def main():
     parser.add_argument("--build", required=True, help="build-only command of the simulator")
     parser.add_argument("--run", required=True, help="run command of the simulator")
     parser.add_argument("--eqy", default="eqy", help="equivalence checker for proved survivors")
+    parser.add_argument("--stubs", type=Path, required=True,
+                        help="port declarations of the RAM macros")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -198,18 +217,20 @@ def main():
         print(f"{test:10} {count['killed']:7} {count['proved']:6} {count['survived']:9}"
               f" {count['waived']:7} {other:6}")
     waivers = sum(1 for row in rows if row.get("waiver", "") and not row.get("waiver", "").startswith(PROVED))
+    not_run = len(rows) - sum(counts[key] for key in ("killed", "proved", "survived", "waived"))
     print(f"\n{counts['killed']} killed, {counts['proved']} proved equivalent,"
           f" {counts['survived']} survived, {counts['waived']} waived,"
-          f" {counts['no build'] + counts['error']} not run, of {len(rows)}")
+          f" {not_run} not run, of {len(rows)}")
 
-    if counts["survived"] > MAX_SURVIVORS:
-        print(f"FAIL  more than {MAX_SURVIVORS} mutants survive unwaived")
+    if counts["survived"]:
+        print(f"FAIL  {counts['survived']} mutants survive, neither killed, proved nor waived")
         status = 1
     if waivers > MAX_WAIVED:
         print(f"FAIL  {waivers} waivers, at most {MAX_WAIVED} allowed")
         status = 1
-    if counts["no build"] or counts["error"]:
-        print("FAIL  a row does not build or its line is gone: remove it with a note and draw again")
+    if not_run:
+        print(f"FAIL  {not_run} rows not run: a row that does not build or whose line is gone"
+              " is removed with a note and drawn again")
         status = 1
     return status
 
