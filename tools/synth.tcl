@@ -1,7 +1,7 @@
 # ============================================================================
 # ARGUMENTS
 # ============================================================================
-set option [dict create params {} dont_use {} threads 1]
+set option [dict create params {} dont_use {} threads 1 models {} blackboxes {} stages {}]
 foreach word $argv {
     if {![regexp {^(\w+)=(.*)$} $word -> key value]} {
         error "synth.tcl: expected key=value, got '$word'"
@@ -65,9 +65,17 @@ foreach pair [dict get $option params] {
 read_liberty -dont_use [dict get $option dont_use] [dict get $option libs]
 read_liberty [dict get $option macros]
 
+# Timing models of units synthesized on their own, which stand in for their instances
+foreach model [dict get $option models] {
+    read_liberty $model
+}
+
 set read_options [list -top $top]
 dict for {name value} $parameters {
     lappend read_options -parameter $name=$value
+}
+foreach module [dict get $option blackboxes] {
+    lappend read_options -blackbox $module
 }
 read_rtl {*}$read_options {*}$sources
 
@@ -83,7 +91,12 @@ read_sdc [dict get $option sdc]
 # ============================================================================
 # SYNTHESIS
 # ============================================================================
-synthesize
+# The stages are hints for the equivalence checker
+set synthesize_options {}
+if {[dict get $option stages] ne ""} {
+    lappend synthesize_options -stages [dict get $option stages]
+}
+synthesize {*}$synthesize_options
 write_netlist $out/netlist.v
 
 report_results > $out/results.rpt
@@ -154,6 +167,7 @@ foreach block [split [regsub -all {\n\s*\n} $estimate "\x01"] "\x01"] {
 
 dict set summary unit [file tail $out]
 dict set summary top $top
+dict set summary blackboxes [dict get $option blackboxes]
 dict set summary parameters [join [lmap {name value} $parameters {string cat $name=$value}] " "]
 dict set summary period_ps [get_property [get_clocks clk] period]
 dict set summary wall_s [format %.1f [expr {([clock milliseconds] - $start_ms) / 1000.0}]]
