@@ -135,16 +135,19 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_JOBS ?= 4
 SYNTH_THREADS ?= 2
 
-# The large build does not fit in memory as one top (16 banks of about 1.5 GB each), so each
-# unit is synthesized at its large-build size as its own top. The small build runs whole.
-# Largest first, so that the parallel jobs end together.
-SYNTH_UNITS := eam_am_bank eam_top_small eam_road_enc eam_comb eam_cfg eam_data_org eam_ssid_map \
-  eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
+# Each unit is synthesized at its large-build size as its own top, and the small build runs
+# whole. The large build does not fit in memory flat (16 banks of about 1.2 GB each), so the bank
+# is synthesized once and its timing model stands in for the 16 instances in the large top. The
+# bank comes first because the large top waits for its model, and the rest go largest first, so
+# that the parallel jobs end together.
+SYNTH_UNITS := eam_am_bank eam_top_small eam_top_large eam_road_enc eam_comb eam_cfg eam_data_org \
+  eam_ssid_map eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
 
 SYNTH_TOP_eam_top_small := eam_top
 SYNTH_LIST_eam_top_small := $(RTL)/build_small.f
 SYNTH_TOP_eam_top_large := eam_top
 SYNTH_LIST_eam_top_large := $(RTL)/build_large.f
+SYNTH_ABSTRACTS_eam_top_large := eam_am_bank
 SYNTH_PARAMS_eam_am_bank := PATTERNS=1024
 SYNTH_PARAMS_eam_road_enc := BANKS=16 PATTERNS_PER_BANK=1024
 SYNTH_PARAMS_eam_comb := LANES=4 COMB_CAP=512 PATTERNS=16384
@@ -164,8 +167,16 @@ synth:
 $(SYNTH_OUT)/%/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
 	@mkdir -p $(@D)
 	@echo "synth $*"
-	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D)) \
+	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D),$(SYNTH_ABSTRACTS_$*),$(SYNTH_ABSTRACTS_$*:%=$(SYNTH_OUT)/%/model.lib)) \
 	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# A unit's timing model, from its own netlist at the slow corner
+$(SYNTH_OUT)/%/model.lib: $(SYNTH_OUT)/%/summary.json tools/abstract.tcl
+	@echo "model $*"
+	@$(call SYNTH_ABSTRACT,$*,$(@D)/netlist.v,$@) > $(@D)/model.log 2>&1 \
+	  || { tail -20 $(@D)/model.log; exit 1; }
+
+$(SYNTH_OUT)/eam_top_large/summary.json: $(SYNTH_ABSTRACTS_eam_top_large:%=$(SYNTH_OUT)/%/model.lib)
 
 # ============================================================================
 # FORMAL

@@ -33,6 +33,8 @@ def main(folders):
     rows = []
     paths = []
     netlist_misses = []
+    slacks = {}
+    builds = []
     for folder in folders:
         unit = Path(folder).name
         summary, problems = read_unit(folder)
@@ -40,6 +42,9 @@ def main(folders):
         if summary is None or problems:
             rows.append((unit,) + ("-",) * 7 + ("missing",))
             continue
+        slacks[unit] = float(summary["estimate_slack_ps"])
+        if summary.get("blackboxes"):
+            builds.append((unit, summary["blackboxes"].split()))
 
         slack = float(summary["estimate_slack_ps"])
         netlist_slack = float(summary["slack_ps"])
@@ -67,6 +72,23 @@ def main(folders):
     print("Worst paths:")
     for unit, start, end in paths:
         print(f"  {unit}: {start} -> {end}")
+
+    # A top synthesized with units as black boxes is timed across the units by their models, and
+    # inside them by the units' own runs, so its least slack is the lower of the two.
+    if builds:
+        print()
+        print("Whole builds, with units as black boxes:")
+    for unit, boxes in builds:
+        missing = [box for box in boxes if box not in slacks]
+        if missing:
+            errors.append(f"{unit} needs the runs of {' '.join(missing)}")
+            continue
+        least, where = min((slacks[name], name) for name in [unit] + boxes)
+        print(f"  {unit}: least slack {least:.0f} ps, in {where} "
+              f"(across units {slacks[unit]:.0f} ps, "
+              + ", ".join(f"inside {box} {slacks[box]:.0f} ps" for box in boxes) + ")")
+        if least < 0:
+            errors.append(f"{unit} misses the clock by {-least:.0f} ps as a whole")
 
     if netlist_misses:
         print()
