@@ -3,7 +3,6 @@ SYNTH ?= gatesyn
 ROUTER ?= laypnr
 EQUIV ?= eqcheck
 SIM_TOOLS = $(SIM) $(SYNTH)
-LAYOUT_TOOLS = $(SYNTH) $(ROUTER) $(EQUIV)
 
 # Compiles and runs one test at one seed, four-state, assertions on. The test runner fills in
 # {files}, {top}, {seed}, {flags} and the run-time arguments {args}.
@@ -34,8 +33,9 @@ SYNTH_ABSTRACT = ABSTRACT_TOP=$(1) ABSTRACT_NETLIST=$(2) ABSTRACT_OUT=$(3) ABSTR
   ABSTRACT_LIBS='$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)' \
   $(ROUTER) -no_splash -threads $(SYNTH_THREADS) -exit tools/abstract.tcl
 
-# The stock flow runs on the router through OpenROAD's command line
-PNR_FLOW_TOOLS = OPENROAD_EXE=$(shell command -v $(ROUTER))
+# The stock flow runs on the router through OpenROAD's command line. Without the router on the
+# path the flow would take OpenROAD, so the make stops instead.
+PNR_FLOW_TOOLS = OPENROAD_EXE=$(or $(shell command -v $(ROUTER)),$(error $(ROUTER) is not on the path))
 
 # Writes the RTL of one top, at its parameters, as the reference for the equivalence check.
 # $(1) is the top, $(2) its file list, $(3) its parameters as NAME=VALUE words and $(4) the file.
