@@ -30,7 +30,7 @@ VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assig
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
-.PHONY: lint test elab mutants coverage synth formal clean check-tools
+.PHONY: lint test elab mutants coverage synth pnr eqcheck formal clean check-tools
 
 # ============================================================================
 # LINT
@@ -177,6 +177,93 @@ $(SYNTH_OUT)/%/model.lib: $(SYNTH_OUT)/%/summary.json tools/abstract.tcl
 	  || { tail -20 $(@D)/model.log; exit 1; }
 
 $(SYNTH_OUT)/eam_top_large/summary.json: $(SYNTH_ABSTRACTS_eam_top_large:%=$(SYNTH_OUT)/%/model.lib)
+
+# ============================================================================
+# LAYOUT
+# ============================================================================
+PNR_OUT := $(OUT)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_JOBS ?= 1
+PNR_THREADS ?= 3
+EQUIV_WALL_S ?= 3600
+
+# Each layout is a unit at its large-build size where that is under 40,000 cells, or else a unit
+# at fewer banks or patterns. All are synthesized at their own size and laid out from the one
+# config and SDC. A layout's name is its top unless PNR_TOP_<layout> says otherwise.
+PNR_LAYOUTS := eam_road_enc_p256 eam_evt_mgr eam_cfg eam_am_bank_p64 eam_out eam_fit eam_fit_const \
+  eam_link_rx
+
+PNR_PARAMS_eam_cfg := $(SYNTH_PARAMS_eam_cfg)
+PNR_TOP_eam_am_bank_p64 := eam_am_bank
+PNR_PARAMS_eam_am_bank_p64 := PATTERNS=64
+PNR_TOP_eam_road_enc_p256 := eam_road_enc
+PNR_PARAMS_eam_road_enc_p256 := BANKS=16 PATTERNS_PER_BANK=256
+
+PNR_RESULTS = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
+.PRECIOUS: $(PNR_OUT)/%/synth/summary.json $(PNR_OUT)/%/flow.done
+PNR_TOP = $(or $(PNR_TOP_$(1)),$(1))
+PNR_LIST = $(or $(PNR_LIST_$(1)),$(RTL)/eam.f)
+
+# Layout, its report and the equivalence check of each layout, then one table of all
+pnr:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_LAYOUTS:%=$(PNR_OUT)/%/layout.json) \
+	  $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equivalence.done) || status=1; \
+	$(PYTHON) pnr/report.py summary $(PNR_LAYOUTS:%=$(PNR_OUT)/%) | tee $(PNR_OUT)/summary.txt \
+	  || status=1; \
+	echo "pnr: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+# The equivalence check of each routed netlist, laid out first where it is missing
+eqcheck:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equivalence.done) \
+	  || status=1; \
+	$(PYTHON) pnr/report.py equivalence $(PNR_LAYOUTS:%=$(PNR_OUT)/%) || status=1; \
+	echo "eqcheck: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+$(PNR_OUT)/%/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "pnr synth $*"
+	@rm -rf $(@D)/stages
+	@$(call SYNTH_RUN,$(call PNR_TOP,$*),$(call PNR_LIST,$*),$(PNR_PARAMS_$*),$(@D),,,$(@D)/stages) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# The stock flow redoes every stage on each call, so the folder starts empty. It runs in a make of
+# its own, which takes none of this make's settings.
+$(PNR_OUT)/%/flow.done: $(PNR_OUT)/%/synth/summary.json $(PNR_CONFIG) pnr/signoff.tcl
+	@echo "pnr layout $*"
+	@rm -rf $(@D)/flow
+	@start=$$(date +%s); \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_TOOLS) \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(@D)/flow) \
+	  DESIGN_NAME=$(call PNR_TOP,$*) DESIGN_NICKNAME=$* NUM_CORES=$(PNR_THREADS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(@D)/synth/netlist.v) > $(@D)/flow.log 2>&1; \
+	status=$$?; echo $$(($$(date +%s) - start)) > $(@D)/flow_wall_s; \
+	[ $$status -eq 0 ] || { tail -20 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+$(PNR_OUT)/%/layout.json: $(PNR_OUT)/%/flow.done pnr/report.py
+	@$(PYTHON) pnr/report.py layout $(@D) > $@
+
+# The checker refuses inputs in its own folder and paths through links, so the inputs are copied
+# one folder below. Its exit status is kept, and only 0 passes.
+$(PNR_OUT)/%/equivalence.done: $(PNR_OUT)/%/flow.done
+	@echo "eqcheck $*"
+	@rm -rf $(@D)/equivalence
+	@mkdir -p $(@D)/equivalence/in
+	@$(call EQUIV_REF,$(call PNR_TOP,$*),$(call PNR_LIST,$*),$(PNR_PARAMS_$*),$(@D)/equivalence/in/ref.v) \
+	  > $(@D)/equivalence/ref.log 2>&1 || { tail -20 $(@D)/equivalence/ref.log; exit 1; }
+	@cp $(call PNR_RESULTS,$*)/6_final.v $(@D)/equivalence/in/netlist.v
+	@cp -r $(@D)/synth/stages $(@D)/equivalence/in/stages
+	@start=$$(date +%s); \
+	( $(call EQUIV_RUN,$(@D)/equivalence,$(call PNR_TOP,$*)) ) > $(@D)/equivalence/run.log 2>&1; \
+	status=$$?; \
+	echo "exit $$status after $$(($$(date +%s) - start)) s" > $(@D)/equivalence/status; \
+	grep -h 'Verdict:' $(@D)/equivalence/run.log | tail -1 >> $(@D)/equivalence/status; \
+	[ $$status -eq 0 ] || { tail -5 $(@D)/equivalence/run.log; exit 1; }
+	@touch $@
 
 # ============================================================================
 # FORMAL

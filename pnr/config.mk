@@ -1,0 +1,45 @@
+# DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES come from the make target, which
+# synthesizes each layout at its own size.
+PNR_HOME := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export SDC_FILE = $(PNR_HOME)../syn/constraints.sdc
+
+# ============================================================================
+# CORNERS
+# ============================================================================
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# RAM MACROS
+# ============================================================================
+# The macros have one typical Liberty corner, which serves both timing corners.
+RAM_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+  fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(RAM_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS = $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ============================================================================
+# FLOORPLAN AND PLACEMENT
+# ============================================================================
+export CORE_UTILIZATION = 45
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# ============================================================================
+# TIMING REPAIR
+# ============================================================================
+# Hold is repaired 10 ps past zero, because flops that feed themselves were left a picosecond
+# short at the fast corner after routing.
+export HOLD_SLACK_MARGIN = 10
+
+# ============================================================================
+# HOOKS
+# ============================================================================
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)macro_pins.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)signoff.tcl
