@@ -77,7 +77,8 @@ def main(folders):
     # inside them by the units' own runs, so its least slack is the lower of the two.
     if builds:
         print()
-        print("Whole builds, with units as black boxes:")
+        print("Whole builds, with units as black boxes (each instance of a box counts as one "
+              "cell above):")
     for unit, boxes in builds:
         missing = [box for box in boxes if box not in slacks]
         if missing:
