@@ -188,16 +188,18 @@ PNR_THREADS ?= 3
 EQUIV_WALL_S ?= 3600
 
 # Each layout is a unit at its large-build size where that is under 40,000 cells, or else a unit
-# at fewer banks or patterns. All are synthesized at their own size and laid out from the one
-# config and SDC. A layout's name is its top unless PNR_TOP_<layout> says otherwise.
-PNR_LAYOUTS := eam_road_enc_p256 eam_evt_mgr eam_cfg eam_am_bank_p64 eam_out eam_fit eam_fit_const \
-  eam_link_rx
+# at fewer banks or patterns. The road encoder takes the size of the small build, because with 16
+# banks its flag inputs alone need more pins than a die of its area holds. The fitter and its
+# constants (104,000 and 79,000 cells) have no size to reduce and are not laid out. All layouts
+# are synthesized at their own size and laid out from the one config and SDC. A layout's name is
+# its top unless PNR_TOP_<layout> says otherwise.
+PNR_LAYOUTS := eam_evt_mgr eam_cfg eam_am_bank_p64 eam_road_enc_b2 eam_out eam_link_rx
 
 PNR_PARAMS_eam_cfg := $(SYNTH_PARAMS_eam_cfg)
 PNR_TOP_eam_am_bank_p64 := eam_am_bank
 PNR_PARAMS_eam_am_bank_p64 := PATTERNS=64
-PNR_TOP_eam_road_enc_p256 := eam_road_enc
-PNR_PARAMS_eam_road_enc_p256 := BANKS=16 PATTERNS_PER_BANK=256
+PNR_TOP_eam_road_enc_b2 := eam_road_enc
+PNR_PARAMS_eam_road_enc_b2 := BANKS=2 PATTERNS_PER_BANK=1024
 
 PNR_RESULTS = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
 .PRECIOUS: $(PNR_OUT)/%/synth/summary.json $(PNR_OUT)/%/flow.done
