@@ -1,0 +1,86 @@
+Layout
+======
+
+The block is laid out on ASAP7 with the stock OpenROAD-flow-scripts flow, from one config
+(``pnr/config.mk``) and the synthesis constraints (``syn/constraints.sdc``): one clock at
+2,777 ps, with separate minimum (50 ps) and maximum (900 ps) delays on every input and output.
+Each layout is synthesized at its own size, then placed, routed and timed at the slow (WC, SS
+0.63 V 100 C) and the fast (BC, FF 0.77 V 25 C) corner. The RAM macros read their single typical
+Liberty corner at both. ``make pnr`` runs every layout, and ``make eqcheck`` proves each routed
+netlist equal to its RTL at the same parameters.
+
+What is laid out
+----------------
+
+The large build is far past 40,000 cells (one bank alone has 404,000), so we lay out units.
+Units under 40,000 cells at their large-build size are laid out at that size. The bank is laid
+out at 64 patterns and the road encoder at the size of the small build, because with 16 banks
+its 16,384 flag inputs need more pins than a die of its area holds. The other units past 40,000
+cells are not laid out yet (see below).
+
+=====================  ================  ========================================
+Layout                 Top               Parameters
+=====================  ================  ========================================
+``eam_evt_mgr``        ``eam_evt_mgr``   large-build size
+``eam_cfg``            ``eam_cfg``       large-build size (16 banks of 1,024 patterns, 4 lanes)
+``eam_am_bank_p64``    ``eam_am_bank``   64 patterns in place of 1,024
+``eam_road_enc_b2``    ``eam_road_enc``  small-build size (2 banks of 1,024 patterns)
+``eam_out``            ``eam_out``       large-build size, four ``fakeregfile_128x64``
+``eam_link_rx``        ``eam_link_rx``   large-build size
+=====================  ================  ========================================
+
+A layout passes when every net is routed, the router reports no DRC violation, no setup or hold
+slack is negative at either corner on the extracted layout, and the equivalence checker proves
+the routed netlist equal to the RTL.
+
+Results
+-------
+
+All figures are from ``make pnr``, on a shared machine with one thread per layout. Cells are
+the routed standard cells without taps and fill (synthesis gave fewer, before buffering, hold
+repair and the clock tree). Slack is worst and total, in ps, at the slow (WC) and fast (BC)
+corner.
+
+=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
+Layout             Cells   Die um     WC setup  WC hold   BC setup  BC hold       DRC  Unrouted  Run s  Equivalence
+=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
+eam_evt_mgr        35,467  88 x 88    207 / 0   75 / 0    1310 / 0  9 / 0         0    0         1,160  equal
+eam_cfg            33,442  88 x 88    534 / 0   77 / 0    742 / 0   9 / 0         0    0         998    equal
+eam_am_bank_p64    32,651  92 x 92    1386 / 0  76 / 0    1629 / 0  9 / 0         0    0         957    equal
+eam_road_enc_b2    27,258  85 x 85    1047 / 0  73 / 0    1475 / 0  8 / 0         0    0         936    equal
+eam_out            5,517   61 x 61    546 / 0   48 / 0    742 / 0   -5 / -717     0    0         1,028  equal
+eam_link_rx        5,647   41 x 41    251 / 0   66 / 0    604 / 0   10 / 0        0    0         276    equal
+=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
+
+Every layout is routed without violations, and every routed netlist is proved equal to its RTL
+(``make eqcheck``, eqcheck exit 0). All but ``eam_out`` pass. ``eam_out`` misses hold at the
+fast corner by 5 ps at 219 endpoints, the worst a flop that feeds itself. Its hold repair stopped
+at the flow's buffer limit, because the clock uncertainty of 50 ps counts for hold too, and a
+unit of 2,600 cells needs more hold buffers than the limit allows. The 10 ps hold margin of the
+config makes this worse, but without it ``eam_cfg`` missed hold by 1.3 ps.
+
+The run times of ``eam_evt_mgr`` and ``eam_out`` are the flow's own total of its stages, because
+the make around those two runs was stopped after the flow had finished.
+
+Notes
+-----
+
+- Hold is repaired with 10 ps of margin (``HOLD_SLACK_MARGIN``). Without it, flops of the
+  configuration counters that feed themselves were left 1.3 ps short at the fast corner.
+- After macro placement ``pnr/macro_pins.tcl`` moves each RAM macro sideways by less than one
+  M5 pitch, so that no M5 track crosses a signal pin. Without it the router dropped vias onto
+  the narrow pins of ``fakeregfile_128x64``, whose landings came too near the macro's own supply
+  stripes, and the output unit was left with 682 violations (``make pnr``).
+- The slack is read from ``reports/.../6_signoff.rpt``, which ``pnr/signoff.tcl`` writes for each
+  corner after the final extraction, because the flow's own reports give the worst over all
+  corners.
+
+Not laid out
+------------
+
+- The bank at 1,024 patterns (404,000 cells), the road encoder at 16 banks (130,000), the
+  stub mapper (143,000) and the data organizer (85,000, with 504 RAM macros at four lanes).
+- The fitter (104,000) and its constants (79,000), which have no size to reduce.
+- The combiner and the duplicate remover, whose synthesis at large-build size did not finish
+  on the shared machine.
+- The whole small build, which holds two full banks (800,000 cells).
