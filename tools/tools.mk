@@ -62,3 +62,11 @@ EQUIV_RUN = cd $(1) && printf '%s\n' \
   'budget_wall_s: $(EQUIV_WALL_S)' \
   'report_json: report.json' \
   'log_file: equivalence.log' > job.yaml && $(EQUIV) --config job.yaml
+
+# Runs the top-level testbench on a netlist from unknown state: four-state with no initial
+# values, the kit's cell models read as libraries, specify blocks off. $(1) is the testbench's
+# file list, $(2) the netlist and $(3) more options (parameters and plusargs).
+GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+SIM_GATES = $(SIM) sim -nospecify $(addprefix -v ,$(GATE_CELL_MODELS)) $(2) -F $(1) \
+  --top tb_eam_top --seed 1 $(3)

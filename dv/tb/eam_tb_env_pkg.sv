@@ -263,6 +263,7 @@ package eam_tb_env_pkg;
     int loader_gap_percent;
     bit check_counters_at_end;
     bit loose_stages;  // internal streams compared at the trailer, which tells of cuts
+    bit internal_streams;  // cleared for a netlist, which has no monitor inside
     int overflow_events[LAYERS];
 
     bit road_taken[int];
@@ -278,6 +279,8 @@ package eam_tb_env_pkg;
     longint trailer_first;
     logic [15:0] trailer_ids[$];
     int trailers_late;
+    bit keep_taken;
+    logic [65:0] taken_beats[$];  // type and data of every beat taken, when keep_taken is set
 
     // Internal stream observations per slot
     stream_item road_obs[SLOTS][$];
@@ -307,11 +310,13 @@ package eam_tb_env_pkg;
       loader_gap_percent = 0;
       check_counters_at_end = 0;
       loose_stages = 0;
+      internal_streams = 1;
       foreach (overflow_events[layer]) overflow_events[layer] = 0;
       loader_held = 0;
       out_held = 0;
       trailer_seen = 0;
       trailers_late = 0;
+      keep_taken = 0;
       reset_seen = 0;
     endfunction
 
@@ -641,6 +646,7 @@ package eam_tb_env_pkg;
         out_held_beat = beat;
         return;
       end
+      if (keep_taken) taken_beats.push_back({vif.trk_tuser, vif.trk_tdata});
       case (vif.trk_tuser)
         OUT_FIRST, OUT_SECOND: begin
           if (vif.trk_tlast) fail("TLAST on a record beat");
@@ -774,7 +780,7 @@ package eam_tb_env_pkg;
       end
 
       // Internal streams of the event must be complete by now
-      if (!ev.flushed) begin
+      if (!ev.flushed && internal_streams) begin
         if (!ev.roads_checked) fail({ev.name(), ": road stream never closed the event"});
         if (!ev.combs_checked) fail({ev.name(), ": combination stream never closed the event"});
         if (!ev.tracks_checked) fail({ev.name(), ": fitter stream never closed the event"});
