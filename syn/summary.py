@@ -86,7 +86,7 @@ def main(folders):
             continue
         least, where = min((slacks[name], name) for name in [unit] + boxes)
         print(f"  {unit}: least slack {least:.0f} ps, in {where} "
-              f"(across units {slacks[unit]:.0f} ps, "
+              f"(own run {slacks[unit]:.0f} ps, "
               + ", ".join(f"inside {box} {slacks[box]:.0f} ps" for box in boxes) + ")")
         if least < 0:
             errors.append(f"{unit} misses the clock by {-least:.0f} ps as a whole")
