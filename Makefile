@@ -268,7 +268,7 @@ $(PNR_OUT)/%/layout.json: $(PNR_OUT)/%/flow.done pnr/report.py
 # The checker refuses inputs in its own folder and paths through links, so the inputs are copied
 # one folder below. Its exit status is kept, and only 0 passes.
 $(PNR_OUT)/%/equivalence.done: $(PNR_OUT)/%/flow.done
-	@echo "eqcheck $*"
+	@echo "equivalence $*"
 	@rm -rf $(@D)/equivalence
 	@mkdir -p $(@D)/equivalence/in
 	@$(call EQUIV_REF,$(call PNR_TOP,$*),$(call PNR_LIST,$*),$(PNR_PARAMS_$*),$(@D)/equivalence/in/ref.v) \
