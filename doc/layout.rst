@@ -53,11 +53,11 @@ eam_link_rx        5,647   41 x 41    251 / 0   66 / 0    604 / 0   10 / 0      
 =================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
 
 Every layout is routed without violations, and every routed netlist is proved equal to its RTL
-(``make eqcheck``, the checker exits with 0). All but ``eam_out`` pass. ``eam_out`` misses hold at the
-fast corner by 5 ps at 219 endpoints, the worst a flop that feeds itself. Its hold repair stopped
-at the flow's buffer limit, because the clock uncertainty of 50 ps counts for hold too, and a
-unit of 2,600 cells needs more hold buffers than the limit allows. The 10 ps hold margin of the
-config makes this worse, but without it ``eam_cfg`` missed hold by 1.3 ps.
+(``make eqcheck``, the checker exits with 0). All but ``eam_out`` pass. ``eam_out`` misses hold
+at the fast corner by 5 ps at 219 endpoints, the worst a flop that feeds itself. Its hold repair
+stopped at the flow's buffer limit, because the clock uncertainty of 50 ps counts for hold too,
+and a unit of 2,600 cells needs more hold buffers than the limit allows. The 10 ps hold margin
+of the config makes this worse, but without it ``eam_cfg`` missed hold by 1.3 ps.
 
 The run times of ``eam_evt_mgr`` and ``eam_out`` are the flow's own total of its stages, because
 the make around those two runs was stopped after the flow had finished.
