@@ -30,7 +30,7 @@ VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assig
   --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
-.PHONY: lint test elab mutants coverage synth formal clean check-tools
+.PHONY: lint test elab mutants coverage synth pnr eqcheck formal clean check-tools
 
 # ============================================================================
 # LINT
@@ -153,16 +153,19 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_JOBS ?= 4
 SYNTH_THREADS ?= 2
 
-# The large build does not fit in memory as one top (16 banks of about 1.5 GB each), so each
-# unit is synthesized at its large-build size as its own top. The small build runs whole.
-# Largest first, so that the parallel jobs end together.
-SYNTH_UNITS := eam_am_bank eam_top_small eam_road_enc eam_comb eam_cfg eam_data_org eam_ssid_map \
-  eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
+# Each unit is synthesized at its large-build size as its own top, and the small build runs
+# whole. The large build does not fit in memory flat (16 banks of about 1.2 GB each), so the bank
+# is synthesized once and its timing model stands in for the 16 instances in the large top. The
+# bank comes first because the large top waits for its model, and the rest go largest first, so
+# that the parallel jobs end together.
+SYNTH_UNITS := eam_am_bank eam_top_small eam_top_large eam_road_enc eam_comb eam_cfg eam_data_org \
+  eam_ssid_map eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
 
 SYNTH_TOP_eam_top_small := eam_top
 SYNTH_LIST_eam_top_small := $(RTL)/build_small.f
 SYNTH_TOP_eam_top_large := eam_top
 SYNTH_LIST_eam_top_large := $(RTL)/build_large.f
+SYNTH_ABSTRACTS_eam_top_large := eam_am_bank
 SYNTH_PARAMS_eam_am_bank := PATTERNS=1024
 SYNTH_PARAMS_eam_road_enc := BANKS=16 PATTERNS_PER_BANK=1024
 SYNTH_PARAMS_eam_comb := LANES=4 COMB_CAP=512 PATTERNS=16384
@@ -182,8 +185,105 @@ synth:
 $(SYNTH_OUT)/%/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
 	@mkdir -p $(@D)
 	@echo "synth $*"
-	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D)) \
+	@$(call SYNTH_RUN,$(or $(SYNTH_TOP_$*),$*),$(or $(SYNTH_LIST_$*),$(RTL)/eam.f),$(SYNTH_PARAMS_$*),$(@D),$(SYNTH_ABSTRACTS_$*),$(SYNTH_ABSTRACTS_$*:%=$(SYNTH_OUT)/%/model.lib)) \
 	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# A unit's timing model, from its own netlist at the slow corner
+$(SYNTH_OUT)/%/model.lib: $(SYNTH_OUT)/%/summary.json tools/abstract.tcl
+	@echo "model $*"
+	@$(call SYNTH_ABSTRACT,$*,$(@D)/netlist.v,$@) > $(@D)/model.log 2>&1 \
+	  || { tail -20 $(@D)/model.log; exit 1; }
+
+$(SYNTH_OUT)/eam_top_large/summary.json: $(SYNTH_ABSTRACTS_eam_top_large:%=$(SYNTH_OUT)/%/model.lib)
+
+# ============================================================================
+# LAYOUT
+# ============================================================================
+PNR_OUT := $(OUT)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_JOBS ?= 1
+PNR_THREADS ?= 3
+EQUIV_WALL_S ?= 3600
+
+# Each layout is a unit at its large-build size where that is under 40,000 cells, or else a unit
+# at fewer banks or patterns. The road encoder takes the size of the small build, because with 16
+# banks its flag inputs alone need more pins than a die of its area holds. The fitter and its
+# constants (104,000 and 79,000 cells) have no size to reduce and are not laid out. All layouts
+# are synthesized at their own size and laid out from the one config and SDC. A layout's name is
+# its top unless PNR_TOP_<layout> says otherwise.
+PNR_LAYOUTS := eam_evt_mgr eam_cfg eam_am_bank_p64 eam_road_enc_b2 eam_out eam_link_rx
+
+PNR_PARAMS_eam_cfg := $(SYNTH_PARAMS_eam_cfg)
+PNR_TOP_eam_am_bank_p64 := eam_am_bank
+PNR_PARAMS_eam_am_bank_p64 := PATTERNS=64
+PNR_TOP_eam_road_enc_b2 := eam_road_enc
+PNR_PARAMS_eam_road_enc_b2 := BANKS=2 PATTERNS_PER_BANK=1024
+
+PNR_RESULTS = $(PNR_OUT)/$(1)/flow/results/asap7/$(1)/base
+.PRECIOUS: $(PNR_OUT)/%/synth/summary.json $(PNR_OUT)/%/flow.done
+PNR_TOP = $(or $(PNR_TOP_$(1)),$(1))
+PNR_LIST = $(or $(PNR_LIST_$(1)),$(RTL)/eam.f)
+
+# Layout, its report and the equivalence check of each layout, then one table of all
+pnr:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_LAYOUTS:%=$(PNR_OUT)/%/layout.json) \
+	  $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equivalence.done) || status=1; \
+	$(PYTHON) pnr/report.py summary $(PNR_LAYOUTS:%=$(PNR_OUT)/%) | tee $(PNR_OUT)/summary.txt \
+	  || status=1; \
+	echo "pnr: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+# The equivalence check of each routed netlist, laid out first where it is missing
+eqcheck:
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(PNR_LAYOUTS:%=$(PNR_OUT)/%/equivalence.done) \
+	  || status=1; \
+	$(PYTHON) pnr/report.py equivalence $(PNR_LAYOUTS:%=$(PNR_OUT)/%) || status=1; \
+	echo "eqcheck: exit $$status after $$(($$(date +%s) - start)) s"; \
+	exit $$status
+
+$(PNR_OUT)/%/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC) tools/synth.tcl
+	@mkdir -p $(@D)
+	@echo "pnr synth $*"
+	@rm -rf $(@D)/stages
+	@$(call SYNTH_RUN,$(call PNR_TOP,$*),$(call PNR_LIST,$*),$(PNR_PARAMS_$*),$(@D),,,$(@D)/stages) \
+	  > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+
+# The stock flow redoes every stage on each call, so the folder starts empty. It runs in a make of
+# its own, which takes none of this make's settings.
+$(PNR_OUT)/%/flow.done: $(PNR_OUT)/%/synth/summary.json $(PNR_CONFIG) pnr/signoff.tcl
+	@echo "pnr layout $*"
+	@rm -rf $(@D)/flow
+	@start=$$(date +%s); \
+	env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_FLOW_TOOLS) \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(@D)/flow) \
+	  DESIGN_NAME=$(call PNR_TOP,$*) DESIGN_NICKNAME=$* NUM_CORES=$(PNR_THREADS) \
+	  SYNTH_NETLIST_FILES=$(abspath $(@D)/synth/netlist.v) > $(@D)/flow.log 2>&1; \
+	status=$$?; echo $$(($$(date +%s) - start)) > $(@D)/flow_wall_s; \
+	[ $$status -eq 0 ] || { tail -20 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+$(PNR_OUT)/%/layout.json: $(PNR_OUT)/%/flow.done pnr/report.py
+	@$(PYTHON) pnr/report.py layout $(@D) > $@
+
+# The checker refuses inputs in its own folder and paths through links, so the inputs are copied
+# one folder below. Its exit status is kept, and only 0 passes.
+$(PNR_OUT)/%/equivalence.done: $(PNR_OUT)/%/flow.done
+	@echo "equivalence $*"
+	@rm -rf $(@D)/equivalence
+	@mkdir -p $(@D)/equivalence/in
+	@$(call EQUIV_REF,$(call PNR_TOP,$*),$(call PNR_LIST,$*),$(PNR_PARAMS_$*),$(@D)/equivalence/in/ref.v) \
+	  > $(@D)/equivalence/ref.log 2>&1 || { tail -20 $(@D)/equivalence/ref.log; exit 1; }
+	@cp $(call PNR_RESULTS,$*)/6_final.v $(@D)/equivalence/in/netlist.v
+	@cp -r $(@D)/synth/stages $(@D)/equivalence/in/stages
+	@start=$$(date +%s); \
+	( $(call EQUIV_RUN,$(@D)/equivalence,$(call PNR_TOP,$*)) ) > $(@D)/equivalence/run.log 2>&1; \
+	status=$$?; \
+	echo "exit $$status after $$(($$(date +%s) - start)) s" > $(@D)/equivalence/status; \
+	grep -h 'Verdict:' $(@D)/equivalence/run.log | tail -1 >> $(@D)/equivalence/status; \
+	[ $$status -eq 0 ] || { tail -5 $(@D)/equivalence/run.log; exit 1; }
+	@touch $@
 
 # ============================================================================
 # GATE-LEVEL CHECK
