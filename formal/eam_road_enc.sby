@@ -1,6 +1,8 @@
-# The proof is bounded at 26 cycles from reset, which covers two back-to-back events, the second
-# one behind the first in the output FIFO. The instance has 2 banks of 32 patterns with 8 of the
-# 64 flags free and a cap of 4 roads, so events below, at and past the cap are all reached.
+# The instance has 2 banks of 32 patterns, the smallest the encoder takes, with all 64 flags
+# free and a cap of 4 roads. The proof is bounded at 18 cycles from reset, which holds a whole
+# event from its start to its report. A capped event with every flag set completes at step 15,
+# and one whose output is held for 2 cycles at step 16. An event queued behind another one does
+# not finish within the bound, so the cover runs to 26 cycles to reach one.
 [tasks]
 proof
 cover
@@ -8,7 +10,8 @@ cover
 [options]
 proof: mode bmc
 cover: mode cover
-depth 26
+proof: depth 18
+cover: depth 26
 timeout 600
 
 [engines]

@@ -4,8 +4,7 @@ module eam_road_enc_formal
 #(
     parameter int BANKS = 2,
     parameter int PATTERNS_PER_BANK = 32,
-    parameter int CAP = 4,
-    parameter logic [63:0] FLAG_MASK = 64'h1008_2004_4002_8001  // two free flags a group
+    parameter int CAP = 4
 ) (
     input logic                                                 i_clk,
     input logic                                                 i_rst_n,
@@ -43,12 +42,6 @@ module eam_road_enc_formal
   // FLAG BUFFER
   // ==========================================================================
   // Flags and masks load with the rising full level and hold until the release, as in the bank.
-  // Only the flags in FLAG_MASK are free, because with all 64 free the solver stalls. The free
-  // ones sit at both ends and inside of every group.
-  logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_in;
-
-  assign flags_in = i_flags & PATTERNS'(FLAG_MASK);
-
   logic full_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] masks_r;
@@ -72,7 +65,7 @@ module eam_road_enc_formal
 
   always_ff @(posedge i_clk) begin
     if (!full_r) begin
-      flags_r <= flags_in;
+      flags_r <= i_flags;
       masks_r <= i_masks;
       flag_slot_r <= i_flag_slot;
     end
@@ -150,7 +143,7 @@ module eam_road_enc_formal
     automatic logic [COUNT_W-1:0] below = '0;
     for (int id = 0; id < PATTERNS; id++) begin
       flag_ranks[id] = below;
-      below += COUNT_W'(flags_in[id/PATTERNS_PER_BANK][id%PATTERNS_PER_BANK]);
+      below += COUNT_W'(i_flags[id/PATTERNS_PER_BANK][id%PATTERNS_PER_BANK]);
     end
   end
   assign expected_count = 32'(flag_count) > CAP ? COUNT_W'(CAP) : flag_count;
@@ -192,7 +185,7 @@ module eam_road_enc_formal
         behind_r <= events_r != EVENTS_W'(last_pop);
         taken_r <= '0;
         seen_r <= 1'b0;
-        track_flags_r <= flags_in;
+        track_flags_r <= i_flags;
         track_masks_r <= i_masks;
         rank_r <= flag_ranks;
         track_slot_r <= i_flag_slot;
@@ -298,13 +291,11 @@ module eam_road_enc_formal
   // ==========================================================================
   // COVER
   // ==========================================================================
-  // Capped events with every free flag set, alone and behind another event
+  // Capped events with every flag set, alone and behind another event
   c_full_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       done_r && 32'(done_taken_r) == CAP && report.status[ST_ROAD_CAP]
-      && 32'(flag_count) == $countones(
-      FLAG_MASK
-  ));
+      && 32'(flag_count) == PATTERNS);
 
   c_behind_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
