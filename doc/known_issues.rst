@@ -11,9 +11,10 @@ No test is expected to fail at present.
 Missed targets
 --------------
 
-- The road encoder's proof (``make formal``) is bounded at 28 cycles on two banks of 32
-  patterns with 8 of the 64 flags free, so it never reaches the 256-road cap. The event
-  manager's proof is unbounded.
+- The road encoder's proof (``make formal``) is bounded at 18 cycles on two banks of 32
+  patterns with all 64 flags free and a cap of 4 roads. It holds one whole event but not an
+  event queued behind another, and it never reaches the 256-road cap. The event manager's
+  proof is unbounded.
 - Two surviving mutants (``make mutants``) are argued equivalent in the table but not proved.
 - The synthesis slack (``make synth``) is the tool's layout estimate. The netlist's own
   timing with ideal clock and area wire loads shows -804 ps on a data organizer path of
