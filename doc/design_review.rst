@@ -2,10 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and reviewed again later with the same brief. Each
-row is a case that failed on the plan, with the fix that the design carries
-and the test or run that covers it. A test that has not landed yet is marked
-as such.
+requirements and the plan, and reviewed again later with the same brief. Once
+every unit ran at the top level, the RTL itself was reviewed the same way. Each
+row is a case that failed, with the fix that the design carries and the test or
+run that covers it. A test that has not landed yet is marked as such.
 
 .. list-table::
    :header-rows: 1
@@ -79,6 +79,34 @@ as such.
      - medium
      - The trailers are flagged late until the spacing recovers, as specified.
      - top-level test ``top_latency_change``.
+   * - Near the 64-track cap a group of four stopped after its first track that removed kept entries, so a road flood in which every track replaces kept ones took up to 593 cycles for 512 tracks in dup (3.3 cycles per group), and comb's backpressure passed the excess on to the next events.
+     - high
+     - A resolve stage works out the outcome for every set of kept earlier tracks of the group, and the lane chain only selects among them, so four tracks resolve per cycle at every fill with an exact cap. Tracks are written to their preallocated entries before the decision.
+     - dup unit test ``dup_flood`` (135 cycles for 128 groups); top-level tests ``top_dup_flood`` and ``top_dup_flood_large``.
+   * - The road encoder reported an event done when its last road address left, a few cycles before the last road beat left its output queue, so the event manager could see the encoder stage closed while roads still waited for comb.
+     - medium
+     - The release stays with the last mask read, and the report comes from a queue of event ends in the cycle after the last beat is taken. Roads already issued at the encoder deadline are not cut, as the specification now states.
+     - road_enc unit test (deadline while the end waits); assertion ``a_report_after_last`` in the unit, the top-level encoder checker and the proof (``make formal``); top-level test ``top_road_stall``.
+   * - The RAM wrappers relied on the kit's register files returning the old word when a read meets a write of the same word in one cycle, which the kit does not state. The head table's first copy reads the row being written.
+     - medium
+     - The register-file wrapper holds each write in flops for a cycle before the macros and serves reads of the held word from them, so no macro sees a read and a write of one word in a cycle.
+     - ``ram_macro_tiles`` (the macro pin models read X on such a read, and the test collides on purpose) and ``ram_wrappers``.
+   * - At 2,777 ps the head-table write address of data_org drove 48 macro address pins and the merge compare, -983 ps in the netlist's own timing.
+     - medium
+     - The held write puts a register between the write address and the macro pins, and the compare uses its own copy of the address. The deepest-FIFO compare is done in pairs.
+     - ``make synth`` (data_org +551 ps by the estimate, +403 ps in the netlist); ``data_org`` and the top-level tests.
+   * - A fit-constant loader beat with address bits set above the set field was counted as written but reached no entry, although the specification has other address bits ignored.
+     - medium
+     - The constant store decodes only the set, row and group fields.
+     - ``fit`` unit test (stray address bits); top-level test ``top_readback_full``.
+   * - The event manager's unit test did not catch a wrong forward of the last ID one cycle after a corrupted join, nor a wrong forward of the expected ID into a jump opened in the same cycle as a restore. Each was shown on a copy with the fault planted.
+     - medium
+     - Directed cases for both forwards, checked against the unit's model.
+     - ``evt_mgr`` unit test.
+   * - The event manager's unit test saw no encoder-deadline event at seed 31 and failed its own coverage check.
+     - low
+     - The random phase stalls the encoder now and then. The test runs on seeds 1 to 8.
+     - ``evt_mgr`` unit test, seeds 1 to 8.
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies

@@ -7,7 +7,7 @@ all. Matched roads are encoded, expanded into stub combinations, fitted by
 four linear fitters, cleaned of duplicates and sent out with one trailer per
 event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
-cycles.
+cycles. This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -49,10 +49,12 @@ cap of 256 combinations, with the same ports and latency.
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one module per file, and the file lists (`eam.f`, `build_large.f`, `build_small.f`) |
-| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench and reference model (`dv/tb/`), test inputs (`dv/tests/`) and the test manifest |
-| `doc/` | specification (`interface.rst`), microarchitecture, design review, known issues |
+| `dv/` | unit testbenches (`dv/unit/`), the top-level testbench and reference model (`dv/tb/`), the gate-level check (`dv/gates/`), test inputs (`dv/tests/`), mutants, coverage and the physics study |
+| `doc/` | specification (`interface.rst`), microarchitecture, design review, layout, physics, known issues |
+| `formal/` | SymbiYosys proofs and their harnesses |
 | `sw/` | register header |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, shared by synthesis and layout |
+| `pnr/` | layout config for the stock OpenROAD flow, its two hooks and the report reader |
 | `tools/` | tool-specific commands, versions and which tool runs each step |
 
 ## Build and test
@@ -64,35 +66,51 @@ make lint test elab
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and the Makefile |
-| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds |
+| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests) |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test |
 | `make formal` | SymbiYosys proofs of event-slot ownership and road order at small sizes (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL in Verilator over every test, and the testbench's cover points |
-| `make synth` | synthesis and timing at the slow corner, unit by unit at large-build size and the whole small build |
-| `make physics` | the NumPy toy tracker: bank training, fit constants by principal components, efficiency and fit agreement |
+| `make synth` | synthesis and timing at the slow corner: every unit at large-build size, the whole small build, and the whole large build with the bank's timing model for its 16 banks |
+| `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
+| `make eqcheck` | the equivalence check of each routed netlist against its RTL |
+| `make gates` | the small build at 64 patterns per bank, synthesized and run through `top_one_track` from unknown state |
+| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) and its first 100 events through the large build in the simulator |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
-coverage. The tools, their versions and which one runs each step are listed in
-`tools/README.rst`.
+coverage. `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
+their versions and which one runs each step are listed in `tools/README.rst`.
 
 ## Results
 
 | figure | target | measured | by |
 |---|---|---|---|
-| trailer time after the opening, one event per 144 cycles at every cap, both builds | 576, within 600 of the last input trailer | exactly 576, no late or deadline bit | `make test` (`top_caps_stream`, `top_caps_large`) |
-| roads, combinations, fit words, records and trailers against the reference model | bit-exact | bit-exact in every passing top-level test | `make test` |
+| trailer time after the opening, one event per 144 cycles at every cap, both builds | within 600 cycles of the last input trailer | exactly 576 after the opening, no late or deadline bit | `make test` (`top_caps_stream`, `top_caps_large`) |
+| roads, combinations, fit words, records and trailers against the reference model | bit-exact | bit-exact in every top-level test | `make test` |
+| one output record per accepted header, in order, under every link error | always | always, including `top_errors`, `top_errors_large` and `top_error_sweep` | `make test` |
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
-| comb cycles per event, review cases of heavy and light roads, in a stream | 144 | 144.0 for both | `make test` (`comb_throughput`) |
-| RTL line and branch coverage | 90% | 99.7% of lines, 99.2% of branches | `make coverage` |
-| planted faults caught | 30, at most 2 waived | 25 caught, 1 proved equivalent by eqy, 2 waived as equivalent, 2 argued equivalent and listed | `make mutants` |
-| event-slot ownership and road order | proved | event manager proved unbounded; road encoder bounded at 28 cycles on 2 banks of 32 patterns | `make formal` |
-| clock at the slow corner, per unit at large-build size | 2,777 ps | not yet run at 2,777 ps (at 2,780 ps every unit met it) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | not yet run at 2,777 ps (at 2,780 ps 88 ps of slack by the synthesis estimate) | `make synth` |
-| tracks covered by the bank found, 40 noise stubs per layer, one layer dropped, 5/6 | 95% | 97.7% | `make physics` |
-| fitted parameters within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100%, largest 0.69 LSB | `make physics` |
+| comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 for both | `make test` (`comb_throughput`) |
+| dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
+| road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact, on time, both builds | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
+| full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
+| threshold write takes effect at the next event boundary | exactly | exactly | `make test` (`top_threshold_switch`) |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point | COVERAGE_FIGURE | `make coverage` |
+| planted faults caught | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
+| road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded at 18 cycles on 2 banks of 32 patterns, all 64 flags free, cap 4: one whole event with every flag set and its output held | `make formal` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps, ssid_map +9 ps) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +124 ps by the synthesis estimate | `make synth` |
+| clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | PNR_FIGURE | `make pnr` |
+| routed netlists equal to their RTL | proved | EQ_FIGURE | `make eqcheck` |
+| synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | GATES_FIGURE | `make gates` |
+| tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (100 events, 304 covered tracks) | 95% | 99.3% (302 of 304), as the NumPy model | `make physics` |
+| fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 1,292, largest 0.54 LSB | `make physics` |
+| the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
 
-The physics figures come from a NumPy model of the block's rules on a toy geometry
-(`doc/physics.rst`), not from the RTL. Layout is not built yet. Known issues, missed
-targets and weaknesses are listed in `doc/known_issues.rst`.
+The RTL physics figures come from the first 100 events of the toy tracker's study, run through
+the large build in the simulator, and the study's 3,000 events on the NumPy model give the
+larger sample (`doc/physics.rst`). The synthesis figures are the tool's estimate of the layout,
+which decides. Which units were laid out, and at which size, is given in `doc/layout.rst`.
+Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`.
