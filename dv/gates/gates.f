@@ -1,5 +1,6 @@
 +define+GATE_LEVEL
 ../tb/eam_tb_pkg.sv
+../tb/eam_tb_probe_pkg.sv
 ../tb/eam_tb_model_pkg.sv
 ../tb/eam_tb_env_pkg.sv
 ../tb/eam_tb_tests_pkg.sv

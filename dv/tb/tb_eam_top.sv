@@ -103,7 +103,6 @@ module tb_eam_top;
       .i_comb(comb),
       .i_fitted(fitted)
   );
-`endif
 
   bind eam_dup eam_tb_dup_monitor #(
       .LANES(LANES)
@@ -180,6 +179,7 @@ module tb_eam_top;
       road_stall::ended = cycle;
     end
   end
+`endif
 
   // ==========================================================================
   // TEST
