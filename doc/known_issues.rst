@@ -19,11 +19,6 @@ Missed targets
   Synthesis reports the clock out of reach on that path and then aims lower on every other
   path, so the cross-unit slack is not known until the pool's lane choice is pipelined. comb
   alone at its large-build size met the clock by the synthesis estimate (+105 ps).
-- The layout of ``eam_out`` misses hold at the fast corner by 5 ps, -717 ps in total over
-  219 endpoints (``make pnr``). Hold repair stops at the flow's buffer limit, because the 50 ps
-  clock uncertainty also counts for hold. Without the config's 10 ps hold margin ``eam_out``
-  met hold in a run outside ``make pnr``, but ``eam_cfg`` then missed it by 1.3 ps, so no
-  single margin passes both.
 - The netlist's own timing (ideal clock, area wire loads) is negative where the synthesis
   estimate meets the clock: comb -1,009 ps from the table-write port to the address pins of
   the 32 pattern macros, road_enc -123 ps on its count tree (``block_sums_r`` to

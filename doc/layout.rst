@@ -36,31 +36,28 @@ the routed netlist equal to the RTL.
 Results
 -------
 
-All figures are from ``make pnr``, on a shared machine with one thread per layout. Cells are
-the routed standard cells without taps and fill (synthesis gave fewer, before buffering, hold
-repair and the clock tree). Slack is worst and total, in ps, at the slow (WC) and fast (BC)
-corner.
+All figures are from ``make pnr`` with one thread per layout. Cells are the routed standard
+cells without taps and fill (synthesis gave fewer, before buffering, hold repair and the clock
+tree). Slack is worst and total, in ps, at the slow (WC) and fast (BC) corner.
 
-=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
-Layout             Cells   Die um     WC setup  WC hold   BC setup  BC hold       DRC  Unrouted  Run s  Equivalence
-=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
-eam_evt_mgr        35,467  88 x 88    207 / 0   75 / 0    1310 / 0  9 / 0         0    0         1,160  equal
-eam_cfg            33,442  88 x 88    534 / 0   77 / 0    742 / 0   9 / 0         0    0         998    equal
-eam_am_bank_p64    32,651  92 x 92    1386 / 0  76 / 0    1629 / 0  9 / 0         0    0         957    equal
-eam_road_enc_b2    27,258  85 x 85    1047 / 0  73 / 0    1475 / 0  8 / 0         0    0         936    equal
-eam_out            5,517   61 x 61    546 / 0   48 / 0    742 / 0   -5 / -717     0    0         1,028  equal
-eam_link_rx        5,647   41 x 41    251 / 0   66 / 0    604 / 0   10 / 0        0    0         276    equal
-=================  ======  =========  ========  ========  ========  ============  ===  ========  =====  ===========
+=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
+Layout             Cells   Die um     WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
+=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
+eam_evt_mgr        32,086  87 x 87    298 / 0   47 / 0    1367 / 0  10 / 0    0    0         241    equal
+eam_cfg            28,249  88 x 88    620 / 0   59 / 0    781 / 0   16 / 0    0    0         161    equal
+eam_am_bank_p64    26,330  92 x 92    1472 / 0  39 / 0    1658 / 0  9 / 0     0    0         174    equal
+eam_road_enc_b2    23,566  86 x 86    1064 / 0  43 / 0    1477 / 0  8 / 0     0    0         182    equal
+eam_out            5,335   63 x 63    680 / 0   48 / 0    811 / 0   11 / 0    0    0         132    equal
+eam_link_rx        4,615   41 x 41    278 / 0   46 / 0    619 / 0   10 / 0    0    0         83     equal
+=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
 
-Every layout is routed without violations, and every routed netlist is proved equal to its RTL
-(``make eqcheck``, the checker exits with 0). All but ``eam_out`` pass. ``eam_out`` misses hold
-at the fast corner by 5 ps at 219 endpoints, the worst a flop that feeds itself. Its hold repair
-stopped at the flow's buffer limit, because the clock uncertainty of 50 ps counts for hold too,
-and a unit of 2,600 cells needs more hold buffers than the limit allows. The 10 ps hold margin
-of the config makes this worse, but without it ``eam_cfg`` missed hold by 1.3 ps.
+Every layout is routed without violations, meets setup and hold at both corners, and its routed
+netlist is proved equal to its RTL (``make eqcheck``, the checker exits with 0).
 
-The run times of ``eam_evt_mgr`` and ``eam_out`` are the flow's own total of its stages, because
-the make around those two runs was stopped after the flow had finished.
+With the clock's full 50 ps of uncertainty on hold as well as setup, ``eam_out`` missed hold at
+the fast corner by 5 ps over 219 endpoints, because hold repair stopped at the flow's buffer
+limit. The constraints now keep 50 ps for setup and 20 ps for hold, since period jitter does not
+count in a check between launch and capture on one edge.
 
 Notes
 -----

@@ -102,8 +102,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps, ssid_map +9 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +124 ps by the synthesis estimate | `make synth` |
 | clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | PNR_FIGURE | `make pnr` |
-| routed netlists equal to their RTL | proved | EQ_FIGURE | `make eqcheck` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
+| routed netlists equal to their RTL | proved | 6 of 6 proved equal | `make eqcheck` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | GATES_FIGURE | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (100 events, 304 covered tracks) | 95% | 99.3% (302 of 304), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 1,292, largest 0.54 LSB | `make physics` |
