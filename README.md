@@ -96,7 +96,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | threshold write takes effect at the next event boundary | exactly | exactly | `make test` (`top_threshold_switch`) |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every point | COVERAGE_FIGURE | `make coverage` |
-| planted faults caught | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded at 18 cycles on 2 banks of 32 patterns, all 64 flags free, cap 4: one whole event with every flag set and its output held | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps, ssid_map +9 ps) | `make synth` |
@@ -104,7 +104,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
 | routed netlists equal to their RTL | proved | 6 of 6 proved equal | `make eqcheck` |
-| synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | GATES_FIGURE | `make gates` |
+| synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (100 events, 304 covered tracks) | 95% | 99.3% (302 of 304), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 1,292, largest 0.54 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
