@@ -24,9 +24,15 @@ def write_manifest(args):
     """The Verilator tests of the manifest. Tests that build alike share one build."""
     tests = []
     shared = {}
+    tagged = []
     for line in args.tests.read_text().splitlines():
         words = line.split("#", 1)[0].split()
         if len(words) < 6 or "verilator" not in words[4].split(","):
+            continue
+        # A tagged test is left out of the default run, so it leaves no coverage data,
+        # but its top-level test still counts as run in Verilator
+        if any(word.startswith("tag=") for word in words[6:]):
+            tagged.append(line)
             continue
         options = [word for word in words[6:] if not word.startswith("sim=")]
         flags = tuple(option for option in options if option.startswith("verilator="))
@@ -42,7 +48,7 @@ def write_manifest(args):
             options.append("shared=" + shared.setdefault(key, words[0]))
         lines.append("  ".join(words + options))
 
-    run_names = set(re.findall(r"\bargs=\S*\+TEST=(\w+)", "\n".join(lines)))
+    run_names = set(re.findall(r"\bargs=\S*\+TEST=(\w+)", "\n".join(lines + tagged)))
     missing = sorted(set(CASE_ITEM.findall(args.testbench.read_text())) - run_names)
     if missing:
         print(f"FAIL  top-level tests that no Verilator test of {args.tests} runs: "

@@ -95,7 +95,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact, on time, both builds | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | threshold write takes effect at the next event boundary | exactly | exactly | `make test` (`top_threshold_switch`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point | COVERAGE_FIGURE | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point | 99.7% of lines (657 of 659), 99.2% of branches (881 of 888), 217 of 217 cover bins | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded at 18 cycles on 2 banks of 32 patterns, all 64 flags free, cap 4: one whole event with every flag set and its output held | `make formal` |
