@@ -33,7 +33,6 @@ Missed targets
 - The full readback of the large build (``top_readback_full_large``) runs for more than two
   hours in the simulator, so it runs only with ``make test TAGS=long`` and has not run yet.
   The small build's full readback runs in ``make test``.
-
 - The CI checks take about an hour on this machine (``make test`` 22 minutes, ``make mutants``
   18, ``make coverage`` 14, ``make formal`` 7) against the half hour aimed at. The mutant run
   spends most of it in the two eqy proofs, and coverage repeats every Verilator test.
