@@ -772,6 +772,28 @@ package eam_tb_tests_pkg;
     // CAPS AND COMB LOAD
     // ------------------------------------------------------------------------
     // Every event at every cap: 128 stubs per layer, a road flood, a crowded superstrip
+    // MAX_STUBS stubs a layer (and layer_0_extra more on layer 0), with ten distinct words in
+    // the flood superstrip, so the ninth and tenth are capped
+    function tb_event capped_event(tb_track tracks[$], int layer_0_extra);
+      tb_event ev = tracks_event(tracks, 8, 0, 4);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int bend = 0; bend < SS_CAP + 2; bend++) begin
+          ev.layer[layer].stubs.push_back(stub_word(
+                                          flood_track.module_id[layer],
+                                          flood_track.strip[layer],
+                                          flood_track.zstrip[layer],
+                                          bend
+                                          ));
+        end
+        while (ev.layer[layer].stubs.size() < MAX_STUBS + (layer == 0 ? layer_0_extra : 0)) begin
+          int ss;
+          ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+        end
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
     task caps_stream(int events);
       tb_track tracks[$];
       int roads[$];
@@ -787,24 +809,7 @@ package eam_tb_tests_pkg;
       first = env.model.serial;
       open  = env.now + LEAD_IN;
       for (int i = 0; i < events; i++) begin
-        tb_event ev = tracks_event(tracks, 8, 0, 4);
-        for (int layer = 0; layer < LAYERS; layer++) begin
-          // Ten distinct words in the flood superstrip, so the ninth and tenth are capped
-          for (int bend = 0; bend < SS_CAP + 2; bend++) begin
-            ev.layer[layer].stubs.push_back(stub_word(
-                                            flood_track.module_id[layer],
-                                            flood_track.strip[layer],
-                                            flood_track.zstrip[layer],
-                                            bend
-                                            ));
-          end
-          while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
-            int ss;
-            ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
-          end
-        end
-        ev.shuffle_stubs();
-        env.send(ev, open + i * PERIOD);
+        env.send(capped_event(tracks, 0), open + i * PERIOD);
         env.wait_until(open + i * PERIOD + MIDWAY);
       end
       env.drain();
@@ -1930,27 +1935,6 @@ package eam_tb_tests_pkg;
       return ev;
     endfunction
 
-    // 128 stubs a layer (two more on layer 0), a crowded superstrip and the road flood
-    function tb_event capped_event(tb_track tracks[$]);
-      tb_event ev = tracks_event(tracks, 8, 0, 4);
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        for (int bend = 0; bend < SS_CAP + 2; bend++) begin
-          ev.layer[layer].stubs.push_back(stub_word(
-                                          flood_track.module_id[layer],
-                                          flood_track.strip[layer],
-                                          flood_track.zstrip[layer],
-                                          bend
-                                          ));
-        end
-        while (ev.layer[layer].stubs.size() < MAX_STUBS + (layer == 0 ? 2 : 0)) begin
-          int ss;
-          ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
-        end
-      end
-      ev.shuffle_stubs();
-      return ev;
-    endfunction
-
     task dup_flood(int pairs);
       tb_track tracks[$];
       int roads[$];
@@ -1972,7 +1956,7 @@ package eam_tb_tests_pkg;
       first = env.model.serial;
       open  = env.now + LEAD_IN;
       for (int i = 0; i < 2 * pairs; i++) begin
-        env.send(i % 2 == 0 ? chain_event() : capped_event(tracks), open + i * PERIOD);
+        env.send(i % 2 == 0 ? chain_event() : capped_event(tracks, 2), open + i * PERIOD);
         env.wait_until(open + i * PERIOD + MIDWAY);
       end
       env.drain();
