@@ -376,6 +376,18 @@ module tb_eam_road_enc_env
     return exp;
   endfunction
 
+  // Loads next_flags into the encoder's buffer at the next edge and expects the event
+  task automatic present(input expected_event exp, input int slot);
+    @(posedge i_clk);
+    flags <= next_flags;
+    masks <= next_masks;
+    flag_full <= 1'b1;
+    flag_slot <= SLOT_W'(slot);
+    exp.start_cycle = cycle + 1;
+    expected.push_back(exp);
+    presented++;
+  endtask
+
   // Presents next_flags to the encoder and holds them until the release
   task automatic run_event(input string label, input int ready,
                            input abort_mode_e abort_mode = ABORT_NONE, input int abort_delay = 0);
@@ -397,14 +409,7 @@ module tb_eam_road_enc_env
     if (abort_mode == ABORT_BEFORE) begin
       abort[slot] <= 1'b1;
     end
-    @(posedge i_clk);
-    flags <= next_flags;
-    masks <= next_masks;
-    flag_full <= 1'b1;
-    flag_slot <= SLOT_W'(slot);
-    exp.start_cycle = cycle + 1;
-    expected.push_back(exp);
-    presented++;
+    present(exp, slot);
 
     // Release: the banks drop the buffer and may refill it at once, so scramble it
     do begin
@@ -440,14 +445,7 @@ module tb_eam_road_enc_env
       wait_idle();
       ready_percent <= 100;
     end
-    @(posedge i_clk);
-    flags <= next_flags;
-    masks <= next_masks;
-    flag_full <= 1'b1;
-    flag_slot <= SLOT_W'(slot);
-    exp.start_cycle = cycle + 1;
-    expected.push_back(exp);
-    presented++;
+    present(exp, slot);
     do @(posedge i_clk); while (!release_pulse);
     hold_ready = 1'b1;
     flag_full <= 1'b0;
