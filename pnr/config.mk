@@ -32,6 +32,18 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # ============================================================================
+# PIN-BOUND LAYOUTS
+# ============================================================================
+# The fitter and its constants share the seven constant sets as 21,000 ports, three times the
+# pin sites of a die sized by their cells. Their die is sized by the pins instead, with a pin on
+# every track of the edge.
+PIN_BOUND_LAYOUTS = eam_fit eam_fit_const
+ifneq ($(filter $(DESIGN_NICKNAME),$(PIN_BOUND_LAYOUTS)),)
+export CORE_UTILIZATION = 15
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# ============================================================================
 # TIMING REPAIR
 # ============================================================================
 # Hold is repaired 10 ps past zero, because flops that feed themselves were left a picosecond
