@@ -54,20 +54,57 @@ module eam_dup_list
   // PREALLOCATION
   // ==========================================================================
   // Next cycle's entries avoid this cycle's, because those may be kept now.
+  // Lane n takes the free entry that has n free entries below it. A parallel
+  // prefix of counts saturated at LANES finds the entries of all lanes at once.
   logic [LANES-1:0][ENTRIES-1:0] free_r;
   logic [LANES-1:0][ENTRIES-1:0] free_nxt;
   logic [ENTRIES-1:0] free_mask;
+  logic [ENTRIES-1:0][LANES-1:0] free_count;  // [k][n]: more than n free entries up to k
   logic [ENTRIES-1:0] written;
   logic [ENTRIES-1:0] appended;
+
+  // Thermometer sum saturated at LANES
+  function automatic logic [LANES-1:0] count_add(input logic [LANES-1:0] low,
+                                                 input logic [LANES-1:0] high);
+    logic [LANES-1:0] sum = low | high;
+    for (int n = 1; n < LANES; n++) begin
+      for (int m = 0; m < n; m++) begin
+        sum[n] = sum[n] | (low[m] & high[n-1-m]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Each step runs from the top entry down, so that an entry adds the count
+  // below it before that count is updated in the same step.
+  function automatic logic [ENTRIES-1:0][LANES-1:0] prefix_count(input logic [ENTRIES-1:0] mask);
+    logic [ENTRIES-1:0][LANES-1:0] count;
+    for (int k = 0; k < ENTRIES; k++) begin
+      count[k] = LANES'(mask[k]);
+    end
+    for (int span = 1; span < ENTRIES; span = span * 2) begin
+      for (int k = ENTRIES - 1; k >= span; k--) begin
+        count[k] = count_add(count[k-span], count[k]);
+      end
+    end
+    return count;
+  endfunction
 
   always_comb begin
     free_mask = ~fill_valid;
     for (int n = 0; n < LANES; n++) begin
       free_mask = free_mask & ~free_r[n];
     end
+  end
+
+  assign free_count = prefix_count(free_mask);
+
+  always_comb begin
     for (int n = 0; n < LANES; n++) begin
-      free_nxt[n] = free_mask & (~free_mask + ENTRIES'(1));
-      free_mask   = free_mask & ~free_nxt[n];
+      free_nxt[n][0] = free_count[0][n];
+      for (int k = 1; k < ENTRIES; k++) begin
+        free_nxt[n][k] = free_count[k][n] && !free_count[k-1][n];
+      end
     end
   end
 
