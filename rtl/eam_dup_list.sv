@@ -29,10 +29,10 @@ module eam_dup_list
   // ==========================================================================
   // Entries are flops: every entry is compared with four tracks per cycle and
   // up to four entries are written per cycle.
-  cand_t entry_r[BANKS][ENTRIES];
+  cand_t [BANKS-1:0][ENTRIES-1:0] entry_r;
   logic [BANKS-1:0][ENTRIES-1:0] valid_r;
   logic [BANKS-1:0][ENTRIES-1:0] valid_nxt;
-  logic [ENTRIES-1:0] older_r[BANKS][ENTRIES];  // older_r[b][i][j]: j was appended before i
+  logic [BANKS-1:0][ENTRIES-1:0][ENTRIES-1:0] older_r;  // [b][i][j]: j was appended before i
   logic fill_r;  // bank that the current event fills
   logic drain_busy_r;
   logic [SLOT_W-1:0] drain_slot_r;
@@ -44,11 +44,7 @@ module eam_dup_list
   assign o_fill_valid = fill_valid;
   assign o_drain_busy = drain_busy_r;
 
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      o_fill_entry[k] = entry_r[fill_r][k];
-    end
-  end
+  assign o_fill_entry = entry_r[fill_r];
 
   // ==========================================================================
   // PREALLOCATION
@@ -160,40 +156,41 @@ module eam_dup_list
     end
   end
 
-  // Entries preallocated to written positions before n
-  function automatic logic [ENTRIES-1:0] older_mask(input int n);
-    logic [ENTRIES-1:0] mask = '0;
-    for (int m = 0; m < LANES; m++) begin
-      if (m < n && i_write[m]) begin
-        mask = mask | free_r[m];
-      end
-    end
-    return mask;
-  endfunction
-
   // Every track of the group is written to its preallocated entry whether it
   // is kept or not, so that no write enable waits for the decision. An entry
   // that was not kept stays invalid. A written entry becomes younger than
   // every entry in the list and every track written before it in this cycle.
+  logic [LANES-1:0][ENTRIES-1:0] written_before;  // entries written for earlier lanes
+  cand_t [ENTRIES-1:0] write_cand;
+  logic [ENTRIES-1:0][ENTRIES-1:0] write_older;
+
+  always_comb begin
+    written_before = '0;
+    for (int n = 1; n < LANES; n++) begin
+      written_before[n] = written_before[n-1] | (i_write[n-1] ? free_r[n-1] : '0);
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      write_cand[k]  = '0;
+      write_older[k] = fill_valid;
+      for (int n = 0; n < LANES; n++) begin
+        if (i_write[n] && free_r[n][k]) begin
+          write_cand[k]  = write_cand[k] | i_cand[n];
+          write_older[k] = write_older[k] | written_before[n];
+        end
+      end
+    end
+  end
+
+  // Each row is written by its own enable, because writes through the bank
+  // index made synthesis spend most of its run on this array.
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       for (int k = 0; k < ENTRIES; k++) begin
-        if (i_write[n] && free_r[n][k]) begin
-          entry_r[fill_r][k] <= i_cand[n];
-        end
-      end
-    end
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int j = 0; j < ENTRIES; j++) begin
-        if (written[j] && !written[i]) begin
-          older_r[fill_r][i][j] <= 1'b0;
-        end
-      end
-    end
-    for (int n = 0; n < LANES; n++) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        if (i_write[n] && free_r[n][k]) begin
-          older_r[fill_r][k] <= fill_valid | older_mask(n);
+        if (1'(bank) == fill_r && written[k]) begin
+          entry_r[bank][k] <= write_cand[k];
+          older_r[bank][k] <= write_older[k];
+        end else if (1'(bank) == fill_r) begin
+          older_r[bank][k] <= older_r[bank][k] & ~written;
         end
       end
     end
