@@ -30,18 +30,16 @@ module eam_dup_list
   // Entries are flops: every entry is compared with four tracks per cycle and
   // up to four entries are written per cycle.
   cand_t [BANKS-1:0][ENTRIES-1:0] entry_r;
-  logic [BANKS-1:0][ENTRIES-1:0] valid_r;
-  logic [BANKS-1:0][ENTRIES-1:0] valid_nxt;
+  logic [ENTRIES-1:0] fill_valid_r;  // valid bits of the bank that fill_r selects
+  logic [ENTRIES-1:0] fill_valid_nxt;
+  logic [ENTRIES-1:0] drain_valid_r;
+  logic [ENTRIES-1:0] drain_valid_nxt;
   logic [BANKS-1:0][ENTRIES-1:0][ENTRIES-1:0] older_r;  // [b][i][j]: j was appended before i
   logic fill_r;  // bank that the current event fills
   logic drain_busy_r;
   logic [SLOT_W-1:0] drain_slot_r;
-  logic [ENTRIES-1:0] fill_valid;
-  logic [ENTRIES-1:0] drain_valid;
 
-  assign fill_valid   = valid_r[fill_r];
-  assign drain_valid  = valid_r[!fill_r];
-  assign o_fill_valid = fill_valid;
+  assign o_fill_valid = fill_valid_r;
   assign o_drain_busy = drain_busy_r;
 
   assign o_fill_entry = entry_r[fill_r];
@@ -87,7 +85,7 @@ module eam_dup_list
   endfunction
 
   always_comb begin
-    free_mask = ~fill_valid;
+    free_mask = ~fill_valid_r;
     for (int n = 0; n < LANES; n++) begin
       free_mask = free_mask & ~free_r[n];
     end
@@ -126,26 +124,23 @@ module eam_dup_list
   logic drain_take;
   logic drain_end;
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (1'(bank) == fill_r) begin
-        valid_nxt[bank] = (valid_r[bank] & ~i_removed) | appended;
-      end else begin
-        valid_nxt[bank] = valid_r[bank] & ~(drain_take ? drain_head : '0);
-      end
-    end
-  end
+  // The valid bits are held by role rather than by bank and swap at the close,
+  // so that the cap decision starts at a register and not at the bank select.
+  assign fill_valid_nxt  = (fill_valid_r & ~i_removed) | appended;
+  assign drain_valid_nxt = drain_valid_r & ~(drain_take ? drain_head : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      fill_valid_r <= '0;
+      drain_valid_r <= '0;
       free_r <= '0;
       fill_r <= 1'b0;
       drain_busy_r <= 1'b0;
       drain_slot_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
-      free_r  <= free_nxt;
+      fill_valid_r <= i_close ? drain_valid_nxt : fill_valid_nxt;
+      drain_valid_r <= i_close ? fill_valid_nxt : drain_valid_nxt;
+      free_r <= free_nxt;
       if (i_close) begin
         fill_r <= !fill_r;
         drain_busy_r <= 1'b1;
@@ -171,7 +166,7 @@ module eam_dup_list
     end
     for (int k = 0; k < ENTRIES; k++) begin
       write_cand[k]  = '0;
-      write_older[k] = fill_valid;
+      write_older[k] = fill_valid_r;
       for (int n = 0; n < LANES; n++) begin
         if (i_write[n] && free_r[n][k]) begin
           write_cand[k]  = write_cand[k] | i_cand[n];
@@ -208,15 +203,15 @@ module eam_dup_list
   always_comb begin
     head_entry = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      drain_head[i] = drain_valid[i] && (older_r[!fill_r][i] & drain_valid) == '0;
+      drain_head[i] = drain_valid_r[i] && (older_r[!fill_r][i] & drain_valid_r) == '0;
       if (drain_head[i]) begin
         head_entry = head_entry | entry_r[!fill_r][i];
       end
     end
   end
 
-  assign drain_take = drain_busy_r && out_free && drain_valid != '0;
-  assign drain_end  = drain_busy_r && out_free && drain_valid == '0;
+  assign drain_take = drain_busy_r && out_free && drain_valid_r != '0;
+  assign drain_end  = drain_busy_r && out_free && drain_valid_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,11 +245,13 @@ module eam_dup_list
   // ==========================================================================
 `ifndef SYNTHESIS
   a_list_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(fill_valid)) <= TRACK_CAP)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      fill_valid_r
+  )) <= TRACK_CAP)
   else $error("keep list holds more than %0d tracks", TRACK_CAP);
 
   a_free_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid_r) == '0)
   else $error("track written over a kept entry");
 
   a_keep_written :
@@ -262,7 +259,7 @@ module eam_dup_list
   else $error("track kept without its entry written");
 
   a_removed_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid_r) == '0)
   else $error("removal of an entry that is not kept");
 
   a_close_drained :
@@ -277,7 +274,7 @@ module eam_dup_list
 
   a_drain_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_busy_r && drain_valid != '0 |-> $onehot(
+      drain_busy_r && drain_valid_r != '0 |-> $onehot(
       drain_head
   ))
   else $error("age order of the drained list is broken");
