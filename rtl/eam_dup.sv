@@ -143,7 +143,9 @@ module eam_dup
   end
 
   // The ordered group is registered ahead of the FIFO, because the lane chain
-  // above and the FIFO count together do not fit in one cycle.
+  // above and the FIFO count together do not fit in one cycle. The group is
+  // registered in every cycle and only its push is held, so that the lane
+  // chain does not also drive the enable of all its bits.
   group_t group_r;
   logic   group_push_r;
 
@@ -156,9 +158,7 @@ module eam_dup
   end
 
   always_ff @(posedge i_clk) begin
-    if (group_push) begin
-      group_r <= group_in;
-    end
+    group_r <= group_in;
   end
 
   // ==========================================================================
