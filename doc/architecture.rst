@@ -298,6 +298,13 @@ to an entry preallocated for its lane whether it is kept or not, and only the
 entry's valid bit waits for the decision. The keep list (``eam_dup_list``)
 keeps the append order in an age matrix for the drain.
 
+The four entries of the next cycle are chosen among the entries that are
+neither valid nor preallocated in this cycle. A parallel prefix counts, for
+every entry, the free entries up to it, saturated at four, and lane n takes the
+free entry with n free entries below it, so the four searches run side by side.
+The valid bits are kept by role (fill and drain) and swap when an event closes.
+The cap decision then starts at a register rather than at the bank select.
+
 out stores records in its record buffer, sends an event's records once the
 previous trailer has left, and sends the trailer when the slot's due level is
 high. evt_mgr decides an opening two cycles after the header reaches the port,
