@@ -29,45 +29,76 @@ module eam_dup_list
   // ==========================================================================
   // Entries are flops: every entry is compared with four tracks per cycle and
   // up to four entries are written per cycle.
-  cand_t entry_r[BANKS][ENTRIES];
-  logic [BANKS-1:0][ENTRIES-1:0] valid_r;
-  logic [BANKS-1:0][ENTRIES-1:0] valid_nxt;
-  logic [ENTRIES-1:0] older_r[BANKS][ENTRIES];  // older_r[b][i][j]: j was appended before i
+  cand_t [BANKS-1:0][ENTRIES-1:0] entry_r;
+  logic [ENTRIES-1:0] fill_valid_r;  // valid bits of the bank that fill_r selects
+  logic [ENTRIES-1:0] fill_valid_nxt;
+  logic [ENTRIES-1:0] drain_valid_r;
+  logic [ENTRIES-1:0] drain_valid_nxt;
+  logic [BANKS-1:0][ENTRIES-1:0][ENTRIES-1:0] older_r;  // [b][i][j]: j was appended before i
   logic fill_r;  // bank that the current event fills
   logic drain_busy_r;
   logic [SLOT_W-1:0] drain_slot_r;
-  logic [ENTRIES-1:0] fill_valid;
-  logic [ENTRIES-1:0] drain_valid;
 
-  assign fill_valid   = valid_r[fill_r];
-  assign drain_valid  = valid_r[!fill_r];
-  assign o_fill_valid = fill_valid;
+  assign o_fill_valid = fill_valid_r;
   assign o_drain_busy = drain_busy_r;
 
-  always_comb begin
-    for (int k = 0; k < ENTRIES; k++) begin
-      o_fill_entry[k] = entry_r[fill_r][k];
-    end
-  end
+  assign o_fill_entry = entry_r[fill_r];
 
   // ==========================================================================
   // PREALLOCATION
   // ==========================================================================
   // Next cycle's entries avoid this cycle's, because those may be kept now.
+  // Lane n takes the free entry that has n free entries below it. A parallel
+  // prefix of counts saturated at LANES finds the entries of all lanes at once.
   logic [LANES-1:0][ENTRIES-1:0] free_r;
   logic [LANES-1:0][ENTRIES-1:0] free_nxt;
   logic [ENTRIES-1:0] free_mask;
+  logic [ENTRIES-1:0][LANES-1:0] free_count;  // [k][n]: more than n free entries up to k
   logic [ENTRIES-1:0] written;
   logic [ENTRIES-1:0] appended;
 
+  // Thermometer sum saturated at LANES
+  function automatic logic [LANES-1:0] count_add(input logic [LANES-1:0] low,
+                                                 input logic [LANES-1:0] high);
+    logic [LANES-1:0] sum = low | high;
+    for (int n = 1; n < LANES; n++) begin
+      for (int m = 0; m < n; m++) begin
+        sum[n] = sum[n] | (low[m] & high[n-1-m]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Each step runs from the top entry down, so that an entry adds the count
+  // below it before that count is updated in the same step.
+  function automatic logic [ENTRIES-1:0][LANES-1:0] prefix_count(input logic [ENTRIES-1:0] mask);
+    logic [ENTRIES-1:0][LANES-1:0] count;
+    for (int k = 0; k < ENTRIES; k++) begin
+      count[k] = LANES'(mask[k]);
+    end
+    for (int span = 1; span < ENTRIES; span = span * 2) begin
+      for (int k = ENTRIES - 1; k >= span; k--) begin
+        count[k] = count_add(count[k-span], count[k]);
+      end
+    end
+    return count;
+  endfunction
+
   always_comb begin
-    free_mask = ~fill_valid;
+    free_mask = ~fill_valid_r;
     for (int n = 0; n < LANES; n++) begin
       free_mask = free_mask & ~free_r[n];
     end
+  end
+
+  assign free_count = prefix_count(free_mask);
+
+  always_comb begin
     for (int n = 0; n < LANES; n++) begin
-      free_nxt[n] = free_mask & (~free_mask + ENTRIES'(1));
-      free_mask   = free_mask & ~free_nxt[n];
+      free_nxt[n][0] = free_count[0][n];
+      for (int k = 1; k < ENTRIES; k++) begin
+        free_nxt[n][k] = free_count[k][n] && !free_count[k-1][n];
+      end
     end
   end
 
@@ -93,26 +124,23 @@ module eam_dup_list
   logic drain_take;
   logic drain_end;
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      if (1'(bank) == fill_r) begin
-        valid_nxt[bank] = (valid_r[bank] & ~i_removed) | appended;
-      end else begin
-        valid_nxt[bank] = valid_r[bank] & ~(drain_take ? drain_head : '0);
-      end
-    end
-  end
+  // The valid bits are held by role rather than by bank and swap at the close,
+  // so that the cap decision starts at a register and not at the bank select.
+  assign fill_valid_nxt  = (fill_valid_r & ~i_removed) | appended;
+  assign drain_valid_nxt = drain_valid_r & ~(drain_take ? drain_head : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r <= '0;
+      fill_valid_r <= '0;
+      drain_valid_r <= '0;
       free_r <= '0;
       fill_r <= 1'b0;
       drain_busy_r <= 1'b0;
       drain_slot_r <= '0;
     end else begin
-      valid_r <= valid_nxt;
-      free_r  <= free_nxt;
+      fill_valid_r <= i_close ? drain_valid_nxt : fill_valid_nxt;
+      drain_valid_r <= i_close ? fill_valid_nxt : drain_valid_nxt;
+      free_r <= free_nxt;
       if (i_close) begin
         fill_r <= !fill_r;
         drain_busy_r <= 1'b1;
@@ -123,40 +151,41 @@ module eam_dup_list
     end
   end
 
-  // Entries preallocated to written positions before n
-  function automatic logic [ENTRIES-1:0] older_mask(input int n);
-    logic [ENTRIES-1:0] mask = '0;
-    for (int m = 0; m < LANES; m++) begin
-      if (m < n && i_write[m]) begin
-        mask = mask | free_r[m];
-      end
-    end
-    return mask;
-  endfunction
-
   // Every track of the group is written to its preallocated entry whether it
   // is kept or not, so that no write enable waits for the decision. An entry
   // that was not kept stays invalid. A written entry becomes younger than
   // every entry in the list and every track written before it in this cycle.
+  logic [LANES-1:0][ENTRIES-1:0] written_before;  // entries written for earlier lanes
+  cand_t [ENTRIES-1:0] write_cand;
+  logic [ENTRIES-1:0][ENTRIES-1:0] write_older;
+
+  always_comb begin
+    written_before = '0;
+    for (int n = 1; n < LANES; n++) begin
+      written_before[n] = written_before[n-1] | (i_write[n-1] ? free_r[n-1] : '0);
+    end
+    for (int k = 0; k < ENTRIES; k++) begin
+      write_cand[k]  = '0;
+      write_older[k] = fill_valid_r;
+      for (int n = 0; n < LANES; n++) begin
+        if (i_write[n] && free_r[n][k]) begin
+          write_cand[k]  = write_cand[k] | i_cand[n];
+          write_older[k] = write_older[k] | written_before[n];
+        end
+      end
+    end
+  end
+
+  // Each row is written by its own enable, because writes through the bank
+  // index made synthesis spend most of its run on this array.
   always_ff @(posedge i_clk) begin
-    for (int n = 0; n < LANES; n++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       for (int k = 0; k < ENTRIES; k++) begin
-        if (i_write[n] && free_r[n][k]) begin
-          entry_r[fill_r][k] <= i_cand[n];
-        end
-      end
-    end
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int j = 0; j < ENTRIES; j++) begin
-        if (written[j] && !written[i]) begin
-          older_r[fill_r][i][j] <= 1'b0;
-        end
-      end
-    end
-    for (int n = 0; n < LANES; n++) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        if (i_write[n] && free_r[n][k]) begin
-          older_r[fill_r][k] <= fill_valid | older_mask(n);
+        if (1'(bank) == fill_r && written[k]) begin
+          entry_r[bank][k] <= write_cand[k];
+          older_r[bank][k] <= write_older[k];
+        end else if (1'(bank) == fill_r) begin
+          older_r[bank][k] <= older_r[bank][k] & ~written;
         end
       end
     end
@@ -174,15 +203,15 @@ module eam_dup_list
   always_comb begin
     head_entry = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      drain_head[i] = drain_valid[i] && (older_r[!fill_r][i] & drain_valid) == '0;
+      drain_head[i] = drain_valid_r[i] && (older_r[!fill_r][i] & drain_valid_r) == '0;
       if (drain_head[i]) begin
         head_entry = head_entry | entry_r[!fill_r][i];
       end
     end
   end
 
-  assign drain_take = drain_busy_r && out_free && drain_valid != '0;
-  assign drain_end  = drain_busy_r && out_free && drain_valid == '0;
+  assign drain_take = drain_busy_r && out_free && drain_valid_r != '0;
+  assign drain_end  = drain_busy_r && out_free && drain_valid_r == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -216,11 +245,13 @@ module eam_dup_list
   // ==========================================================================
 `ifndef SYNTHESIS
   a_list_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(fill_valid)) <= TRACK_CAP)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      fill_valid_r
+  )) <= TRACK_CAP)
   else $error("keep list holds more than %0d tracks", TRACK_CAP);
 
   a_free_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid_r) == '0)
   else $error("track written over a kept entry");
 
   a_keep_written :
@@ -228,7 +259,7 @@ module eam_dup_list
   else $error("track kept without its entry written");
 
   a_removed_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid) == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid_r) == '0)
   else $error("removal of an entry that is not kept");
 
   a_close_drained :
@@ -243,7 +274,7 @@ module eam_dup_list
 
   a_drain_one_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_busy_r && drain_valid != '0 |-> $onehot(
+      drain_busy_r && drain_valid_r != '0 |-> $onehot(
       drain_head
   ))
   else $error("age order of the drained list is broken");
