@@ -73,28 +73,17 @@ module eam_ssid_map
   // ==========================================================================
   // READBACK
   // ==========================================================================
-  table_rdata_t rdata_r;
+  // The lanes register their answers, and an idle lane reads zero
   logic [LOADER_DATA_W-1:0] merged;
 
   always_comb begin
     merged = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      if (read_valid[layer]) begin
-        merged = merged | read_data[layer];
-      end
+      merged = merged | read_data[layer];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rdata_r <= '0;
-    end else begin
-      rdata_r.valid <= |read_valid;
-      rdata_r.data  <= merged;
-    end
-  end
-
-  assign o_table_rdata = rdata_r;
+  assign o_table_rdata = '{valid: |read_valid, data: merged};
 
   // Upper data bits and the address bits between the fields are ignored
   logic unused_fields;

@@ -208,11 +208,13 @@ module eam_ssid_map_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hot_read_valid_r <= 1'b0;
-      hot_read_data_r  <= '0;
     end else begin
       hot_read_valid_r <= i_hot_read;
-      hot_read_data_r  <= i_hot_read ? hot_mask_r[i_hot_read_addr*HOT_WORD_W+:HOT_WORD_W] : '0;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hot_read_data_r <= hot_mask_r[i_hot_read_addr*HOT_WORD_W+:HOT_WORD_W];
   end
 
   typedef struct packed {
@@ -286,8 +288,30 @@ module eam_ssid_map_lane
   // ==========================================================================
   // READBACK
   // ==========================================================================
-  assign o_read_valid = read_issued_r || hot_read_valid_r;
-  assign o_read_data = read_issued_r ? LOADER_DATA_W'(entry) : LOADER_DATA_W'(hot_read_data_r);
+  // The answer is registered here rather than in the parent, so that the select
+  // of the map entry or the hot word does not reach the port. It reads zero
+  // while no answer is valid, and the parent ORs the lanes without a select.
+  logic read_valid_r;
+  logic [LOADER_DATA_W-1:0] read_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+      read_data_r  <= '0;
+    end else begin
+      read_valid_r <= read_issued_r || hot_read_valid_r;
+      if (read_issued_r) begin
+        read_data_r <= LOADER_DATA_W'(entry);
+      end else if (hot_read_valid_r) begin
+        read_data_r <= LOADER_DATA_W'(hot_read_data_r);
+      end else begin
+        read_data_r <= '0;
+      end
+    end
+  end
+
+  assign o_read_valid = read_valid_r;
+  assign o_read_data  = read_data_r;
 
   // ==========================================================================
   // ASSERTIONS
@@ -303,6 +327,9 @@ module eam_ssid_map_lane
 
   a_readback_sources :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_issued_r && hot_read_valid_r));
+
+  a_readback_zero_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_read_valid |-> o_read_data == '0);
 
   a_one_drop_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
