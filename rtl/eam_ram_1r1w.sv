@@ -3,7 +3,8 @@ module eam_ram_1r1w
   import eam_ram_pkg::*;
 #(
     parameter int DEPTH = 64,
-    parameter int WIDTH = 64
+    parameter int WIDTH = 64,
+    parameter int GROUP_ROWS = 0  // tile rows per copy of the held write, 0 for one copy
 ) (
     input  logic                     i_clk,
     input  logic                     i_re,
@@ -20,6 +21,10 @@ module eam_ram_1r1w
   localparam bit IN_SYNTHESIS = 1'b0;
 `endif
   localparam bit USE_MACROS = IN_SYNTHESIS && DEPTH * WIDTH > FLOP_MAX_BITS;
+
+  if (GROUP_ROWS < 0) begin : g_group_check
+    $error("eam_ram_1r1w: GROUP_ROWS below zero");
+  end
 
   if (USE_MACROS) begin : g_macro
 `ifdef SYNTHESIS
@@ -38,12 +43,13 @@ module eam_ram_1r1w
     localparam int ROW_SLOTS = 2 ** ROW_W;
     localparam int WIDE_W = COLS * TILE_WIDTH;
 
+    localparam int GROUP_SIZE = GROUP_ROWS > 0 && GROUP_ROWS < ROWS ? GROUP_ROWS : ROWS;
+    localparam int GROUPS = (ROWS + GROUP_SIZE - 1) / GROUP_SIZE;
+
     logic [TILE_ADDR_W-1:0] tile_raddr;
-    logic [TILE_ADDR_W-1:0] tile_waddr;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] read_row_r;
     logic [ROW_W-1:0] write_row;
-    logic [WIDE_W-1:0] wdata_wide;
     logic [ROW_SLOTS-1:0][WIDE_W-1:0] rdata_wide;  // rows past ROWS read zero
 
     // ========================================================================
@@ -53,28 +59,59 @@ module eam_ram_1r1w
     // in the same cycle. Each write is held for a cycle before it reaches the
     // macros, and a read of the held word takes it from the flops, so the
     // macros never read the word they write and the old word is returned.
+    //
+    // The held write is kept in one copy per group of tile rows, so that no
+    // register drives the pins of more than one group. A copy loads only the
+    // writes to its own rows, so copies differ and synthesis keeps them apart.
     logic pending_valid_r;
-    logic [ADDR_W-1:0] pending_addr_r;
-    logic [WIDTH-1:0] pending_data_r;
+    logic [GROUPS-1:0] group_hit;
+    logic [GROUPS-1:0] group_valid_r;
+    logic [GROUPS-1:0][ADDR_W-1:0] group_addr_r;
+    logic [GROUPS-1:0][WIDTH-1:0] group_data_r;
+    logic [WIDTH-1:0] pending_data;
     logic [ADDR_W-1:0] compare_addr_r;
     logic bypass_r;
     logic [WIDTH-1:0] bypass_data_r;
 
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group_hit
+      if (GROUPS == 1) begin : g_all
+        assign group_hit[g] = 1'b1;
+      end else if (g == GROUPS - 1) begin : g_last
+        assign group_hit[g] = write_row >= ROW_W'(g * GROUP_SIZE);
+      end else begin : g_range
+        assign group_hit[g] = write_row >= ROW_W'(g * GROUP_SIZE)
+            && write_row < ROW_W'((g + 1) * GROUP_SIZE);
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       pending_valid_r <= i_we;
-      if (i_we) begin
-        pending_addr_r <= i_waddr;
-        pending_data_r <= i_wdata;
+      group_valid_r   <= {GROUPS{i_we}} & group_hit;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (i_we && group_hit[g]) begin
+          group_addr_r[g] <= i_waddr;
+          group_data_r[g] <= i_wdata;
+        end
+      end
+    end
+
+    // At most one group holds a write
+    always_comb begin
+      pending_data = group_data_r[0];
+      for (int g = 1; g < GROUPS; g++) begin
+        if (group_valid_r[g]) begin
+          pending_data = group_data_r[g];
+        end
       end
     end
 
     // The compare takes its own copy of the write address, loaded in every
     // cycle. Synthesis joins equal registers, and the copy that drives the
-    // address pins of every tile is far too slow for the compare.
+    // address pins of the tiles is far too slow for the compare.
     always_ff @(posedge i_clk) begin
       compare_addr_r <= i_waddr;
       bypass_r <= i_re && pending_valid_r && compare_addr_r == i_raddr;
-      bypass_data_r <= pending_data_r;
+      bypass_data_r <= pending_data;
     end
 
     // ========================================================================
@@ -82,23 +119,15 @@ module eam_ram_1r1w
     // ========================================================================
     if (ROWS > 1) begin : g_rows
       assign tile_raddr = i_raddr[TILE_ADDR_W-1:0];
-      assign tile_waddr = pending_addr_r[TILE_ADDR_W-1:0];
       assign read_row   = i_raddr[ADDR_W-1:TILE_ADDR_W];
-      assign write_row  = pending_addr_r[ADDR_W-1:TILE_ADDR_W];
+      assign write_row  = i_waddr[ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_row
       always_comb begin
         tile_raddr = '0;
         tile_raddr[ADDR_W-1:0] = i_raddr;
-        tile_waddr = '0;
-        tile_waddr[ADDR_W-1:0] = pending_addr_r;
       end
       assign read_row  = '0;
       assign write_row = '0;
-    end
-
-    always_comb begin
-      wdata_wide = '0;
-      wdata_wide[WIDTH-1:0] = pending_data_r;
     end
 
     always_ff @(posedge i_clk) begin
@@ -114,10 +143,31 @@ module eam_ram_1r1w
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
+      localparam int GROUP = r / GROUP_SIZE;
+
       logic read_enable;
       logic write_enable;
-      assign read_enable  = i_re && read_row == ROW_W'(r);
-      assign write_enable = pending_valid_r && write_row == ROW_W'(r);
+      logic [TILE_ADDR_W-1:0] tile_waddr;
+      logic [WIDE_W-1:0] wdata_wide;
+
+      assign read_enable = i_re && read_row == ROW_W'(r);
+
+      if (ROWS > 1) begin : g_rows
+        assign write_enable = group_valid_r[GROUP]
+            && group_addr_r[GROUP][ADDR_W-1:TILE_ADDR_W] == ROW_W'(r);
+        assign tile_waddr = group_addr_r[GROUP][TILE_ADDR_W-1:0];
+      end else begin : g_one_row
+        assign write_enable = group_valid_r[GROUP];
+        always_comb begin
+          tile_waddr = '0;
+          tile_waddr[ADDR_W-1:0] = group_addr_r[GROUP];
+        end
+      end
+
+      always_comb begin
+        wdata_wide = '0;
+        wdata_wide[WIDTH-1:0] = group_data_r[GROUP];
+      end
 
       for (genvar c = 0; c < COLS; c++) begin : g_col
         logic [TILE_WIDTH-1:0] wdata;

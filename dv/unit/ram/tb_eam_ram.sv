@@ -7,23 +7,43 @@ module tb_eam_ram;
   localparam int MIN_CHECKED = 1000;  // checked reads per instance
 
   // Flop arrays, one macro, tiles in rows and columns, a depth short of a power of two
-  localparam int ONE_PORT_SHAPES = 5;
-  localparam int ONE_PORT_DEPTH[ONE_PORT_SHAPES] = '{64, 4096, 1024, 200, 512};
-  localparam int ONE_PORT_WIDTH[ONE_PORT_SHAPES] = '{16, 48, 34, 24, 300};
+  // The last four register the request, as flops, in one copy, in groups of
+  // one row, and in groups of three rows of two columns (comb's pattern copy)
+  localparam int ONE_PORT_SHAPES = 9;
+  localparam int ONE_PORT_DEPTH[ONE_PORT_SHAPES] = '{
+      64,
+      4096,
+      1024,
+      200,
+      512,
+      64,
+      4096,
+      1024,
+      16384
+  };
+  localparam int ONE_PORT_WIDTH[ONE_PORT_SHAPES] = '{16, 48, 34, 24, 300, 16, 48, 34, 73};
+  localparam int ONE_PORT_LATENCY[ONE_PORT_SHAPES] = '{1, 1, 1, 1, 1, 2, 2, 2, 2};
+  localparam int ONE_PORT_GROUP[ONE_PORT_SHAPES] = '{0, 0, 0, 0, 0, 0, 0, 1, 3};
 
-  localparam int TWO_PORT_SHAPES = 4;
-  localparam int TWO_PORT_DEPTH[TWO_PORT_SHAPES] = '{32, 96, 1024, 300};
-  localparam int TWO_PORT_WIDTH[TWO_PORT_SHAPES] = '{8, 46, 34, 70};
+  // The last three hold their writes in groups of tile rows, one group a row,
+  // three rows, and two rows of two columns
+  localparam int TWO_PORT_SHAPES = 7;
+  localparam int TWO_PORT_DEPTH[TWO_PORT_SHAPES] = '{32, 96, 1024, 300, 1024, 1024, 300};
+  localparam int TWO_PORT_WIDTH[TWO_PORT_SHAPES] = '{8, 46, 34, 70, 34, 34, 70};
+  localparam int TWO_PORT_GROUP[TWO_PORT_SHAPES] = '{0, 0, 0, 0, 1, 3, 2};
 
   logic clk;
   logic running;
   logic colliding;
+  logic alternating;
   int one_port_errors[ONE_PORT_SHAPES];
   int one_port_checked[ONE_PORT_SHAPES];
+  int one_port_followed[ONE_PORT_SHAPES];
   int two_port_errors[TWO_PORT_SHAPES];
   int two_port_checked[TWO_PORT_SHAPES];
   int two_port_collisions[TWO_PORT_SHAPES];
   int two_port_directed[TWO_PORT_SHAPES];
+  int two_port_followed[TWO_PORT_SHAPES];
 
   initial begin
     clk = 1'b0;
@@ -54,14 +74,19 @@ module tb_eam_ram;
     logic [WIDTH-1:0] wdata;
     logic [WIDTH-1:0] rdata;
 
+    localparam int LATENCY = ONE_PORT_LATENCY[shape];
+
     logic [WIDTH-1:0] model[DEPTH];
     bit known[DEPTH];
-    bit expect_valid;
-    logic [WIDTH-1:0] expect_data;
+    bit expect_valid[LATENCY];
+    logic [WIDTH-1:0] expect_data[LATENCY];
+    int last_write_address = -1;  // word written in the cycle before
 
     eam_ram_1p #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .LATENCY(LATENCY),
+        .GROUP_ROWS(ONE_PORT_GROUP[shape])
     ) u_dut (
         .i_clk(clk),
         .i_en(en),
@@ -76,9 +101,12 @@ module tb_eam_ram;
         known[word] = 1'b0;
       end
       en = 1'b0;
-      expect_valid = 1'b0;
-      one_port_errors[shape] = 0;
-      one_port_checked[shape] = 0;
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        expect_valid[stage] = 1'b0;
+      end
+      one_port_errors[shape]   = 0;
+      one_port_checked[shape]  = 0;
+      one_port_followed[shape] = 0;
     end
 
     function automatic logic [WIDTH-1:0] random_data();
@@ -89,32 +117,57 @@ module tb_eam_ram;
       return value[WIDTH-1:0];
     endfunction
 
+    // Alternating case: writes go in turn to a word at each end of the RAM,
+    // and each is read back in the next cycle
+    int run_cycle = 0;
+    int run_address = 0;
+    int other_address = 0;
+
     always @(negedge clk) begin
-      en <= running && $urandom_range(3) != 0;
-      we <= $urandom_range(1) != 0;
-      addr <= ADDR_W'(pick_address(DEPTH));
+      if (alternating) begin
+        if (run_cycle == 0) begin
+          run_address   = $urandom_range(7);
+          other_address = DEPTH - 1 - $urandom_range(7);
+        end
+        en   <= 1'b1;
+        we   <= run_cycle % 2 == 0;
+        addr <= ADDR_W'(run_cycle % 4 < 2 ? run_address : other_address);
+        run_cycle = (run_cycle + 1) % COLLISION_RUN;
+      end else begin
+        en   <= running && $urandom_range(3) != 0;
+        we   <= $urandom_range(1) != 0;
+        addr <= ADDR_W'(pick_address(DEPTH));
+      end
       wdata <= random_data();
     end
 
     // Read-first: a write returns the word it replaces
     always @(posedge clk) begin
-      if (expect_valid) begin
+      if (expect_valid[LATENCY-1]) begin
         one_port_checked[shape]++;
-        if (rdata !== expect_data) begin
+        if (rdata !== expect_data[LATENCY-1]) begin
           one_port_errors[shape]++;
-          $display("ram_1p %0dx%0d: read %h, expected %h at %0t", DEPTH, WIDTH, rdata, expect_data,
-                   $time);
+          $display("ram_1p %0dx%0d: read %h, expected %h at %0t", DEPTH, WIDTH, rdata,
+                   expect_data[LATENCY-1], $time);
         end
       end
-      expect_valid <= 1'b0;
+      for (int stage = LATENCY - 1; stage > 0; stage--) begin
+        expect_valid[stage] <= expect_valid[stage-1];
+        expect_data[stage]  <= expect_data[stage-1];
+      end
+      expect_valid[0] <= 1'b0;
       if (en === 1'b1) begin
-        expect_valid <= known[addr];
-        expect_data  <= model[addr];
+        expect_valid[0] <= known[addr];
+        expect_data[0]  <= model[addr];
+        if (alternating && !we && int'(addr) == last_write_address && known[addr]) begin
+          one_port_followed[shape]++;
+        end
         if (we) begin
           model[addr] <= wdata;
           known[addr] <= 1'b1;
         end
       end
+      last_write_address <= en === 1'b1 && we ? int'(addr) : -1;
     end
   end
 
@@ -137,10 +190,12 @@ module tb_eam_ram;
     bit known[DEPTH];
     bit expect_valid;
     logic [WIDTH-1:0] expect_data;
+    int held_address = -1;  // word written in the cycle before
 
     eam_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .GROUP_ROWS(TWO_PORT_GROUP[shape])
     ) u_dut (
         .i_clk(clk),
         .i_re(re),
@@ -162,6 +217,7 @@ module tb_eam_ram;
       two_port_checked[shape] = 0;
       two_port_collisions[shape] = 0;
       two_port_directed[shape] = 0;
+      two_port_followed[shape] = 0;
     end
 
     function automatic logic [WIDTH-1:0] random_data();
@@ -178,9 +234,27 @@ module tb_eam_ram;
     int run_cycle = 0;
     int run_address = 0;
 
+    // Alternating case: writes go in turn to a word at each end of the RAM,
+    // which lie in different groups of tile rows, and each read takes the word
+    // written in its own cycle or in the cycle before.
+    int other_address = 0;
+    int last_write_address = 0;
+
     always @(negedge clk) begin
       int write_address;
-      if (colliding) begin
+      if (alternating) begin
+        if (run_cycle == 0) begin
+          run_address   = $urandom_range(7);
+          other_address = DEPTH - 1 - $urandom_range(7);
+        end
+        write_address = run_cycle % 2 == 0 ? run_address : other_address;
+        re <= 1'b1;
+        we <= 1'b1;
+        waddr <= ADDR_W'(write_address);
+        raddr <= ADDR_W'($urandom_range(1) == 0 ? write_address : last_write_address);
+        last_write_address = write_address;
+        run_cycle = (run_cycle + 1) % COLLISION_RUN;
+      end else if (colliding) begin
         if (run_cycle == 0) begin
           run_address = pick_address(DEPTH);
         end
@@ -219,11 +293,15 @@ module tb_eam_ram;
             two_port_directed[shape]++;
           end
         end
+        if (alternating && raddr == held_address && known[raddr]) begin
+          two_port_followed[shape]++;
+        end
       end
       if (we === 1'b1) begin
         model[waddr] <= wdata;
         known[waddr] <= 1'b1;
       end
+      held_address <= we === 1'b1 ? int'(waddr) : -1;
     end
   end
 
@@ -232,8 +310,9 @@ module tb_eam_ram;
   // ==========================================================================
   initial begin
     int errors;
-    running   = 1'b0;
-    colliding = 1'b0;
+    running     = 1'b0;
+    colliding   = 1'b0;
+    alternating = 1'b0;
     repeat (4) @(posedge clk);
     running = 1'b1;
     repeat (CYCLES) @(posedge clk);
@@ -245,12 +324,21 @@ module tb_eam_ram;
     colliding = 1'b0;
     repeat (4) @(posedge clk);
 
+    alternating = 1'b1;
+    repeat (COLLISION_CYCLES) @(posedge clk);
+    alternating = 1'b0;
+    repeat (4) @(posedge clk);
+
     errors = 0;
     for (int shape = 0; shape < ONE_PORT_SHAPES; shape++) begin
-      $display("ram_1p %0dx%0d: %0d reads checked, %0d errors", ONE_PORT_DEPTH[shape],
-               ONE_PORT_WIDTH[shape], one_port_checked[shape], one_port_errors[shape]);
+      $display(
+          "ram_1p %0dx%0d, latency %0d, groups of %0d rows: %0d reads checked, %0d of the word written the cycle before, %0d errors",
+          ONE_PORT_DEPTH[shape], ONE_PORT_WIDTH[shape], ONE_PORT_LATENCY[shape],
+          ONE_PORT_GROUP[shape], one_port_checked[shape], one_port_followed[shape],
+          one_port_errors[shape]);
       errors += one_port_errors[shape];
-      if (one_port_checked[shape] < MIN_CHECKED) begin
+      if (one_port_checked[shape] < MIN_CHECKED
+          || one_port_followed[shape] < COLLISION_CYCLES / 4) begin
         $display("ram_1p %0dx%0d: too few reads checked", ONE_PORT_DEPTH[shape],
                  ONE_PORT_WIDTH[shape]);
         errors++;
@@ -258,12 +346,14 @@ module tb_eam_ram;
     end
     for (int shape = 0; shape < TWO_PORT_SHAPES; shape++) begin
       $display(
-          "ram_1r1w %0dx%0d: %0d reads checked, %0d on the word being written (%0d in runs), %0d errors",
-          TWO_PORT_DEPTH[shape], TWO_PORT_WIDTH[shape], two_port_checked[shape],
-          two_port_collisions[shape], two_port_directed[shape], two_port_errors[shape]);
+          "ram_1r1w %0dx%0d in groups of %0d rows: %0d reads checked, %0d on the word being written (%0d in runs), %0d on the word written the cycle before, %0d errors",
+          TWO_PORT_DEPTH[shape], TWO_PORT_WIDTH[shape], TWO_PORT_GROUP[shape],
+          two_port_checked[shape], two_port_collisions[shape], two_port_directed[shape],
+          two_port_followed[shape], two_port_errors[shape]);
       errors += two_port_errors[shape];
       if (two_port_checked[shape] < MIN_CHECKED || two_port_collisions[shape] == 0
-          || two_port_directed[shape] < COLLISION_CYCLES / 2) begin
+          || two_port_directed[shape] < COLLISION_CYCLES / 2
+          || two_port_followed[shape] < COLLISION_CYCLES / 4) begin
         $display("ram_1r1w %0dx%0d: too few reads or collisions checked", TWO_PORT_DEPTH[shape],
                  TWO_PORT_WIDTH[shape]);
         errors++;
