@@ -174,7 +174,8 @@ module eam_data_org_lane
   // ==========================================================================
   eam_ram_1r1w #(
       .DEPTH(HEAD_DEPTH),
-      .WIDTH(HEAD_ROW_W)
+      .WIDTH(HEAD_ROW_W),
+      .GROUP_ROWS(1)
   ) u_head_a (
       .i_clk(i_clk),
       .i_re(read_stub),
@@ -282,7 +283,8 @@ module eam_data_org_lane
 
     eam_ram_1r1w #(
         .DEPTH(HEAD_DEPTH),
-        .WIDTH(HEAD_ROW_W)
+        .WIDTH(HEAD_ROW_W),
+        .GROUP_ROWS(1)
     ) u_head (
         .i_clk(i_clk),
         .i_re(i_head_read[port].valid),
@@ -323,7 +325,8 @@ module eam_data_org_lane
 
     eam_ram_1r1w #(
         .DEPTH(STUB_DEPTH),
-        .WIDTH(STUB_ENTRY_W)
+        .WIDTH(STUB_ENTRY_W),
+        .GROUP_ROWS(1)
     ) u_stub (
         .i_clk(i_clk),
         .i_re(i_stub_read[lane].valid),
