@@ -68,6 +68,7 @@ module eam_comb_count
   logic [ADDR_W-1:0] read_addr_r;
   logic [ADDR_W-1:0] read_addr_nxt;
   logic read_serve;
+  logic read_served_r;
   logic read_done_r;
   logic read_empty_r;
   logic [ROADS_PER_CYCLE-1:0] road_read;
@@ -115,7 +116,9 @@ module eam_comb_count
   for (genvar k = 0; k < ROADS_PER_CYCLE; k++) begin : g_copy
     eam_ram_1p #(
         .DEPTH(PATTERNS),
-        .WIDTH(WORD_W)
+        .WIDTH(WORD_W),
+        .LATENCY(2),
+        .GROUP_ROWS(2)
     ) u_pattern (
         .i_clk(i_clk),
         .i_en(ram_en[k]),
@@ -129,11 +132,13 @@ module eam_comb_count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r <= 1'b0;
+      read_served_r <= 1'b0;
       read_done_r <= 1'b0;
       read_empty_r <= 1'b0;
     end else begin
       read_pending_r <= read_pending_nxt;
-      read_done_r <= read_serve;
+      read_served_r <= read_serve;
+      read_done_r <= read_served_r;
       read_empty_r <= read_request && !read_in_range;
     end
   end
@@ -153,6 +158,7 @@ module eam_comb_count
   // ==========================================================================
   // HEAD ROW READS
   // ==========================================================================
+  beat_meta_t request_r;  // in the pattern copies' request registers
   beat_meta_t fetch_r;
   beat_meta_t fetch_nxt;
   beat_meta_t [HEAD_DELAY:0] head_meta_r;
@@ -172,11 +178,13 @@ module eam_comb_count
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      request_r <= '0;
       fetch_r <= '0;
       head_meta_r <= '0;
       head_read_r <= '0;
     end else begin
-      fetch_r <= fetch_nxt;
+      request_r <= fetch_nxt;
+      fetch_r <= request_r;
       head_meta_r[0] <= fetch_r;
       for (int d = 1; d <= HEAD_DELAY; d++) begin
         head_meta_r[d] <= head_meta_r[d-1];
