@@ -373,14 +373,102 @@ Memories
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
 
+RAM wrappers
+------------
+
 Every RAM sits behind one of two wrappers, which map larger arrays to the kit's
-macros. Both return the old word when a read meets a write of the same word in
+macros: ``eam_ram_1p`` (one port, one-port macros) and ``eam_ram_1r1w`` (one
+read and one write port, register-file macros). A wrapper tiles its array from
+the macro shape of least area, in rows of tiles for depth and columns for
+width. Both return the old word when a read meets a write of the same word in
 one cycle. The kit does not say what its register files read in that case, so
 the one-read one-write wrapper never lets a macro see it. It holds each write
 in flops for one cycle before it reaches the macros, and a read of the held word
-takes the data from those flops. This costs about twice the word width in flops
-per macro-mapped instance. The pin models that the wrapper test uses read
+takes the data from those flops. The pin models that the wrapper test uses read
 unknown data on such a collision, so a wrapper that let one through would fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - wrapper
+     - default
+     - meaning
+   * - ``DEPTH``, ``WIDTH``
+     - both
+     -
+     - words and bits
+   * - ``LATENCY``
+     - one port
+     - 1
+     - cycles from a request to its read data. With 2 the request is registered
+       in the wrapper before it reaches the macros.
+   * - ``GROUP_ROWS``
+     - both
+     - 0
+     - tile rows served by one copy of the held write (one read, one write) or
+       of the registered request (one port, ``LATENCY`` 2), 0 for a single copy
+
+A register that drives the pins of many macros is slow, because placement has
+to buffer a long net to every macro. The wrappers therefore keep the held write,
+or the registered request, in one copy per group of ``GROUP_ROWS`` tile rows.
+A copy loads only the writes or requests to its own rows. The copies hold
+different values, so synthesis keeps them apart, and the project needs no keep
+attribute. Copies in different instances that are written together, such as the
+three head-table copies, are equal, and synthesis joins them. Such a register
+then drives one group in each instance.
+
+The tiles of one row share their address, and synthesis would join copies made
+per column. A row of many columns (comb's queue banks and dup's FIFO) therefore
+keeps one address register for the row.
+
+The read address of the one-read one-write wrapper and the request of the
+one-port wrapper at ``LATENCY`` 1 go to the macro pins straight from the user's
+logic, because a register there would cost a cycle of read latency. comb's
+pattern copies register their requests (``LATENCY`` 2), and the count stage
+takes the pattern words a cycle later. This moves comb's count pipeline and its
+pattern readback by one cycle. The output latency and every top-level figure
+stay the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - tiles
+     - setting
+     - macros per address register
+   * - pattern copy (comb)
+     - 8 x 2 of 2048 x 39
+     - ``LATENCY`` 2, ``GROUP_ROWS`` 2
+     - 4
+   * - head table (data_org)
+     - 16 x 1 of 128 x 64
+     - ``GROUP_ROWS`` 1
+     - 3, one in each copy
+   * - stub store (data_org)
+     - 8 x 1 of 128 x 64
+     - ``GROUP_ROWS`` 1
+     - 4, one in each lane's copy
+   * - broadcast FIFO (data_org)
+     - 4 x 1 of 128 x 64
+     - default
+     - 4
+   * - module map (ssid_map)
+     - 2 x 2 of 2048 x 39
+     - default
+     - none, the request is not registered
+   * - queue bank (comb)
+     - 1 x 6 of 64 x 64
+     - default
+     - 6
+   * - record buffer (out)
+     - 2 x 2 of 128 x 64
+     - default
+     - 4
+   * - FIFO (dup)
+     - 1 x 15 of 32 x 46
+     - default
+     - 15
 
 Budgets
 -------

@@ -18,10 +18,11 @@ Missed targets
   compare, the four chained lane picks and the load update back to ``load_r`` (95 levels).
   Synthesis reports the clock out of reach on that path and then aims lower on every other
   path, so the cross-unit slack is not known until the pool's lane choice is pipelined. comb
-  alone at its large-build size met the clock by the synthesis estimate (+105 ps).
+  alone at its large-build size meets the clock by the synthesis estimate (+93 ps), on the
+  same lane choice.
 - The netlist's own timing (ideal clock, area wire loads) is negative where the synthesis
-  estimate meets the clock: comb -1,009 ps from the table-write port to the address pins of
-  the 32 pattern macros, road_enc -123 ps on its count tree (``block_sums_r`` to
+  estimate meets the clock: comb -439 ps on its pool's lane choice (``load_r``, 76 levels),
+  road_enc -123 ps on its count tree (``block_sums_r`` to
   ``group_sums_r``), fit -54 ps, and the small build -689 ps in the event manager
   (``make synth``). The estimate, which places the cells and buffers wide nets, decides.
 - The road encoder's proof (``make formal``) is bounded at 18 cycles on two banks of 32
@@ -65,8 +66,16 @@ Weaknesses found by reasoning or in review
 - The one-port RAM wrapper reads the old word when a read meets a write of the same word, as
   the readback rule of the specification needs, and relies on the kit's one-port macros to do
   the same. The register-file wrapper no longer relies on its macros for this.
-- The held-write valid of the register-file wrapper has no reset, because the wrapper has no
-  reset port. Every user holds its write enable low in reset.
+- The held-write valids of the register-file wrapper and the request-stage enables of the
+  one-port wrapper have no reset, because the wrappers have no reset port. Every user holds its
+  enables low in reset.
+- Read addresses reach the register-file macros straight from the user's logic, because a
+  register there would cost a cycle of read latency. Each of data_org's head-table copies
+  takes its read address on 16 macros, and each stub-store copy on 8.
+- The tiles of one row share one address register, because copies per column would be equal
+  and synthesis would join them. comb's queue banks (one row of 6 macros) and dup's FIFO (one
+  row of 15) drive all tiles of the row from one register. The project uses no keep
+  attribute.
 - No mutant row falls in fit, ssid_map, am_bank or out: the draws did not land there, and
   both rows drawn in out did not build.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the

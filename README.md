@@ -99,7 +99,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded at 18 cycles on 2 banks of 32 patterns, all 64 flags free, cap 4: one whole event with every flag set and its output held | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps, ssid_map +9 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +124 ps by the synthesis estimate | `make synth` |
 | clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
