@@ -4,7 +4,8 @@ module eam_road_enc_formal
 #(
     parameter int BANKS = 2,
     parameter int PATTERNS_PER_BANK = 32,
-    parameter int CAP = 4
+    parameter int CAP = 4,
+    parameter logic [PATTERNS_PER_BANK-1:0] FREE_FLAGS = '1  // patterns of each bank that may match
 ) (
     input logic                                                 i_clk,
     input logic                                                 i_rst_n,
@@ -22,6 +23,7 @@ module eam_road_enc_formal
   localparam int ID_W = $clog2(PATTERNS);
   localparam int COUNT_W = $clog2(PATTERNS + 1);
   localparam int EVENTS_W = 4;  // events started and not yet out, at most nine
+  localparam int FREE_COUNT = BANKS * $countones(FREE_FLAGS);
 
   // ==========================================================================
   // RESET
@@ -42,6 +44,7 @@ module eam_road_enc_formal
   // FLAG BUFFER
   // ==========================================================================
   // Flags and masks load with the rising full level and hold until the release, as in the bank.
+  // Patterns outside FREE_FLAGS never match, which gives a smaller instance of the same unit.
   logic full_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] masks_r;
@@ -50,8 +53,19 @@ module eam_road_enc_formal
   logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data_r;
   logic release_pulse;
   logic start;
+  logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] free_flags;
+  logic [BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] free_masks;
 
   assign start = !full_r && i_start;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      free_flags[bank] = i_flags[bank] & FREE_FLAGS;
+      for (int index = 0; index < PATTERNS_PER_BANK; index++) begin
+        free_masks[bank][index] = FREE_FLAGS[index] ? i_masks[bank][index] : '0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,8 +79,8 @@ module eam_road_enc_formal
 
   always_ff @(posedge i_clk) begin
     if (!full_r) begin
-      flags_r <= i_flags;
-      masks_r <= i_masks;
+      flags_r <= free_flags;
+      masks_r <= free_masks;
       flag_slot_r <= i_flag_slot;
     end
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -127,8 +141,12 @@ module eam_road_enc_formal
   logic [ID_W-1:0] last_id_r;
   logic done_r;  // the last beat of the tracked event was taken in the cycle before
   logic [COUNT_W-1:0] done_taken_r;
+  logic latest_capped_r;  // the event started last has more flags set than the cap
+  logic ahead_capped_r;  // so has the one started just before the tracked event
+  logic [1:0] holds_r;  // cycles a beat of the tracked event waited, up to three
 
   logic [COUNT_W-1:0] flag_count;
+  logic [COUNT_W-1:0] start_count;
   logic [COUNT_W-1:0] expected_count;
   logic ours;
   logic [ROADS_PER_CYCLE-1:0][ID_W-1:0] road_id;
@@ -143,9 +161,10 @@ module eam_road_enc_formal
     automatic logic [COUNT_W-1:0] below = '0;
     for (int id = 0; id < PATTERNS; id++) begin
       flag_ranks[id] = below;
-      below += COUNT_W'(i_flags[id/PATTERNS_PER_BANK][id%PATTERNS_PER_BANK]);
+      below += COUNT_W'(free_flags[id/PATTERNS_PER_BANK][id%PATTERNS_PER_BANK]);
     end
   end
+  assign start_count = flag_ranks[PATTERNS-1] + COUNT_W'(free_flags[BANKS-1][PATTERNS_PER_BANK-1]);
   assign expected_count = 32'(flag_count) > CAP ? COUNT_W'(CAP) : flag_count;
   assign ours = tracking_r && ahead_r == '0 && pop;
   assign beat_roads = COUNT_W'($countones(road.valid));
@@ -171,10 +190,16 @@ module eam_road_enc_formal
       last_id_r <= '0;
       done_r <= 1'b0;
       done_taken_r <= '0;
+      latest_capped_r <= 1'b0;
+      ahead_capped_r <= 1'b0;
+      holds_r <= '0;
     end else begin
       events_r <= events_r + EVENTS_W'(start) - EVENTS_W'(last_pop);
       last_pop_r <= last_pop;
       done_r <= 1'b0;
+      if (start) begin
+        latest_capped_r <= 32'(start_count) > CAP;
+      end
 
       // Choose an event as it starts, if none is tracked
       if (start && i_track && !tracking_r) begin
@@ -185,10 +210,12 @@ module eam_road_enc_formal
         behind_r <= events_r != EVENTS_W'(last_pop);
         taken_r <= '0;
         seen_r <= 1'b0;
-        track_flags_r <= i_flags;
-        track_masks_r <= i_masks;
+        track_flags_r <= free_flags;
+        track_masks_r <= free_masks;
         rank_r <= flag_ranks;
         track_slot_r <= i_flag_slot;
+        ahead_capped_r <= latest_capped_r;
+        holds_r <= '0;
       end
 
       if (start && tracking_r) begin
@@ -201,6 +228,10 @@ module eam_road_enc_formal
 
       if (tracking_r && ahead_r != '0 && last_pop) begin
         ahead_r <= ahead_r - 1'b1;
+      end
+
+      if (tracking_r && ahead_r == '0 && road_valid && !i_road_ready && holds_r != '1) begin
+        holds_r <= holds_r + 1'b1;
       end
 
       if (ours) begin
@@ -291,14 +322,20 @@ module eam_road_enc_formal
   // ==========================================================================
   // COVER
   // ==========================================================================
-  // Capped events with every flag set, alone and behind another event
+  // Capped events with every free flag set, alone and queued behind another capped event
   c_full_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       done_r && 32'(done_taken_r) == CAP && report.status[ST_ROAD_CAP]
-      && 32'(flag_count) == PATTERNS);
+      && 32'(flag_count) == FREE_COUNT);
 
   c_behind_event :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      done_r && behind_r && 32'(done_taken_r) == CAP && report.status[ST_ROAD_CAP]);
+      done_r && behind_r && ahead_capped_r && 32'(done_taken_r) == CAP
+      && report.status[ST_ROAD_CAP] && 32'(flag_count) == FREE_COUNT);
+
+  c_behind_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      done_r && behind_r && ahead_capped_r && 32'(done_taken_r) == CAP
+      && report.status[ST_ROAD_CAP] && 32'(flag_count) == FREE_COUNT && holds_r >= 2'd2);
 
 endmodule
