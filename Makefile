@@ -331,20 +331,21 @@ $(GATES_OUT)/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC)
 # ============================================================================
 FORMAL_OUT := $(OUT)/formal
 FORMAL_PROOFS := eam_road_enc eam_evt_mgr
-FORMAL_TASKS := proof cover
+FORMAL_JOBS ?= 2
 
-# Each .sby file holds a proof task and a cover task that shows the proof is not vacuous. All
-# run in parallel, and each must end with PASS in the status file that SymbiYosys writes, so a
-# missing file, an error, a time-out or an undecided proof fails the target.
+# Each .sby file holds proof tasks and cover tasks that show the proofs are not vacuous. Every
+# task listed under [tasks] must end with PASS in the status file that SymbiYosys writes, so a
+# missing file, an error, a time-out or an undecided proof fails the target. FORMAL_JOBS tasks
+# of each file run at a time.
 formal:
 	@start=$$(date +%s); status=0; mkdir -p $(FORMAL_OUT); \
 	for proof in $(FORMAL_PROOFS); do \
-	  $(SBY) -f --prefix $(FORMAL_OUT)/$$proof formal/$$proof.sby \
+	  $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_OUT)/$$proof formal/$$proof.sby \
 	    > $(FORMAL_OUT)/$$proof.log 2>&1 & \
 	done; \
 	wait; \
 	for proof in $(FORMAL_PROOFS); do \
-	  for task in $(FORMAL_TASKS); do \
+	  for task in $$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^$$/d;p}' formal/$$proof.sby); do \
 	    result=$$(cut -d' ' -f1 $(FORMAL_OUT)/$${proof}_$$task/status 2>/dev/null); \
 	    echo "formal $$proof $$task: $${result:-NO STATUS}"; \
 	    [ "$$result" = PASS ] || status=1; \
