@@ -24,10 +24,12 @@ Missed targets
   the 32 pattern macros, road_enc -123 ps on its count tree (``block_sums_r`` to
   ``group_sums_r``), fit -54 ps, and the small build -689 ps in the event manager
   (``make synth``). The estimate, which places the cells and buffers wide nets, decides.
-- The road encoder's proof (``make formal``) is bounded at 18 cycles on two banks of 32
-  patterns with all 64 flags free and a cap of 4 roads. The bound holds one whole event with
-  every flag set and its output held, but not an event queued behind another, which only the
-  cover task reaches. k-induction with every flag free did not finish in 10 minutes.
+- The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
+  cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
+  behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
+  with all 64 free each cycle past 16 costs more than a minute. A queued event whose output is
+  held for more than 2 cycles lies past the bound, and k-induction with every flag free did not
+  finish in 10 minutes.
 - The physics run on the RTL (``make physics``) has 100 events and 304 covered tracks, a sample
   limited by the simulator's speed. The 3,000-event figures come from the NumPy model.
 - The full readback of the large build (``top_readback_full_large``) runs for more than two

@@ -98,7 +98,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | RTL line and branch coverage, and the test plan's cover points | 90%, every point | 99.7% of lines (657 of 659), 99.2% of branches (881 of 888), 217 of 217 cover bins | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
-| road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded at 18 cycles on 2 banks of 32 patterns, all 64 flags free, cap 4: one whole event with every flag set and its output held | `make formal` |
+| road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps, ssid_map +9 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +124 ps by the synthesis estimate | `make synth` |
 | clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
