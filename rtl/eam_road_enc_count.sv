@@ -60,9 +60,7 @@ module eam_road_enc_count
   // ==========================================================================
   logic [BLOCKS-1:0][TOTAL_W-1:0] block_totals;
   logic [BLOCKS-1:0][TOTAL_W-1:0] block_ends;
-  logic [GROUPS-1:0][ROAD_COUNT_W-1:0] group_sums;
-  logic [GROUPS-1:0][ROAD_COUNT_W-1:0] group_sums_r;
-  logic [TOTAL_W-1:0] total_r;
+  logic [BLOCKS-1:0][TOTAL_W-1:0] block_ends_r;
 
   always_comb begin
     for (int block = 0; block < BLOCKS; block++) begin
@@ -78,22 +76,37 @@ module eam_road_enc_count
       .o_sums  (block_ends)
   );
 
+  always_ff @(posedge i_clk) begin
+    block_ends_r <= block_ends;
+  end
+
+  // ==========================================================================
+  // GROUP SUMS
+  // ==========================================================================
+  // The block ends are a cycle behind the block sums they are added to. Both come from flags
+  // that hold for the whole event, and the lanes read the group sums a cycle after the bank
+  // sums. The last group of each block but the last takes the block end, which needs no add.
+  logic [GROUPS-1:0][ROAD_COUNT_W-1:0] group_sums;
+  logic [GROUPS-1:0][ROAD_COUNT_W-1:0] group_sums_r;
+
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       automatic int block = group / BLOCK_GROUPS;
-      automatic logic [TOTAL_W-1:0] base = block > 0 ? block_ends[block-1] : '0;
+      automatic logic [TOTAL_W-1:0] base = block > 0 ? block_ends_r[block-1] : '0;
       automatic logic [TOTAL_W-1:0] sum = base + TOTAL_W'(block_sums_r[block][group%BLOCK_GROUPS]);
+      if (group % BLOCK_GROUPS == BLOCK_GROUPS - 1 && block < BLOCKS - 1) begin
+        sum = block_ends_r[block];
+      end
       group_sums[group] = 32'(sum) > SUM_MAX ? ROAD_COUNT_W'(SUM_MAX) : ROAD_COUNT_W'(sum);
     end
   end
 
   always_ff @(posedge i_clk) begin
     group_sums_r <= group_sums;
-    total_r      <= block_ends[BLOCKS-1];
   end
 
   assign o_group_sums = group_sums_r;
-  assign o_total = total_r;
+  assign o_total = block_ends_r[BLOCKS-1];
 
   // ==========================================================================
   // ASSERTIONS
@@ -104,11 +117,21 @@ module eam_road_enc_count
     $error("eam_road_enc_count: PATTERNS must be a power of two of at least 32");
   end
 
-  // Three cycles after the flags settle, the tree holds their count
+  // Three cycles after the flags settle, the tree holds their count, and a cycle later the
+  // last group sum holds it too
   a_total :
   assert property (@(posedge i_clk) $stable(
       i_flags
   ) [* 4] |-> o_total == TOTAL_W'($countones(
+      i_flags
+  )));
+
+  a_group_total :
+  assert property (@(posedge i_clk) $stable(
+      i_flags
+  ) [* 5] |-> 32'(o_group_sums[GROUPS-1]) == ($countones(
+      i_flags
+  ) > SUM_MAX ? SUM_MAX : $countones(
       i_flags
   )));
 `endif
