@@ -12,14 +12,13 @@ module eam_fit
 );
 
   localparam int X_W = PHI_COORD_W;
-  localparam int PROD_W = COEF_W + X_W;
-  localparam int ROW_TERMS = FIT_COORDS + 1;  // products and the offset
-  localparam int PARTIALS = 4;
-  localparam int TERMS_PER_PARTIAL = (ROW_TERMS + PARTIALS - 1) / PARTIALS;
+  localparam int HALF_X_W = X_W / 2;
+  localparam int HALF_PROD_W = COEF_W + HALF_X_W;
+  localparam int Z_PROD_W = COEF_W + Z_COORD_W;
+  localparam int ROW_TERMS = 3 * LAYERS + 1;  // two phi halves and z per layer, and the offset
   localparam int ROUND_W = FIT_ACC_W - COEF_FRAC;
   localparam int SQUARE_W = 2 * FIT_W - 1;
-  localparam int SQUARE_PARTIALS = 2;
-  localparam int SQUARES_PER_PARTIAL = CHI_TERMS / SQUARE_PARTIALS;
+  localparam int SQUARE_PARTIALS = 2;  // sum and carry word
   localparam int SQUARE_SUM_W = SQUARE_W + 3;
   localparam logic signed [FIT_W-1:0] VALUE_MAX = {1'b0, {(FIT_W - 1) {1'b1}}};
   localparam logic signed [FIT_W-1:0] VALUE_MIN = {1'b1, {(FIT_W - 1) {1'b0}}};
@@ -29,13 +28,45 @@ module eam_fit
   // Pipeline stage numbers, 1 is the input register
   localparam int ST_SELECT = 1;
   localparam int ST_PRODUCT = 2;
-  localparam int ST_PARTIAL = 3;
+  localparam int ST_SAVE = 3;
   localparam int ST_ACC = 4;
   localparam int ST_VALUE = 5;
   localparam int ST_SQUARE = 6;
   localparam int ST_SQUARE_SUM = 7;
   localparam int ST_CHI2 = 8;
   localparam int STAGES = ST_CHI2;
+
+  typedef logic [ROW_TERMS-1:0][FIT_ACC_W-1:0] save_words_t;
+
+  // Carry-save reduction of the first count words to two words with the same total. Each
+  // level turns every three words into a sum word and a carry word.
+  function automatic logic [1:0][FIT_ACC_W-1:0] carry_save(input save_words_t terms,
+                                                           input int count);
+    save_words_t words = terms;
+    save_words_t next;
+    int left = count;
+    for (int level = 0; level < ROW_TERMS; level++) begin
+      if (left > 2) begin
+        next = '0;
+        for (int triple = 0; triple < ROW_TERMS / 3; triple++) begin
+          if (triple < left / 3) begin
+            next[2*triple] = words[3*triple] ^ words[3*triple+1] ^ words[3*triple+2];
+            next[2*triple+1] = (words[3*triple] & words[3*triple+1]
+                | words[3*triple] & words[3*triple+2]
+                | words[3*triple+1] & words[3*triple+2]) << 1;
+          end
+        end
+        for (int rest = 0; rest < 2; rest++) begin
+          if (rest < left % 3) begin
+            next[2*(left/3)+rest] = words[3*(left/3)+rest];
+          end
+        end
+        words = next;
+        left -= left / 3;
+      end
+    end
+    return words[1:0];
+  endfunction
 
   typedef struct packed {
     logic valid;
@@ -102,10 +133,12 @@ module eam_fit
   // ==========================================================================
   logic [FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef_nxt;
   logic [FIT_ROWS-1:0][OFFSET_W-1:0] offset_nxt;
-  logic [FIT_COORDS-1:0][X_W-1:0] x_nxt;
+  logic [FIT_ROWS-1:0][LAYERS-1:0][X_W-1:0] phi_nxt;
+  logic [FIT_ROWS-1:0][LAYERS-1:0][Z_COORD_W-1:0] z_nxt;
   logic [FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef_r;
   logic [FIT_ROWS-1:0][OFFSET_W-1:0] offset_r;
-  logic [FIT_COORDS-1:0][X_W-1:0] x_r;
+  logic [FIT_ROWS-1:0][LAYERS-1:0][X_W-1:0] phi_r;
+  logic [FIT_ROWS-1:0][LAYERS-1:0][Z_COORD_W-1:0] z_r;
   logic [FIT_W-1:0] cut_r;
   logic cut_open_r;  // the cut passes every chi-square, saturated or not
 
@@ -120,14 +153,20 @@ module eam_fit
     end
   end
 
+  // Each row registers its own coordinates, so that a coordinate bit drives the multipliers of
+  // one row only. A copy is cleared where the row's coefficient is zero, which changes no
+  // product and keeps synthesis from merging the twelve copies back into one register.
   always_comb begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      if (i_comb.comb.present[layer]) begin
-        x_nxt[2*layer]   = i_comb.comb.coord[layer].phi;
-        x_nxt[2*layer+1] = X_W'(i_comb.comb.coord[layer].z);
-      end else begin
-        x_nxt[2*layer]   = '0;
-        x_nxt[2*layer+1] = '0;
+    for (int row = 0; row < FIT_ROWS; row++) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        phi_nxt[row][layer] = '0;
+        z_nxt[row][layer]   = '0;
+        if (i_comb.comb.present[layer] && coef_nxt[row][2*layer] != '0) begin
+          phi_nxt[row][layer] = i_comb.comb.coord[layer].phi;
+        end
+        if (i_comb.comb.present[layer] && coef_nxt[row][2*layer+1] != '0) begin
+          z_nxt[row][layer] = i_comb.comb.coord[layer].z;
+        end
       end
     end
   end
@@ -136,7 +175,8 @@ module eam_fit
     if (i_comb.valid) begin
       coef_r <= coef_nxt;
       offset_r <= offset_nxt;
-      x_r <= x_nxt;
+      phi_r <= phi_nxt;
+      z_r <= z_nxt;
       cut_r <= i_snapshot[i_comb.comb.slot].chi2_cut;
       cut_open_r <= i_snapshot[i_comb.comb.slot].chi2_cut == CHI2_MAX;
     end
@@ -145,18 +185,33 @@ module eam_fit
   // ==========================================================================
   // PRODUCTS
   // ==========================================================================
-  logic signed [PROD_W-1:0] product_r[FIT_ROWS][FIT_COORDS];
+  // Each phi product is taken in two halves of the coordinate, so that no product carries
+  // through all 34 bits in this stage. The row sums add the halves back.
+  logic signed [HALF_PROD_W-1:0] phi_low_r[FIT_ROWS][LAYERS];
+  logic signed [HALF_PROD_W-1:0] phi_high_r[FIT_ROWS][LAYERS];
+  logic signed [Z_PROD_W-1:0] z_product_r[FIT_ROWS][LAYERS];
   logic signed [OFFSET_W-1:0] offset_product_r[FIT_ROWS];
 
-  // A signed 18-bit coefficient times an unsigned 16-bit coordinate fits in 34 bits.
   always_ff @(posedge i_clk) begin
     if (ctrl_r[ST_SELECT].valid) begin
       for (int row = 0; row < FIT_ROWS; row++) begin
-        for (int j = 0; j < FIT_COORDS; j++) begin
-          product_r[row][j] <= PROD_W'($signed(coef_r[row][j]) * $signed({1'b0, x_r[j]}));
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          phi_low_r[row][layer] <= HALF_PROD_W'($signed(
+              coef_r[row][2*layer]
+          ) * $signed(
+              {1'b0, phi_r[row][layer][HALF_X_W-1:0]}
+          ));
+          phi_high_r[row][layer] <= HALF_PROD_W'($signed(
+              coef_r[row][2*layer]
+          ) * $signed(
+              {1'b0, phi_r[row][layer][X_W-1:HALF_X_W]}
+          ));
+          z_product_r[row][layer] <= Z_PROD_W'($signed(
+              coef_r[row][2*layer+1]
+          ) * $signed(
+              {1'b0, z_r[row][layer]}
+          ));
         end
-      end
-      for (int row = 0; row < FIT_ROWS; row++) begin
         offset_product_r[row] <= offset_r[row];
       end
     end
@@ -165,46 +220,45 @@ module eam_fit
   // ==========================================================================
   // ROW SUMS
   // ==========================================================================
-  logic signed [FIT_ACC_W-1:0] term[FIT_ROWS][ROW_TERMS];
-  logic signed [FIT_ACC_W-1:0] partial_nxt[FIT_ROWS][PARTIALS];
-  logic signed [FIT_ACC_W-1:0] partial_r[FIT_ROWS][PARTIALS];
+  // The terms of a row are reduced to a sum and a carry word without carry propagation, and
+  // the one carry-propagate add follows in the next stage.
+  save_words_t [FIT_ROWS-1:0] term;
+  logic [FIT_ROWS-1:0][1:0][FIT_ACC_W-1:0] save_nxt;
+  logic [FIT_ROWS-1:0][1:0][FIT_ACC_W-1:0] save_r;
   logic signed [FIT_ACC_W-1:0] acc_nxt[FIT_ROWS];
   logic signed [FIT_ACC_W-1:0] acc_r[FIT_ROWS];
 
   always_comb begin
     for (int row = 0; row < FIT_ROWS; row++) begin
-      for (int j = 0; j < FIT_COORDS; j++) begin
-        term[row][j] = FIT_ACC_W'($signed(product_r[row][j]));
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        term[row][3*layer]   = FIT_ACC_W'(phi_low_r[row][layer]);
+        term[row][3*layer+1] = FIT_ACC_W'(phi_high_r[row][layer]) << HALF_X_W;
+        term[row][3*layer+2] = FIT_ACC_W'(z_product_r[row][layer]);
       end
-      term[row][FIT_COORDS] = FIT_ACC_W'($signed(offset_product_r[row]));
-      for (int part = 0; part < PARTIALS; part++) begin
-        partial_nxt[row][part] = '0;
-        for (int k = 0; k < TERMS_PER_PARTIAL; k++) begin
-          if (part * TERMS_PER_PARTIAL + k < ROW_TERMS) begin
-            partial_nxt[row][part] = partial_nxt[row][part] + term[row][part*TERMS_PER_PARTIAL+k];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ctrl_r[ST_PRODUCT].valid) begin
-      partial_r <= partial_nxt;
+      term[row][ROW_TERMS-1] = FIT_ACC_W'(offset_product_r[row]);
     end
   end
 
   always_comb begin
     for (int row = 0; row < FIT_ROWS; row++) begin
-      acc_nxt[row] = '0;
-      for (int part = 0; part < PARTIALS; part++) begin
-        acc_nxt[row] = acc_nxt[row] + partial_r[row][part];
-      end
+      save_nxt[row] = carry_save(term[row], ROW_TERMS);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ctrl_r[ST_PARTIAL].valid) begin
+    if (ctrl_r[ST_PRODUCT].valid) begin
+      save_r <= save_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int row = 0; row < FIT_ROWS; row++) begin
+      acc_nxt[row] = $signed(save_r[row][0] + save_r[row][1]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r[ST_SAVE].valid) begin
       acc_r <= acc_nxt;
     end
   end
@@ -242,6 +296,8 @@ module eam_fit
   // ==========================================================================
   logic [FIT_PARAMS-1:0][FIT_W-1:0] param_r[ST_CHI2:ST_SQUARE];
   logic [CHI_TERMS-1:0][SQUARE_W-1:0] square_r;
+  save_words_t squares;
+  logic [1:0][FIT_ACC_W-1:0] square_save;
   logic [SQUARE_PARTIALS-1:0][SQUARE_SUM_W-1:0] square_sum_nxt;
   logic [SQUARE_PARTIALS-1:0][SQUARE_SUM_W-1:0] square_sum_r;
   logic [ST_CHI2:ST_PRODUCT][FIT_W-1:0] cut_pipe_r;
@@ -282,13 +338,15 @@ module eam_fit
     end
   end
 
+  // The squares are reduced to a sum and a carry word, which add up to the chi-square
   always_comb begin
+    squares = '0;
+    for (int k = 0; k < CHI_TERMS; k++) begin
+      squares[k] = FIT_ACC_W'(square_r[k]);
+    end
+    square_save = carry_save(squares, CHI_TERMS);
     for (int part = 0; part < SQUARE_PARTIALS; part++) begin
-      square_sum_nxt[part] = '0;
-      for (int k = 0; k < SQUARES_PER_PARTIAL; k++) begin
-        square_sum_nxt[part] = square_sum_nxt[part]
-            + SQUARE_SUM_W'(square_r[part*SQUARES_PER_PARTIAL+k]);
-      end
+      square_sum_nxt[part] = square_save[part][SQUARE_SUM_W-1:0];
     end
   end
 
