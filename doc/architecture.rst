@@ -243,6 +243,37 @@ the last beat of the event is taken. A deadline that falls due after the last
 road was issued cuts nothing, so the queued beats still leave and the deadline
 bit stays clear.
 
+We find each road by its rank among the set flags. A count tree per bank
+builds running sums over groups of 16 flags, and each of the two lanes looks up
+the bank, the group and the bit of its rank in four register stages. The flags
+hold from ``i_flag_full`` to the release, so every stage of the tree holds its
+value for the whole event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the flags
+     - register
+     - content
+   * - 1
+     - ``group_count_r``
+     - set flags in each group of 16
+   * - 2
+     - ``block_sums_r``
+     - running sums over the eight groups of a block
+   * - 3
+     - ``block_ends_r``
+     - running sums over the blocks of the bank, the last one the bank total
+   * - 4
+     - ``group_sums_r``, ``bank_sums_r``
+     - running sums over the groups of each bank and over the banks, saturated at 511
+
+The first rank is issued in cycle 4 and the lanes read the bank sums in that
+cycle. They read the group sums a cycle later, so the group sums have one
+cycle to spare. The add of the block end to the sums within a block has a stage
+of its own, because the running sum over the blocks and that add did not fit
+one cycle.
+
 Combinations
 ------------
 
@@ -280,6 +311,39 @@ stall. It passes ``last`` along and produces a ``track_t`` per combination
 with the four parameters, the chi-square and the pass bit against the slot's
 cut. comb issues only while dup's ``o_comb_ready`` is high; dup holds enough
 room to absorb ``FIT_LATENCY`` cycles of four tracks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - constant set select, coordinates
+   * - 2
+     - products, phi in two 8-bit halves
+   * - 3
+     - carry-save reduction of the 19 terms of each row to two words
+   * - 4
+     - row sums
+   * - 5
+     - rounding and saturation
+   * - 6
+     - squares of the eight chi-square components
+   * - 7
+     - carry-save reduction of the squares to two words
+   * - 8
+     - chi-square, saturation and cut
+
+The row sums and the sum of squares cross a register as a sum word and a carry
+word, so their carries propagate only in the next stage. The phi products are
+taken in two halves, which the row sums shift and add back.
+
+Stage 1 keeps a copy of the coordinates for each of the 12 rows, which costs
+about 1,700 flops per fitter. With one copy, every coordinate bit drove the
+multipliers of all rows, and its buffer tree took up to 900 ps of the cycle by
+the synthesis estimate. Synthesis merges equal registers, so a row's copy is
+cleared where the row's coefficient is zero, which leaves the product
+unchanged.
 
 dup takes the lanes in combination order, starting each cycle at the lane after
 the last one taken, and keeps up to 64 tracks per event in one of two keep

@@ -21,9 +21,8 @@ Missed targets
   alone at its large-build size met the clock by the synthesis estimate (+105 ps).
 - The netlist's own timing (ideal clock, area wire loads) is negative where the synthesis
   estimate meets the clock: comb -1,009 ps from the table-write port to the address pins of
-  the 32 pattern macros, road_enc -123 ps on its count tree (``block_sums_r`` to
-  ``group_sums_r``), fit -54 ps, and the small build -689 ps in the event manager
-  (``make synth``). The estimate, which places the cells and buffers wide nets, decides.
+  the 32 pattern macros, and the small build -689 ps in the event manager (``make synth``).
+  The estimate, which places the cells and buffers wide nets, decides.
 - The road encoder's proof (``make formal``) is bounded at 18 cycles on two banks of 32
   patterns with all 64 flags free and a cap of 4 roads. The bound holds one whole event with
   every flag set and its output held, but not an event queued behind another, which only the
@@ -55,6 +54,14 @@ Weaknesses found by reasoning or in review
   top-level tests and the slot-ownership proof, but a proof that the new RTL equals the old
   did not finish. Its estimate slack is 29 ps at 2,777 ps, and the layer-abort path through
   every layer's trailer state is the first to shorten if it shrinks.
+- Each fitter keeps a copy of the coordinates for each of its 12 rows, about 1,700 flops,
+  so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
+  grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
+  cleared where its row's coefficient is zero.
+- The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
+  count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
+  the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have
+  +518 ps or more.
 - dup's free-entry preallocation (four chained find-first searches over 72 entries) has the
   least slack in dup, +82 ps by the synthesis estimate.
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
