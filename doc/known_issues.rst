@@ -22,9 +22,8 @@ Missed targets
   same lane choice.
 - The netlist's own timing (ideal clock, area wire loads) is negative where the synthesis
   estimate meets the clock: comb -439 ps on its pool's lane choice (``load_r``, 76 levels),
-  road_enc -123 ps on its count tree (``block_sums_r`` to
-  ``group_sums_r``), fit -54 ps, and the small build -689 ps in the event manager
-  (``make synth``). The estimate, which places the cells and buffers wide nets, decides.
+  and the small build -689 ps in the event manager (``make synth``). The estimate, which
+  places the cells and buffers wide nets, decides.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
@@ -61,6 +60,14 @@ Weaknesses found by reasoning or in review
 - dup's least slack is on the cap decision, from the fill bank's valid bits through the count
   of the entries left and the lane chain back to the valid bits. It has +17 ps by the synthesis
   estimate and -5 ps in the netlist's own timing (49 levels) at 2,777 ps.
+- Each fitter keeps a copy of the coordinates for each of its 12 rows, about 1,700 flops,
+  so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
+  grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
+  cleared where its row's coefficient is zero.
+- The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
+  count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
+  the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have
+  +518 ps or more.
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
   masks are not visible at the encoder. The unit test and the proof check them.
 - The road-stall test forces the ready between the encoder and comb. In the simulator the
