@@ -13,10 +13,13 @@ import run_tests  # noqa: E402
 
 MAX_WAIVED = 2
 RUN_TIMEOUT = 120  # seconds of wall clock per build and per run
-PROOF_TIMEOUT = 1800  # seconds of wall clock per proof; the loader's took 580 s on a busy machine
+PROOF_TIMEOUT = 900  # seconds of wall clock per proof
 PROVED = "eqy:"  # waiver column of a survivor that eqy proves equal to the RTL
 
-# The RAM macros are black boxes, declared by the stubs that the Makefile writes
+# The RAM macros are black boxes, declared by the stubs that the Makefile writes. eqy splits the
+# module into one partition for each bit of every matched net, and each partition costs a proof
+# run of about a second, so the bits of a net are merged into one partition. Matched nets still
+# bound the partitions, so every induction stays as local as before.
 EQY_CONFIG = """[gold]
 read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gold} --top {top}
 prep -top {top}
@@ -24,6 +27,9 @@ prep -top {top}
 [gate]
 read_slang -D SYNTHESIS --empty-blackboxes --unroll-limit 100000 {stubs} -F {gate} --top {top}
 prep -top {top}
+
+[partition *]
+merge * \\1
 
 [strategy sby]
 use sby
@@ -142,7 +148,8 @@ def first_failure(path):
 
 
 def prove(row, work, args):
-    """Equivalence of the mutated module with the original, by eqy on the whole file list."""
+    """Equivalence of the mutated module with the original, by eqy. The whole file list is read,
+    and only the mutated module and the modules below it are proved."""
     top = Path(row["file"]).stem
     config = work / "proof.eqy"
     config.write_text(EQY_CONFIG.format(gold=Path("rtl/eam.f").resolve(),
