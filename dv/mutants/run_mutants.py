@@ -188,9 +188,11 @@ def main():
     # Each test first passes on the original RTL, or its mutants prove nothing
     baselines = [{"id": f"base_{name}", "file": None, "test": name}
                  for name in sorted({row["test"] for row in rows})]
+    # Rows with a proof take longest, so they start first
+    order = sorted(baselines + rows, key=lambda row: not row.get("waiver", "").startswith(PROVED))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {row["id"]: pool.submit(run_one, row, tests[row["test"]], args)
-                   for row in baselines + rows}
+                   for row in order}
         verdicts = {key: future.result() for key, future in futures.items()}
 
     status = 0
