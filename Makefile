@@ -58,11 +58,21 @@ TESTS ?=
 SIMS ?=
 TAGS ?=
 
+TEST_OUT := $(OUT)/test
+
+# Verilator builds every test with line and branch coverage and the testbench's covergroups, so
+# that make coverage reads the data of these runs instead of running them again. A failed
+# assertion does not stop a Verilator run, so a failing test still writes its coverage. The
+# runner fails the run by its log line, as it does when the run stops.
+TEST_VERILATOR_BUILD = $(VERILATOR_TEST_BUILD) --coverage-line --coverage-user --build-jobs 4
+TEST_VERILATOR_RUN = $(VERILATOR_TEST_RUN) +verilator+error+limit+1000
+TEST_RUNNER = $(PYTHON) dv/run_tests.py --manifest dv/tests.list \
+  --known-issues doc/known_issues.rst --rtl $(RTL) --out $(TEST_OUT) --jobs $(JOBS) \
+  --run sim='$(SIM_TEST)' --build verilator='$(TEST_VERILATOR_BUILD)' \
+  --run verilator='$(TEST_VERILATOR_RUN)'
+
 test:
-	$(PYTHON) dv/run_tests.py --manifest dv/tests.list --known-issues doc/known_issues.rst \
-	  --rtl $(RTL) --out $(OUT)/test --jobs $(JOBS) --only '$(TESTS)' --sims '$(SIMS)' \
-	  --tags '$(TAGS)' --run sim='$(SIM_TEST)' \
-	  --build verilator='$(VERILATOR_TEST_BUILD)' --run verilator='$(VERILATOR_TEST_RUN)'
+	$(TEST_RUNNER) --only '$(TESTS)' --sims '$(SIMS)' --tags '$(TAGS)'
 
 # ============================================================================
 # PHYSICS
@@ -104,22 +114,23 @@ mutants: $(RAM_MACRO_STUBS)
 # COVERAGE
 # ============================================================================
 COVERAGE_OUT := $(OUT)/coverage
-VERILATOR_COVERAGE_BUILD = $(VERILATOR_TEST_BUILD) --coverage-line --coverage-user --build-jobs 4
+COVERAGE_SOURCES := $(RTL) dv/tb dv/unit dv/tests dv/tests.list
 
-# Every Verilator test of the manifest runs again with line coverage and the testbench's
-# covergroups. A failed assertion does not stop the run, so that a known failure still writes
-# its coverage. A run that fails still fails the target, as does the report.
+# The report reads the coverage data of the Verilator runs of make test. Tests whose runs left
+# no data, or data older than the RTL, the testbenches or the manifest, run first. A failed run
+# fails the target, as does the report.
 coverage:
 	@start=$$(date +%s); status=0; \
 	$(PYTHON) dv/coverage/report.py manifest --tests dv/tests.list \
 	  --testbench dv/tb/eam_tb_tests_pkg.sv --out $(COVERAGE_OUT)/tests.list || exit 1; \
-	rm -rf $(COVERAGE_OUT)/runs; \
-	$(PYTHON) dv/run_tests.py --manifest $(COVERAGE_OUT)/tests.list \
-	  --known-issues doc/known_issues.rst --rtl $(RTL) --out $(COVERAGE_OUT)/runs --jobs $(JOBS) \
-	  --build verilator='$(VERILATOR_COVERAGE_BUILD)' \
-	  --run verilator='$(VERILATOR_TEST_RUN) +verilator+error+limit+1000' || status=1; \
+	redo=$$($(PYTHON) dv/coverage/report.py stale --manifest $(COVERAGE_OUT)/tests.list \
+	  --runs $(TEST_OUT) --sources $(COVERAGE_SOURCES)) || exit 1; \
+	if [ -n "$$redo" ]; then \
+	  echo "coverage: running $$redo"; \
+	  $(TEST_RUNNER) --only "$$redo" --sims verilator || status=1; \
+	fi; \
 	$(PYTHON) dv/coverage/report.py report --manifest $(COVERAGE_OUT)/tests.list \
-	  --runs $(COVERAGE_OUT)/runs --exclusions dv/coverage/exclusions.txt --rtl $(RTL) \
+	  --runs $(TEST_OUT) --exclusions dv/coverage/exclusions.txt --rtl $(RTL) \
 	  --out $(COVERAGE_OUT) || status=1; \
 	echo "coverage: exit $$status after $$(($$(date +%s) - start)) s"; \
 	exit $$status

@@ -93,6 +93,12 @@ def read_manifest(path, simulators, problems):
                  != (other.filelist, other.top, other.build, other.flags) for other in tests):
             problems.append(f"{where}: test {test.name} shares a build with a different one")
         else:
+            # Tests that build alike share one build, named or not
+            if not any(option.startswith("shared=") for option in options):
+                test.shared = next((other.shared for other in tests
+                                    if (test.filelist, test.top, test.build, test.flags)
+                                    == (other.filelist, other.top, other.build, other.flags)),
+                                   test.shared)
             tests.append(test)
     return tests
 
@@ -241,9 +247,9 @@ def main():
         objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
         start = time.monotonic()
         error = build_future.result() if build_future else setup_error(test, sim)
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
         if not error:
-            shutil.rmtree(folder, ignore_errors=True)
-            folder.mkdir(parents=True)
             log_path = folder / "run.log"
             command = fill(run_commands[sim], fields_of(test, sim, seed, objdir))
             code = run_command(command, folder, log_path, test.timeout)
@@ -266,6 +272,7 @@ def main():
         else:
             verdict = "KNOWN" if is_known else "FAIL"
             say(f"{verdict:5} {run_id} ({seconds:.1f} s): {error}")
+        (folder / "verdict").write_text(verdict + "\n")
         with results_lock:
             results.append(verdict)
 

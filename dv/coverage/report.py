@@ -60,6 +60,32 @@ def write_manifest(args):
 
 
 # ============================================================================
+# RUNS TO REDO
+# ============================================================================
+def stale(args):
+    """Prints the tests of the manifest with a run whose data is missing or older than a source
+    file, comma-separated."""
+    problems = []
+    tests = run_tests.read_manifest(args.manifest, SIMULATORS, problems)
+    if problems or not tests:
+        print("\n".join(problems) or f"no tests in {args.manifest}", file=sys.stderr)
+        return 1
+    files = [path for source in args.sources for path in [source, *source.rglob("*")]
+             if path.is_file() and "__pycache__" not in path.parts]
+    newest = max(path.stat().st_mtime for path in files)
+    names = []
+    for test in tests:
+        for sim in test.simulators:
+            for seed in test.seeds:
+                folder = args.runs / f"{test.name}-{sim}-{seed}"
+                files = [folder / "coverage.dat", folder / "verdict"]
+                if not all(path.is_file() and path.stat().st_mtime > newest for path in files):
+                    names.append(test.name)
+    print(",".join(sorted(set(names))))
+    return 0
+
+
+# ============================================================================
 # COVERAGE DATA
 # ============================================================================
 def read_points(path, root):
@@ -149,11 +175,18 @@ def report(args):
     for test in tests:
         for sim in test.simulators:
             for seed in test.seeds:
-                path = args.runs / f"{test.name}-{sim}-{seed}" / "coverage.dat"
+                run_id = f"{test.name}-{sim}-{seed}"
+                path = args.runs / run_id / "coverage.dat"
                 if path.is_file():
                     data_files.append(str(path))
                 else:
-                    problems.append(f"no coverage data from {test.name}-{sim}-{seed}")
+                    problems.append(f"no coverage data from {run_id}")
+                # A known failure still counts its coverage, as in the test run
+                verdict = args.runs / run_id / "verdict"
+                if not verdict.is_file():
+                    problems.append(f"no verdict from {run_id}")
+                elif verdict.read_text().strip() not in ("PASS", "KNOWN"):
+                    problems.append(f"{run_id} failed, see {args.runs / run_id}")
 
     merged = out / "merged.dat"
     if data_files:
@@ -263,13 +296,18 @@ def report(args):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Builds the coverage manifest, or merges and "
-                                     "reports the coverage of its runs.")
+    parser = argparse.ArgumentParser(description="Builds the coverage manifest, lists the tests "
+                                     "whose runs are missing or out of date, or merges and "
+                                     "reports the coverage of the runs.")
     commands = parser.add_subparsers(dest="command", required=True)
     manifest = commands.add_parser("manifest")
     manifest.add_argument("--tests", type=Path, required=True)
     manifest.add_argument("--testbench", type=Path, required=True)
     manifest.add_argument("--out", type=Path, required=True)
+    redo = commands.add_parser("stale")
+    redo.add_argument("--manifest", type=Path, required=True)
+    redo.add_argument("--runs", type=Path, required=True)
+    redo.add_argument("--sources", type=Path, nargs="+", required=True)
     summary = commands.add_parser("report")
     summary.add_argument("--manifest", type=Path, required=True)
     summary.add_argument("--runs", type=Path, required=True)
@@ -278,7 +316,7 @@ def main():
     summary.add_argument("--testbench", default="dv/tb/", help="folder of the cover points")
     summary.add_argument("--out", type=Path, required=True)
     args = parser.parse_args()
-    return write_manifest(args) if args.command == "manifest" else report(args)
+    return {"manifest": write_manifest, "stale": stale, "report": report}[args.command](args)
 
 
 if __name__ == "__main__":

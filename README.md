@@ -66,11 +66,11 @@ make lint test elab
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and the Makefile |
-| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests) |
+| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests), with Verilator counting coverage |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test |
+| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and eqy on the survivors marked proved |
 | `make formal` | SymbiYosys proofs of event-slot ownership and road order at small sizes (`formal/`) |
-| `make coverage` | line and branch coverage of the RTL in Verilator over every test, and the testbench's cover points |
+| `make coverage` | line and branch coverage of the RTL and the testbench's cover points, from the Verilator runs of `make test` (tests without current data run first) |
 | `make synth` | synthesis and timing at the slow corner: every unit at large-build size, the whole small build, and the whole large build with the bank's timing model for its 16 banks |
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
 | `make eqcheck` | the equivalence check of each routed netlist against its RTL |
