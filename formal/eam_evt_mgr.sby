@@ -14,12 +14,13 @@ timeout 600
 smtbmc yices
 
 [script]
-read_slang eam_pkg.sv eam_evt_mgr_compare.sv eam_evt_mgr_header.sv eam_evt_mgr_table.sv eam_evt_mgr_release.sv eam_evt_mgr.sv eam_evt_mgr_formal.sv --top eam_evt_mgr_formal
+read_slang eam_pkg.sv eam_evt_mgr_compare.sv eam_evt_mgr_layer.sv eam_evt_mgr_header.sv eam_evt_mgr_table.sv eam_evt_mgr_release.sv eam_evt_mgr.sv eam_evt_mgr_formal.sv --top eam_evt_mgr_formal
 prep -top eam_evt_mgr_formal
 
 [files]
 rtl/eam_pkg.sv
 rtl/eam_evt_mgr_compare.sv
+rtl/eam_evt_mgr_layer.sv
 rtl/eam_evt_mgr_header.sv
 rtl/eam_evt_mgr_table.sv
 rtl/eam_evt_mgr_release.sv

@@ -17,6 +17,7 @@ eam_data_org_lane.sv
 eam_data_org_bcast.sv
 eam_data_org.sv
 eam_evt_mgr_compare.sv
+eam_evt_mgr_layer.sv
 eam_evt_mgr_header.sv
 eam_evt_mgr_table.sv
 eam_evt_mgr_release.sv

@@ -61,6 +61,7 @@ module eam_evt_mgr
   stage_report_t [REPORTERS-1:0] report_r;
   logic release_valid_r;
   logic [SLOT_W-1:0] release_slot_r;
+  logic [SLOTS-1:0] release_hot_r;
 
   hdr_req_t [LAYERS-1:0] req_s2_r;
   layer_close_t [LAYERS-1:0] close_s2_r;
@@ -113,6 +114,20 @@ module eam_evt_mgr
   logic [SLOT_W-1:0] next_slot;
 
   // Layer state
+  logic [LAYERS-1:0] restart;
+  logic [LAYERS-1:0] in_event_pre;
+  logic [LAYERS-1:0] in_event_hdr;
+  logic [LAYERS-1:0][SLOTS-1:0] layer_hot;
+  logic [LAYERS-1:0][SLOTS-1:0] layer_closed;
+  logic [LAYERS-1:0][SLOTS-1:0] layer_await;
+  logic [LAYERS-1:0][SLOTS-1:0] layer_match;
+  logic [LAYERS-1:0][SLOTS-1:0] oldest_match;
+  logic [LAYERS-1:0][SLOTS-1:0] oldest_match_other;
+  logic [LAYERS-1:0][SLOTS-1:0] skip_match;
+  logic [LAYERS-1:0][SLOTS-1:0] skip_match_other;
+  logic [LAYERS-1:0][SLOTS-1:0] skip_old_jump;
+  logic [LAYERS-1:0][SLOTS-1:0] skip_next;
+  event_id_t [LAYERS-1:0] await_id;
   logic [LAYERS-1:0] trailer_valid;
   logic [LAYERS-1:0] trailer_good;
   logic [LAYERS-1:0] trailer_overlong;
@@ -138,6 +153,8 @@ module eam_evt_mgr
   snapshot_t [SLOTS-1:0] snapshot;
   logic [SLOTS-1:0] busy_pre;
   logic [SLOTS-1:0][LAYERS-1:0] done_pre;
+  logic [SLOTS-1:0][LAYERS-1:0] closed_pre;
+  logic [SLOTS-1:0][LAYERS-1:0] await_pre;
   logic [SLOTS-1:0] flushed_pre;
   logic [SLOTS-1:0] enc_done_pre;
   logic [SLOTS-1:0] comb_done_pre;
@@ -146,6 +163,7 @@ module eam_evt_mgr
   // Release and deadlines
   logic [SLOTS-1:0] released;
   logic [SLOT_W-1:0] oldest_slot;
+  logic [SLOTS-1:0][SLOTS-1:0] older;
   logic [SLOTS-1:0] input_due;
 
   // Counters
@@ -172,6 +190,7 @@ module eam_evt_mgr
       report_r <= '0;
       release_valid_r <= 1'b0;
       release_slot_r <= '0;
+      release_hot_r <= '0;
       req_s2_r <= '0;
       close_s2_r <= '0;
       active_s2_r <= '0;
@@ -190,6 +209,7 @@ module eam_evt_mgr
       report_r <= i_report;
       release_valid_r <= i_release_valid;
       release_slot_r <= i_release_slot;
+      release_hot_r <= i_release_valid ? SLOTS'(1) << i_release_slot : '0;
       req_s2_r <= req_s1_r;
       close_s2_r <= close_s1_r;
       active_s2_r <= active_s1_r;
@@ -248,13 +268,58 @@ module eam_evt_mgr
   );
 
   // ==========================================================================
+  // LAYERS
+  // ==========================================================================
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        layer_closed[layer][slot] = closed_pre[slot][layer];
+        layer_await[layer][slot]  = await_pre[slot][layer];
+      end
+    end
+  end
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+    eam_evt_mgr_layer u_layer (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_close             (close_s2_r[layer]),
+        .i_restart           (restart[layer]),
+        .i_in_event          (in_event[layer]),
+        .i_layer_slot        (layer_slot[layer]),
+        .i_closed            (layer_closed[layer]),
+        .i_await             (layer_await[layer]),
+        .i_agreed_hit        (agreed_hit[layer]),
+        .i_older             (older),
+        .i_next_hot          (next_hot),
+        .i_old_jump_hot      (old_jump_hot),
+        .i_agreed            (agreed),
+        .o_trailer_valid     (trailer_valid[layer]),
+        .o_trailer_good      (trailer_good[layer]),
+        .o_trailer_overlong  (trailer_overlong[layer]),
+        .o_in_event_pre      (in_event_pre[layer]),
+        .o_in_event_hdr      (in_event_hdr[layer]),
+        .o_abort             (o_layer_abort[layer]),
+        .o_layer_hot         (layer_hot[layer]),
+        .o_match             (layer_match[layer]),
+        .o_oldest_match      (oldest_match[layer]),
+        .o_oldest_match_other(oldest_match_other[layer]),
+        .o_oldest_await      (oldest_await[layer]),
+        .o_await_id          (await_id[layer]),
+        .o_skip_match        (skip_match[layer]),
+        .o_skip_match_other  (skip_match_other[layer]),
+        .o_skip_old_jump     (skip_old_jump[layer]),
+        .o_skip_next         (skip_next[layer])
+    );
+  end
+
+  // ==========================================================================
   // HEADER RULES
   // ==========================================================================
   eam_evt_mgr_header u_header (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_req               (req_s2_r),
-      .i_close             (close_s2_r),
       .i_active_dead       (active_s2_r.dead_layers),
       .i_run               (run_s2_r),
       .i_pair_same         (pair_same),
@@ -268,18 +333,26 @@ module eam_evt_mgr
       .i_jump_hit          (jump_hit),
       .i_enter_hit         (enter_hit),
       .i_busy              (busy),
-      .i_joined            (joined_raw),
       .i_dead              (dead),
       .i_busy_pre          (busy_pre),
       .i_done_pre          (done_pre),
       .i_released          (released),
-      .i_oldest_slot       (oldest_slot),
-      .o_trailer_valid     (trailer_valid),
-      .o_trailer_good      (trailer_good),
-      .o_trailer_overlong  (trailer_overlong),
+      .i_in_event_pre      (in_event_pre),
+      .i_in_event_hdr      (in_event_hdr),
+      .i_layer_hot         (layer_hot),
+      .i_await             (layer_await),
+      .i_match             (layer_match),
+      .i_oldest_match      (oldest_match),
+      .i_oldest_match_other(oldest_match_other),
+      .i_oldest_await      (oldest_await),
+      .i_await_id          (await_id),
+      .i_skip_match        (skip_match),
+      .i_skip_match_other  (skip_match_other),
+      .i_skip_old_jump     (skip_old_jump),
+      .i_skip_next         (skip_next),
       .o_layer_slot        (layer_slot),
       .o_in_event          (in_event),
-      .o_layer_abort       (o_layer_abort),
+      .o_restart           (restart),
       .o_opened            (opened),
       .o_open_jump         (open_jump),
       .o_done_set          (done_set),
@@ -308,7 +381,6 @@ module eam_evt_mgr
       .o_jump_expected_from(jump_expected_from),
       .o_last_id_from      (last_id_from),
       .o_last_id_await     (last_id_await),
-      .o_oldest_await      (oldest_await),
       .o_entered           (entered),
       .o_opened_any        (opened_any),
       .o_restored_old      (restored_old),
@@ -350,6 +422,8 @@ module eam_evt_mgr
       .i_agreed          (agreed),
       .o_busy_pre        (busy_pre),
       .o_done_pre        (done_pre),
+      .o_closed_pre      (closed_pre),
+      .o_await           (await_pre),
       .o_flushed_pre     (flushed_pre),
       .o_enc_done_pre    (enc_done_pre),
       .o_comb_done_pre   (comb_done_pre),
@@ -380,6 +454,7 @@ module eam_evt_mgr
       .i_rst_n         (i_rst_n),
       .i_release_valid (release_valid_r),
       .i_release_slot  (release_slot_r),
+      .i_release_hot   (release_hot_r),
       .i_busy          (busy),
       .i_flushed       (flushed),
       .i_input_deadline(input_deadline),
@@ -393,6 +468,7 @@ module eam_evt_mgr
       .i_opened        (opened),
       .o_released      (released),
       .o_oldest_slot   (oldest_slot),
+      .o_older         (older),
       .o_input_due     (input_due),
       .o_due           (o_due),
       .o_abort_enc     (o_abort_enc),

@@ -1,4 +1,4 @@
-// Header rules of the event manager: one chain over the layers, ID state and layer state.
+// Header rules of the event manager: the rules of every layer in layer order, ID and layer state.
 module eam_evt_mgr_header
   import eam_pkg::*;
 (
@@ -6,7 +6,6 @@ module eam_evt_mgr_header
     input  logic                                            i_rst_n,
     // Inputs in s2
     input  hdr_req_t       [    LAYERS-1:0]                 i_req,
-    input  layer_close_t   [    LAYERS-1:0]                 i_close,
     input  logic           [    LAYERS-1:0]                 i_active_dead,
     input  logic                                            i_run,
     // Compares made in s1
@@ -22,19 +21,28 @@ module eam_evt_mgr_header
     input  logic           [    LAYERS-1:0]                 i_enter_hit,
     // Slot table, registered and after release, trailers, flush, deadlines and reports
     input  logic           [     SLOTS-1:0]                 i_busy,
-    input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_joined,
     input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_dead,
     input  logic           [     SLOTS-1:0]                 i_busy_pre,
     input  logic           [     SLOTS-1:0][    LAYERS-1:0] i_done_pre,
     input  logic           [     SLOTS-1:0]                 i_released,
-    input  logic           [    SLOT_W-1:0]                 i_oldest_slot,
-    // Trailers and aborts
-    output logic           [    LAYERS-1:0]                 o_trailer_valid,
-    output logic           [    LAYERS-1:0]                 o_trailer_good,
-    output logic           [    LAYERS-1:0]                 o_trailer_overlong,
+    // Layers ahead of the rules
+    input  logic           [    LAYERS-1:0]                 i_in_event_pre,
+    input  logic           [    LAYERS-1:0]                 i_in_event_hdr,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_layer_hot,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_await,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_match,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_oldest_match,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_oldest_match_other,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_oldest_await,
+    input  logic           [    LAYERS-1:0][EVENT_ID_W-1:0] i_await_id,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_match,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_match_other,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_old_jump,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_next,
+    // Layer state
     output logic           [    LAYERS-1:0][    SLOT_W-1:0] o_layer_slot,
     output logic           [    LAYERS-1:0]                 o_in_event,
-    output logic           [    LAYERS-1:0]                 o_layer_abort,
+    output logic           [    LAYERS-1:0]                 o_restart,
     // Slot table writes of the header rules
     output logic           [     SLOTS-1:0]                 o_opened,
     output logic                                            o_open_jump,
@@ -65,7 +73,6 @@ module eam_evt_mgr_header
     output logic           [    LAYERS-1:0]                 o_jump_expected_from,
     output logic           [    LAYERS-1:0][    LAYERS-1:0] o_last_id_from,
     output logic           [    LAYERS-1:0]                 o_last_id_await,
-    output logic           [    LAYERS-1:0][     SLOTS-1:0] o_oldest_await,
     output logic           [    LAYERS-1:0]                 o_entered,
     output logic                                            o_opened_any,
     output logic                                            o_restored_old,
@@ -109,24 +116,12 @@ module eam_evt_mgr_header
   event_id_t [LAYERS-1:0] last_id_r, last_id_nxt;
   logic [LAYERS-1:0] last_id_valid_r, last_id_valid_nxt;
 
-  // Headers decided in the last cycles that were not duplicates, newest in bit 1
-  logic [LAYERS-1:0][CLOSE_FRAMES-1:1] restart_r, restart_nxt;
   hdr_rsp_t [LAYERS-1:0] rsp_r, rsp_nxt;
-  logic [LAYERS-1:0] layer_abort_r, layer_abort_nxt;
+  logic [LAYERS-1:0] restart;  // header decided, not a duplicate
   layer_strobes_t [LAYERS-1:0] layer_strobe;
   logic [EV_STROBES-1:0] event_strobe;
 
-  // Trailers and aborts
-  logic [LAYERS-1:0] trailer_valid;
-  logic [LAYERS-1:0] trailer_good;
-  logic [LAYERS-1:0] trailer_overlong;
-  logic [LAYERS-1:0] trailer_close;
-  logic [LAYERS-1:0] in_event_pre;  // after trailers and aborts
-
-  // Slot table as the chain leaves it for the next layer, and the writes it makes
-  logic [SLOTS-1:0] busy_view;
-  logic [SLOTS-1:0][LAYERS-1:0] done_view;
-  logic [SLOTS-1:0][LAYERS-1:0] dead_view;
+  // Slot table writes of the chain
   logic [SLOTS-1:0] opened;
   logic open_jump;
   logic [SLOTS-1:0][LAYERS-1:0] done_set;
@@ -157,7 +152,6 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] jump_hit;
   logic window;
   logic guard;
-  logic [SLOTS-1:0][SLOTS-1:0] ahead;  // ahead[s][t]: slot t is older than slot s
   logic [SLOTS-1:0] open_events;
   logic [SLOT_W-1:0] current;
   logic [SLOT_W-1:0] target;
@@ -168,11 +162,7 @@ module eam_evt_mgr_header
   logic [SLOTS-1:0] jump_hot;
   logic [SLOTS-1:0] skipped;
   logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
-  logic [LAYERS-1:0][SLOTS-1:0] await_pre;
-  logic [LAYERS-1:0][SLOTS-1:0] match_pre;
-  logic [LAYERS-1:0][SLOTS-1:0] oldest_match;
-  logic [LAYERS-1:0][SLOTS-1:0] oldest_match_other;
-  logic [LAYERS-1:0][SLOTS-1:0] oldest_await;
+  logic [SLOTS-1:0] join_skip;
   logic next_blocked;
   logic awaited;
   logic join_old;
@@ -191,7 +181,6 @@ module eam_evt_mgr_header
   event_id_t open_id;
   event_id_t restore_old_id;
   event_id_t restore_new_id;
-  event_id_t [LAYERS-1:0] await_id_pre;
   logic [LAYER_W-1:0] restore_old_opener;
   logic [LAYER_W-1:0] restore_new_opener;
   logic [LAYERS-1:0] restore_old_hit;
@@ -209,16 +198,6 @@ module eam_evt_mgr_header
   // ==========================================================================
   // FUNCTIONS
   // ==========================================================================
-  // Oldest set slot of vec, one-hot
-  function automatic logic [SLOTS-1:0] oldest_of(input logic [SLOTS-1:0] vec,
-                                                 input logic [SLOTS-1:0][SLOTS-1:0] order);
-    logic [SLOTS-1:0] pick;
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      pick[slot] = vec[slot] && !(|(vec & order[slot]));
-    end
-    return pick;
-  endfunction
-
   function automatic logic [SLOT_W-1:0] index_of(input logic [SLOTS-1:0] hot);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -231,43 +210,16 @@ module eam_evt_mgr_header
   endfunction
 
   // ==========================================================================
-  // TRAILER FRAMES
+  // SLOTS AND RESTARTS
   // ==========================================================================
-  // A close left link_rx before the headers just ahead of it were decided. Those decisions
-  // were made here in the last cycles, so the newest of them that was not a duplicate picks
-  // the frame whose verdict applies.
   always_comb begin
+    next_hot = '0;
+    next_hot[next_slot_r] = 1'b1;
+    old_jump_hot = '0;
+    old_jump_hot[jump_slot_r] = 1'b1;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      trailer_valid[layer] = i_close[layer].valid[0];
-      trailer_good[layer] = i_close[layer].good[0];
-      trailer_overlong[layer] = i_close[layer].overlong[0];
-      for (int frame = CLOSE_FRAMES - 1; frame >= 1; frame--) begin
-        if (restart_r[layer][frame]) begin
-          trailer_valid[layer] = i_close[layer].valid[frame];
-          trailer_good[layer] = i_close[layer].good[frame];
-          trailer_overlong[layer] = i_close[layer].overlong[frame];
-        end
-      end
+      restart[layer] = rsp_nxt[layer].valid && rsp_nxt[layer].action != HDR_DUPLICATE;
     end
-  end
-
-  always_comb begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      restart_nxt[layer] = {
-        restart_r[layer][CLOSE_FRAMES-2:1],
-        rsp_nxt[layer].valid && rsp_nxt[layer].action != HDR_DUPLICATE
-      };
-    end
-  end
-
-  // Layers still inside a closed or released slot are aborted
-  always_comb begin
-    trailer_close = trailer_valid & in_event_r;
-    in_event_pre  = in_event_r & ~trailer_close;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      layer_abort_nxt[layer] = in_event_pre[layer] && i_done_pre[layer_slot_r[layer]][layer];
-    end
-    in_event_pre = in_event_pre & ~layer_abort_nxt;
   end
 
   // ==========================================================================
@@ -294,15 +246,12 @@ module eam_evt_mgr_header
     next_slot_nxt = next_slot_r;
     agreed_nxt = agreed_r;
 
-    in_event_nxt = in_event_pre;
+    in_event_nxt = i_in_event_pre;
     layer_slot_nxt = layer_slot_r;
     enter_id_nxt = enter_id_r;
     last_id_nxt = last_id_r;
     last_id_valid_nxt = last_id_valid_r;
 
-    busy_view = i_busy_pre;
-    done_view = i_done_pre;
-    dead_view = i_dead;
     opened = '0;
     open_jump = 1'b0;
     done_set = '0;
@@ -325,35 +274,9 @@ module eam_evt_mgr_header
     jump_hit = i_jump_hit;
     window = since_open_r < SINCE_W'(STALE_WINDOW);
     guard = since_open_r < SINCE_W'(NEXT_GUARD);
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int other = 0; other < SLOTS; other++) begin
-        ahead[slot][other] = SLOT_W'(other - i_oldest_slot) < SLOT_W'(slot - i_oldest_slot);
-      end
-    end
 
-    next_hot = '0;
-    next_hot[next_slot_r] = 1'b1;
-    old_jump_hot = '0;
-    old_jump_hot[jump_slot_r] = 1'b1;
+    layer_hot = i_layer_hot;
     next_blocked = i_busy[next_slot_r] || i_busy_pre[next_slot_r] || !i_run;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      layer_hot[layer] = '0;
-      layer_hot[layer][layer_slot_r[layer]] = 1'b1;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        await_pre[layer][slot] = i_busy_pre[slot] && !i_dead[slot][layer]
-            && !i_joined[slot][layer] && !i_done_pre[slot][layer];
-      end
-      match_pre[layer] = await_pre[layer] & agreed_hit[layer];
-      oldest_match[layer] = oldest_of(match_pre[layer], ahead);
-      oldest_match_other[layer] = oldest_of(match_pre[layer] & ~old_jump_hot, ahead);
-      oldest_await[layer] = oldest_of(await_pre[layer], ahead);
-      await_id_pre[layer] = '0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (oldest_await[layer][slot]) begin
-          await_id_pre[layer] = await_id_pre[layer] | agreed_r[slot];
-        end
-      end
-    end
 
     // Effects of the earlier layers
     opened_any = 1'b0;
@@ -394,8 +317,10 @@ module eam_evt_mgr_header
       jump = 1'b0;
       mismatch = 1'b0;
       repeat_refusal = 1'b0;
+      // Only read before an opening, as no header opens an event after one
       for (int slot = 0; slot < SLOTS; slot++) begin
-        open_events[slot] = busy_view[slot] && |(~dead_view[slot] & ~done_view[slot]);
+        open_events[slot] = i_busy_pre[slot] && |(~i_dead[slot] & ~i_done_pre[slot]
+            & ~done_set[slot]);
       end
 
       // The new slot never matters here: no layer is inside it and no event opens after it
@@ -404,18 +329,21 @@ module eam_evt_mgr_header
         hit_now = (hit_now & ~old_jump_hot) | (old_jump_hot & {SLOTS{restore_old_hit[layer]}});
       end
       jump_hot = jump_new ? next_hot : old_jump_hot;
-      awaited = |await_pre[layer] || opened_any;
-      join_old = |(await_pre[layer] & old_jump_hot) && restore_old_hit[layer];
+      awaited = |i_await[layer] || opened_any;
+      join_old = |(i_await[layer] & old_jump_hot) && restore_old_hit[layer];
       join_new = opened_any && (restored_new ? restore_new_hit[layer] : open_hit[layer]);
-      join_other = |(match_pre[layer] & ~old_jump_hot);
-      jump_awaits = jump_new ? opened_any : |(await_pre[layer] & old_jump_hot);
-      await_restored = restored_old && |(oldest_await[layer] & old_jump_hot);
+      join_other = |(i_match[layer] & ~old_jump_hot);
+      jump_awaits = jump_new ? opened_any : |(i_await[layer] & old_jump_hot);
+      await_restored = restored_old && |(i_oldest_await[layer] & old_jump_hot);
       if (restored_old) begin
         join_found = join_other || join_old || join_new;
-        join_hot   = join_other ? oldest_match_other[layer] : join_old ? old_jump_hot : next_hot;
+        join_hot = join_other ? i_oldest_match_other[layer] : join_old ? old_jump_hot : next_hot;
+        join_skip = join_other ? i_skip_match_other[layer]
+            : join_old ? i_skip_old_jump[layer] : i_skip_next[layer];
       end else begin
-        join_found = |match_pre[layer] || join_new;
-        join_hot   = |match_pre[layer] ? oldest_match[layer] : next_hot;
+        join_found = |i_match[layer] || join_new;
+        join_hot   = |i_match[layer] ? i_oldest_match[layer] : next_hot;
+        join_skip  = |i_match[layer] ? i_skip_match[layer] : i_skip_next[layer];
       end
 
       if (i_req[layer].valid) begin
@@ -423,18 +351,17 @@ module eam_evt_mgr_header
         if (i_active_dead[layer]) begin
           layer_strobe[layer][CLS_DEAD_HEADER] = 1'b1;
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
-          leave = in_event_nxt[layer];
+          leave = i_in_event_hdr[layer];
           decided = 1'b1;
-        end else if (in_event_nxt[layer]
+        end else if (i_in_event_hdr[layer]
             && (|(hit_now & layer_hot[layer]) || i_enter_hit[layer])) begin
           layer_strobe[layer][CLS_DUP_HEADER] = 1'b1;
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DUPLICATE, slot: current};
           decided = 1'b1;
         end else begin
-          leave = in_event_nxt[layer];
+          leave = i_in_event_hdr[layer];
         end
         if (leave) begin
-          done_view[current][layer] = 1'b1;
           done_set[current][layer] = 1'b1;
           link_error_set[current] = 1'b1;
           in_event_nxt[layer] = 1'b0;
@@ -444,16 +371,9 @@ module eam_evt_mgr_header
         if (!decided) begin
           if (join_found) begin
             target_hot = join_hot;
-            for (int slot = 0; slot < SLOTS; slot++) begin
-              for (int other = 0; other < SLOTS; other++) begin
-                if (target_hot[other] && ahead[other][slot]) begin
-                  skipped[slot] = await_pre[layer][slot];
-                end
-              end
-            end
+            skipped = join_skip;
             for (int slot = 0; slot < SLOTS; slot++) begin
               if (skipped[slot]) begin
-                done_view[slot][layer] = 1'b1;
                 done_set[slot][layer] = 1'b1;
                 layer_strobe[layer][CLS_SKIPPED] = 1'b1;
               end
@@ -468,15 +388,14 @@ module eam_evt_mgr_header
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
           end else if (expected_hit[layer] && !(awaited && guard)) begin
             for (int slot = 0; slot < SLOTS; slot++) begin
-              if (await_pre[layer][slot]) begin
-                done_view[slot][layer] = 1'b1;
+              if (i_await[layer][slot]) begin
                 done_set[slot][layer] = 1'b1;
                 layer_strobe[layer][CLS_SKIPPED] = 1'b1;
               end
             end
             do_open = 1'b1;
           end else if (awaited) begin
-            target_hot = |await_pre[layer] ? oldest_await[layer] : next_hot;
+            target_hot = |i_await[layer] ? i_oldest_await[layer] : next_hot;
             mismatch = 1'b1;
             do_join = 1'b1;
           end else begin
@@ -543,9 +462,6 @@ module eam_evt_mgr_header
             target_hot = next_hot;
             for (int slot = 0; slot < SLOTS; slot++) begin
               if (next_hot[slot]) begin
-                busy_view[slot] = 1'b1;
-                done_view[slot] = '0;
-                dead_view[slot] = i_active_dead;
                 done_set[slot] = '0;
                 joined_set[slot] = '0;
                 marked_set[slot] = '0;
@@ -601,15 +517,15 @@ module eam_evt_mgr_header
           last_id_await[layer] = 1'b0;
           if (!mismatch) begin
             last_id_from[layer] = LAYERS'(1) << layer;
-          end else if (|await_pre[layer] && !await_restored) begin
+          end else if (|i_await[layer] && !await_restored) begin
             last_id_await[layer] = 1'b1;
-          end else if (|await_pre[layer]) begin
+          end else if (|i_await[layer]) begin
             last_id_from[layer] = restore_old_from;
           end else begin
             last_id_from[layer] = restored_new ? restore_new_from : open_from;
           end
-          if (|await_pre[layer]) begin
-            oldest_await_id = await_restored ? restore_old_id : await_id_pre[layer];
+          if (|i_await[layer]) begin
+            oldest_await_id = await_restored ? restore_old_id : i_await_id[layer];
           end else begin
             oldest_await_id = restored_new ? restore_new_id : open_id;
           end
@@ -683,9 +599,7 @@ module eam_evt_mgr_header
       enter_id_r <= '0;
       last_id_r <= '0;
       last_id_valid_r <= '0;
-      restart_r <= '0;
       rsp_r <= '0;
-      layer_abort_r <= '0;
     end else begin
       expected_r <= expected_nxt;
       expected_valid_r <= expected_valid_nxt;
@@ -704,21 +618,16 @@ module eam_evt_mgr_header
       enter_id_r <= enter_id_nxt;
       last_id_r <= last_id_nxt;
       last_id_valid_r <= last_id_valid_nxt;
-      restart_r <= restart_nxt;
       rsp_r <= rsp_nxt;
-      layer_abort_r <= layer_abort_nxt;
     end
   end
 
   // ==========================================================================
   // OUTPUTS
   // ==========================================================================
-  assign o_trailer_valid = trailer_valid;
-  assign o_trailer_good = trailer_good;
-  assign o_trailer_overlong = trailer_overlong;
   assign o_layer_slot = layer_slot_r;
   assign o_in_event = in_event_r;
-  assign o_layer_abort = layer_abort_r;
+  assign o_restart = restart;
 
   assign o_opened = opened;
   assign o_open_jump = open_jump;
@@ -749,7 +658,6 @@ module eam_evt_mgr_header
   assign o_jump_expected_from = jump_expected_from;
   assign o_last_id_from = last_id_from;
   assign o_last_id_await = last_id_await;
-  assign o_oldest_await = oldest_await;
   assign o_entered = entered;
   assign o_opened_any = opened_any;
   assign o_restored_old = restored_old;

@@ -2,35 +2,37 @@
 module eam_evt_mgr_release
   import eam_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // Release from out
-    input  logic                       i_release_valid,
-    input  logic      [    SLOT_W-1:0] i_release_slot,
+    input  logic                                  i_release_valid,
+    input  logic      [    SLOT_W-1:0]            i_release_slot,
+    input  logic      [     SLOTS-1:0]            i_release_hot,
     // Slot table, registered and ahead of the header rules
-    input  logic      [     SLOTS-1:0] i_busy,
-    input  logic      [     SLOTS-1:0] i_flushed,
-    input  logic      [     SLOTS-1:0] i_input_deadline,
-    input  snapshot_t [     SLOTS-1:0] i_snapshot,
-    input  logic      [     SLOTS-1:0] i_busy_pre,
-    input  logic      [     SLOTS-1:0] i_flushed_pre,
-    input  logic      [     SLOTS-1:0] i_enc_done_pre,
-    input  logic      [     SLOTS-1:0] i_comb_done_pre,
-    input  logic      [     SLOTS-1:0] i_dup_done_pre,
+    input  logic      [     SLOTS-1:0]            i_busy,
+    input  logic      [     SLOTS-1:0]            i_flushed,
+    input  logic      [     SLOTS-1:0]            i_input_deadline,
+    input  snapshot_t [     SLOTS-1:0]            i_snapshot,
+    input  logic      [     SLOTS-1:0]            i_busy_pre,
+    input  logic      [     SLOTS-1:0]            i_flushed_pre,
+    input  logic      [     SLOTS-1:0]            i_enc_done_pre,
+    input  logic      [     SLOTS-1:0]            i_comb_done_pre,
+    input  logic      [     SLOTS-1:0]            i_dup_done_pre,
     // Opening
-    input  snapshot_t                  i_active,
-    input  logic      [     SLOTS-1:0] i_opened,
+    input  snapshot_t                             i_active,
+    input  logic      [     SLOTS-1:0]            i_opened,
     // Release and deadlines
-    output logic      [     SLOTS-1:0] o_released,
-    output logic      [    SLOT_W-1:0] o_oldest_slot,
-    output logic      [     SLOTS-1:0] o_input_due,
-    output logic      [     SLOTS-1:0] o_due,
-    output logic      [     SLOTS-1:0] o_abort_enc,
-    output logic      [     SLOTS-1:0] o_abort_comb,
-    output logic      [     SLOTS-1:0] o_abort_dup,
+    output logic      [     SLOTS-1:0]            o_released,
+    output logic      [    SLOT_W-1:0]            o_oldest_slot,
+    output logic      [     SLOTS-1:0][SLOTS-1:0] o_older,
+    output logic      [     SLOTS-1:0]            o_input_due,
+    output logic      [     SLOTS-1:0]            o_due,
+    output logic      [     SLOTS-1:0]            o_abort_enc,
+    output logic      [     SLOTS-1:0]            o_abort_comb,
+    output logic      [     SLOTS-1:0]            o_abort_dup,
     // Counters
-    output logic      [EV_STROBES-1:0] o_event_strobe,
-    output logic      [          15:0] o_hwm_latency
+    output logic      [EV_STROBES-1:0]            o_event_strobe,
+    output logic      [          15:0]            o_hwm_latency
 );
 
   localparam int AGE_W = 16;
@@ -40,6 +42,7 @@ module eam_evt_mgr_release
   // SIGNALS
   // ==========================================================================
   logic [SLOT_W-1:0] oldest_slot_r, oldest_slot_nxt;
+  logic [SLOTS-1:0][SLOTS-1:0] older_r, older_nxt;  // older_r[s][t]: slot t is older than slot s
   logic [SLOTS-1:0][AGE_W-1:0] age_r, age_nxt;
   logic [SLOTS-1:0] due_r, due_nxt;
   logic [SLOTS-1:0] input_due_r, input_due_nxt;  // age has reached the input deadline
@@ -65,6 +68,16 @@ module eam_evt_mgr_release
   logic open_abort_comb;
   logic open_abort_dup;
 
+  function automatic logic [SLOTS-1:0][SLOTS-1:0] older_from(input logic [SLOT_W-1:0] oldest);
+    logic [SLOTS-1:0][SLOTS-1:0] older;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int other = 0; other < SLOTS; other++) begin
+        older[slot][other] = SLOT_W'(other - oldest) < SLOT_W'(slot - oldest);
+      end
+    end
+    return older;
+  endfunction
+
   function automatic logic [AGE_W-1:0] age_step(input logic [AGE_W-1:0] age);
     return (&age) ? age : age + 1'b1;
   endfunction
@@ -75,18 +88,20 @@ module eam_evt_mgr_release
   // Flush and input deadline closures are counted here, so a flush of eight events counts
   // eight on a one-bit strobe.
   always_comb begin
-    released = '0;
     hwm_latency_nxt = '0;
     event_strobe = '0;
     oldest_slot_nxt = oldest_slot_r;
+    released = i_release_hot & i_busy;
     if (i_release_valid && i_busy[i_release_slot]) begin
-      released[i_release_slot] = 1'b1;
       hwm_latency_nxt = age_r[i_release_slot];
       event_strobe[EV_FLUSHED] = i_flushed[i_release_slot];
       event_strobe[EV_INPUT_DEADLINE] = i_input_deadline[i_release_slot];
       oldest_slot_nxt = oldest_slot_r + 1'b1;
     end
   end
+
+  // Age order of the slots, registered so that the header rules find it ready
+  assign older_nxt = older_from(oldest_slot_nxt);
 
   // ==========================================================================
   // AGES AND LEVELS
@@ -151,6 +166,7 @@ module eam_evt_mgr_release
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       oldest_slot_r <= '0;
+      older_r <= older_from('0);
       age_r <= '0;
       due_r <= '0;
       input_due_r <= '0;
@@ -160,6 +176,7 @@ module eam_evt_mgr_release
       hwm_latency_r <= '0;
     end else begin
       oldest_slot_r <= oldest_slot_nxt;
+      older_r <= older_nxt;
       age_r <= age_nxt;
       due_r <= due_nxt;
       input_due_r <= input_due_nxt;
@@ -175,6 +192,7 @@ module eam_evt_mgr_release
   // ==========================================================================
   assign o_released = released;
   assign o_oldest_slot = oldest_slot_r;
+  assign o_older = older_r;
   assign o_input_due = input_due_r;
   assign o_due = due_r;
   assign o_abort_enc = abort_enc_r;

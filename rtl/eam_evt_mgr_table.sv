@@ -30,6 +30,8 @@ module eam_evt_mgr_table
     // Table ahead of the header rules
     output logic           [     SLOTS-1:0]                 o_busy_pre,
     output logic           [     SLOTS-1:0][    LAYERS-1:0] o_done_pre,
+    output logic           [     SLOTS-1:0][    LAYERS-1:0] o_closed_pre,
+    output logic           [     SLOTS-1:0][    LAYERS-1:0] o_await,
     output logic           [     SLOTS-1:0]                 o_flushed_pre,
     output logic           [     SLOTS-1:0]                 o_enc_done_pre,
     output logic           [     SLOTS-1:0]                 o_comb_done_pre,
@@ -63,6 +65,8 @@ module eam_evt_mgr_table
   snapshot_t [SLOTS-1:0] snapshot_r, snapshot_nxt;
   logic [SLOTS-1:0][LAYERS-1:0] joined_r, joined_nxt;
   logic [SLOTS-1:0][LAYERS-1:0] done_r, done_nxt, done_pre;  // left or skipped
+  logic [SLOTS-1:0][LAYERS-1:0] closed_pre;  // done but for this cycle's trailers
+  logic [SLOTS-1:0][LAYERS-1:0] await_pre;  // busy, live, neither joined nor done
   logic [SLOTS-1:0][LAYERS-1:0] good_r, good_nxt, good_pre;  // left by a good trailer
   logic [SLOTS-1:0][LAYERS-1:0] marked_r, marked_nxt, marked_pre;  // made invalid after joining
   logic [SLOTS-1:0][STATUS_W-1:0] status_r, status_nxt, status_pre;
@@ -73,11 +77,15 @@ module eam_evt_mgr_table
   logic [SLOTS-1:0] dup_done_r, dup_done_nxt, dup_done_pre;
   logic [SLOTS-1:0] flushed_r, flushed_nxt, flushed_pre;
   logic [SLOTS-1:0] started_r, started_nxt, started_pre;  // output has presented its first beat
-  logic [SLOTS-1:0] input_closed_r, input_closed_nxt;
+  logic [SLOTS-1:0] input_closed;
 
   layer_strobes_t [LAYERS-1:0] layer_strobe;
   logic [EV_STROBES-1:0] event_strobe;
   logic [SLOT_W-1:0] current;
+  logic [SLOTS-1:0] deadline_close;
+  logic [REPORTERS-1:0] report_hit;
+  logic [STATUS_W-1:0] report_status;
+  logic [LAYERS-1:0] report_invalid;
   logic [SLOTS-1:0] deadline_hit;
   logic [LAYERS-1:0] live;
 
@@ -87,6 +95,7 @@ module eam_evt_mgr_table
   always_comb begin
     busy_pre = busy_r;
     done_pre = done_r;
+    closed_pre = done_r;
     good_pre = good_r;
     marked_pre = marked_r;
     status_pre = status_r;
@@ -105,22 +114,25 @@ module eam_evt_mgr_table
       if (i_released[slot]) begin
         busy_pre[slot] = 1'b0;
         done_pre[slot] = '1;
+        closed_pre[slot] = '1;
         flushed_pre[slot] = 1'b0;
         started_pre[slot] = 1'b0;
       end
     end
 
     // Trailers
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      current = i_layer_slot[layer];
-      if (i_trailer_valid[layer] && i_in_event[layer]) begin
-        done_pre[current][layer] = 1'b1;
-        good_pre[current][layer] = i_trailer_good[layer];
-        if (!i_trailer_good[layer]) begin
-          status_pre[current][ST_LINK_ERROR] = 1'b1;
-        end
-        if (i_trailer_overlong[layer]) begin
-          status_pre[current][ST_OVERLONG] = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (i_trailer_valid[layer] && i_in_event[layer] && i_layer_slot[layer] == SLOT_W'(slot))
+        begin
+          done_pre[slot][layer] = 1'b1;
+          good_pre[slot][layer] = i_trailer_good[layer];
+          if (!i_trailer_good[layer]) begin
+            status_pre[slot][ST_LINK_ERROR] = 1'b1;
+          end
+          if (i_trailer_overlong[layer]) begin
+            status_pre[slot][ST_OVERLONG] = 1'b1;
+          end
         end
       end
     end
@@ -136,7 +148,8 @@ module eam_evt_mgr_table
     if (i_flush) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (busy_pre[slot]) begin
-          done_pre[slot] = '1;
+          done_pre[slot]   = '1;
+          closed_pre[slot] = '1;
         end
         if (busy_pre[slot] && !started_pre[slot]) begin
           flushed_pre[slot] = 1'b1;
@@ -146,16 +159,17 @@ module eam_evt_mgr_table
       end
     end
 
-    // Input deadline
+    // Input deadline. Every live layer is marked done without looking at the others, so the
+    // done bits that the header rules read do not wait for every layer's trailer. Layers that
+    // were done already keep their bit, and only the status and counters need the others.
     for (int slot = 0; slot < SLOTS; slot++) begin
       live = ~snapshot_r[slot].dead_layers;
-      deadline_hit[slot] = i_input_due[slot] && busy_pre[slot] && !flushed_pre[slot]
-          && |(live & ~done_pre[slot]);
+      deadline_close[slot] = i_input_due[slot] && busy_pre[slot] && !flushed_pre[slot];
+      deadline_hit[slot] = deadline_close[slot] && |(live & ~done_pre[slot]);
       if (deadline_hit[slot]) begin
         status_pre[slot][ST_INPUT_DEADLINE] = 1'b1;
         for (int layer = 0; layer < LAYERS; layer++) begin
           if (live[layer] && !done_pre[slot][layer]) begin
-            done_pre[slot][layer] = 1'b1;
             if (joined_r[slot][layer]) begin
               layer_strobe[layer][CLS_MISSING_TRAILER] = 1'b1;
             end else begin
@@ -164,33 +178,54 @@ module eam_evt_mgr_table
           end
         end
       end
+      if (deadline_close[slot]) begin
+        done_pre[slot]   = done_pre[slot] | live;
+        closed_pre[slot] = closed_pre[slot] | live;
+      end
     end
 
-    // Stage reports
-    for (int reporter = 0; reporter < REPORTERS; reporter++) begin
-      current = i_report[reporter].slot;
-      if (i_report[reporter].valid && busy_pre[current]) begin
-        status_pre[current] = status_pre[current] | (i_report[reporter].status
-            & ~(flushed_pre[current] ? DEADLINE_BITS : '0));
-        marked_pre[current] = marked_pre[current] | i_report[reporter].invalid;
-        if (reporter == REP_ENC) begin
-          roads_pre[current] = i_report[reporter].count[ROAD_COUNT_W-1:0];
-          enc_done_pre[current] = 1'b1;
-          event_strobe[EV_ENC_DEADLINE] = i_report[reporter].status[ST_ENC_DEADLINE]
-              && !flushed_pre[current];
-        end
-        if (reporter == REP_COMB) begin
-          combs_pre[current] = i_report[reporter].count;
-          comb_done_pre[current] = 1'b1;
-          event_strobe[EV_COMB_DEADLINE] = i_report[reporter].status[ST_COMB_DEADLINE]
-              && !flushed_pre[current];
-        end
-        if (reporter == REP_DUP) begin
-          dup_done_pre[current] = 1'b1;
-          event_strobe[EV_DUP_DEADLINE] = i_report[reporter].status[ST_DUP_DEADLINE]
-              && !flushed_pre[current];
+    // Stage reports, gathered per slot
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      report_status  = '0;
+      report_invalid = '0;
+      for (int reporter = 0; reporter < REPORTERS; reporter++) begin
+        report_hit[reporter] = i_report[reporter].valid
+            && i_report[reporter].slot == SLOT_W'(slot) && busy_pre[slot];
+        if (report_hit[reporter]) begin
+          report_status  = report_status | i_report[reporter].status;
+          report_invalid = report_invalid | i_report[reporter].invalid;
         end
       end
+      status_pre[slot] = status_pre[slot]
+          | (report_status & ~(flushed_pre[slot] ? DEADLINE_BITS : '0));
+      marked_pre[slot] = marked_pre[slot] | report_invalid;
+      if (report_hit[REP_ENC]) begin
+        roads_pre[slot] = i_report[REP_ENC].count[ROAD_COUNT_W-1:0];
+        enc_done_pre[slot] = 1'b1;
+        event_strobe[EV_ENC_DEADLINE] = i_report[REP_ENC].status[ST_ENC_DEADLINE]
+            && !flushed_pre[slot];
+      end
+      if (report_hit[REP_COMB]) begin
+        combs_pre[slot] = i_report[REP_COMB].count;
+        comb_done_pre[slot] = 1'b1;
+        event_strobe[EV_COMB_DEADLINE] = i_report[REP_COMB].status[ST_COMB_DEADLINE]
+            && !flushed_pre[slot];
+      end
+      if (report_hit[REP_DUP]) begin
+        dup_done_pre[slot] = 1'b1;
+        event_strobe[EV_DUP_DEADLINE] = i_report[REP_DUP].status[ST_DUP_DEADLINE]
+            && !flushed_pre[slot];
+      end
+    end
+  end
+
+  // Slots that await a layer, from the registers. A trailer only closes a joined layer, and
+  // a slot that the deadline finds with every live layer done already awaits none.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      await_pre[slot] = ~snapshot_r[slot].dead_layers & ~joined_r[slot] & ~done_r[slot]
+          & {LAYERS{busy_r[slot] && !i_released[slot] && !i_flush
+          && !(i_input_due[slot] && !flushed_r[slot])}};
     end
   end
 
@@ -241,7 +276,6 @@ module eam_evt_mgr_table
       if (i_jump_clear[slot]) begin
         status_nxt[slot][ST_ID_JUMP] = 1'b0;
       end
-      input_closed_nxt[slot] = busy_nxt[slot] && &(done_nxt[slot] | snapshot_nxt[slot].dead_layers);
     end
   end
 
@@ -264,7 +298,6 @@ module eam_evt_mgr_table
       dup_done_r <= '0;
       flushed_r <= '0;
       started_r <= '0;
-      input_closed_r <= '0;
     end else begin
       busy_r <= busy_nxt;
       snapshot_r <= snapshot_nxt;
@@ -280,15 +313,16 @@ module eam_evt_mgr_table
       dup_done_r <= dup_done_nxt;
       flushed_r <= flushed_nxt;
       started_r <= started_nxt;
-      input_closed_r <= input_closed_nxt;
     end
   end
 
   // ==========================================================================
   // OUTPUTS
   // ==========================================================================
+  // Input close is formed behind the registers, to keep it off the end of the header rules
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
+      input_closed[slot] = busy_r[slot] && &(done_r[slot] | snapshot_r[slot].dead_layers);
       o_joined[slot] = joined_r[slot] & {LAYERS{busy_r[slot]}};
       o_input_deadline[slot] = status_r[slot][ST_INPUT_DEADLINE];
       o_slot_status[slot] = '{
@@ -309,6 +343,8 @@ module eam_evt_mgr_table
 
   assign o_busy_pre = busy_pre;
   assign o_done_pre = done_pre;
+  assign o_closed_pre = closed_pre;
+  assign o_await = await_pre;
   assign o_flushed_pre = flushed_pre;
   assign o_enc_done_pre = enc_done_pre;
   assign o_comb_done_pre = comb_done_pre;
@@ -316,7 +352,7 @@ module eam_evt_mgr_table
   assign o_busy = busy_r;
   assign o_joined_raw = joined_r;
   assign o_snapshot = snapshot_r;
-  assign o_input_closed = input_closed_r;
+  assign o_input_closed = input_closed;
   assign o_flushed = flushed_r;
   assign o_layer_strobe = layer_strobe;
   assign o_event_strobe = event_strobe;
@@ -335,7 +371,7 @@ module eam_evt_mgr_table
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     a_input_closed_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) input_closed_r[slot] |-> busy_r[slot]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) input_closed[slot] |-> busy_r[slot]);
   end
 
   // Reports name busy slots
