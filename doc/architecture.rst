@@ -148,7 +148,7 @@ Event manager structure
 -----------------------
 
 ``eam_evt_mgr`` registers its inputs in two stages (s1 and s2) and holds the
-registers of the counter strobes. The work is done by four modules below it.
+registers of the counter strobes. The work is done by five modules below it.
 
 .. list-table::
    :header-rows: 1
@@ -159,32 +159,54 @@ registers of the counter strobes. The work is done by four modules below it.
    * - eam_evt_mgr_compare
      - compare results of the headers in s2
      - header IDs in s1 against each other, the ID state and the headers in s2
+   * - eam_evt_mgr_layer (one per layer)
+     - decided headers of the last cycles, layer abort
+     - trailer frame, layer abort, the slots that await the layer, the oldest
+       matching and awaiting slot, the slots each join would skip
    * - eam_evt_mgr_header
-     - ID state, agreed IDs, layer state, responses, layer aborts
-     - trailer frames, layer aborts, the header rules
+     - ID state, agreed IDs, layer state, responses
+     - the header rules in layer order
    * - eam_evt_mgr_table
      - slot table (busy, snapshot, layers, status, counts, stage progress)
      - release, trailers, output start, flush, input deadline, stage reports,
        writes of the header rules
    * - eam_evt_mgr_release
-     - oldest slot, ages, due and abort levels, latency mark
+     - oldest slot, age order of the slots, ages, due and abort levels,
+       latency mark
      - release, ages, due level, stage deadlines
 
 Within a cycle the slot table first applies the release, trailers, output
-start, flush, input deadline and stage reports. The header rules then run as
-one chain over the six layers on that table. They write back only by setting
-bits (done, joined, marked, link error and ID mismatch) and by clearing the ID
-jump bit on a restore, so the table merges them with a few gates per bit. An
-opening replaces the whole entry of the next slot, and the header rules drop
-their own earlier writes to that slot. Ages, due and abort levels are worked
-out for both outcomes of an opening and selected at the end, to keep the
-deadline compares off the chain.
+start, flush, input deadline and stage reports. Each of these is worked out
+per slot, with no pass over the reporters or layers. The header rules then run
+on that table in layer order. Everything a layer's rules need that no other
+header of the same cycle can change is worked out beforehand in parallel, by
+the layer modules and the table:
+
+* the slots that await the layer, taken from the registers and masked by the
+  release, flush and input deadline of this cycle;
+* the oldest awaiting slot, the oldest slot whose agreed ID the header
+  carries, with and without the jump slot, and the awaited ID;
+* for each slot a join may take, the older awaiting slots that it skips;
+* whether the layer is still in its event after an abort. A layer never sends
+  a header and a close in one cycle, so the rules do not wait for the trailer
+  frames.
+
+Only the effects of one layer's header on the later ones pass from layer to
+layer: an opening, a restore, refusals, joins of the jump slot and the slots a
+layer leaves or skips. The rules write back only by setting bits (done,
+joined, marked, link error and ID mismatch) and by clearing the ID jump bit on
+a restore, so the table merges them with a few gates per bit. An opening
+replaces the whole entry of the next slot, and the header rules drop their
+own earlier writes to that slot. Ages, due and abort levels are worked out for
+both outcomes of an opening and selected at the end, to keep the deadline
+compares off the rules. The input-closed flags are formed from the registered
+table, behind the registers, for the same reason.
 
 Every compare of a header ID with a register is made a cycle early, in s1,
-against the registered state, so the chain carries single bits. Where the
-header rules write that register in the same cycle, from the headers in s2,
-the compare module takes instead the compare of the header in s1 with the
-header in s2 whose ID was written. Two of these cases are easy to miss:
+against the registered state, so the rules pass single bits from layer to
+layer. Where the header rules write that register in the same cycle, from the
+headers in s2, the compare module takes instead the compare of the header in
+s1 with the header in s2 whose ID was written. Two of these cases are easy to miss:
 
 * after a corrupted join the layer's last ID is the agreed ID of the oldest
   slot that awaited it, so the compare with that slot's agreed ID is taken;

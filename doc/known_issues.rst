@@ -23,7 +23,9 @@ Missed targets
   estimate meets the clock: comb -1,009 ps from the table-write port to the address pins of
   the 32 pattern macros, road_enc -123 ps on its count tree (``block_sums_r`` to
   ``group_sums_r``), fit -54 ps, and the small build -689 ps in the event manager
-  (``make synth``). The estimate, which places the cells and buffers wide nets, decides.
+  (``make synth``). The estimate, which places the cells and buffers wide nets, decides. The
+  small build has not been synthesized again since the event manager's header paths were
+  shortened, so its figure is that of the older RTL.
 - The road encoder's proof (``make formal``) is bounded at 18 cycles on two banks of 32
   patterns with all 64 flags free and a cap of 4 roads. The bound holds one whole event with
   every flag set and its output held, but not an event queued behind another, which only the
@@ -51,10 +53,17 @@ Weaknesses found by reasoning or in review
 - comb's pool of 64 road buffers is large (about 232 kbit of flops). With 32 buffers the
   review cases of heavy and light roads took 150 to 167 cycles per event.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
-- The event manager was split into five modules. The split is covered by the unit and
-  top-level tests and the slot-ownership proof, but a proof that the new RTL equals the old
-  did not finish. Its estimate slack is 29 ps at 2,777 ps, and the layer-abort path through
-  every layer's trailer state is the first to shorten if it shrinks.
+- The event manager was split into six modules, one of them per layer. The split is covered
+  by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
+  equals the old did not finish.
+- The event manager's estimate slack is 9 ps at 2,777 ps, and the netlist's own timing +12 ps.
+  Synthesis spends spare time on area, so these figures do not show how deep the logic is: the
+  unit met 2,000 ps by the estimate before and after its header paths were shortened, and it
+  misses 1,700 ps by 52 ps, where the older RTL missed by 241 ps. The deepest logic left is the
+  pass of a restore from layer to layer, which every later layer reads at the top of its rules.
+  With that pass removed on a copy, the area needed at 2,000 ps fell from 3,210 to 2,964 um2.
+  Working out each layer's rules for both outcomes of an earlier restore would take it off the
+  path.
 - dup's free-entry preallocation (four chained find-first searches over 72 entries) has the
   least slack in dup, +82 ps by the synthesis estimate.
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
