@@ -210,6 +210,10 @@ module eam_evt_mgr_release
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid |-> i_busy[i_release_slot] && i_release_slot == oldest_slot_r);
 
+  // The registered age order follows the oldest slot
+  a_older_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) older_r == older_from(oldest_slot_r));
+
   // Aborts and levels are held only for busy slots
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     a_idle_quiet :

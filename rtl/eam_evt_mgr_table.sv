@@ -394,6 +394,19 @@ module eam_evt_mgr_table
   // An opening replaces the whole slot, so it must find the slot free
   a_open_into_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_opened & busy_pre) == '0);
+
+  // The awaiting bits taken from the registers equal those of the table ahead of the rules
+  logic [SLOTS-1:0][LAYERS-1:0] await_check;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      await_check[slot] = ~snapshot_r[slot].dead_layers & ~joined_r[slot] & ~closed_pre[slot]
+          & {LAYERS{busy_pre[slot]}};
+    end
+  end
+
+  a_await_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) await_pre == await_check);
 `endif
 
 endmodule
