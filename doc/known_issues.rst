@@ -53,10 +53,17 @@ Weaknesses found by reasoning or in review
 - comb's pool of 64 road buffers is large (about 232 kbit of flops). With 32 buffers the
   review cases of heavy and light roads took 150 to 167 cycles per event.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
-- The event manager was split into five modules. The split is covered by the unit and
-  top-level tests and the slot-ownership proof, but a proof that the new RTL equals the old
-  did not finish. Its estimate slack is 29 ps at 2,777 ps, and the layer-abort path through
-  every layer's trailer state is the first to shorten if it shrinks.
+- The event manager was split into six modules, one of them per layer. The split is covered
+  by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
+  equals the old did not finish.
+- The event manager's estimate slack is 9 ps at 2,777 ps, and the netlist's own timing +12 ps.
+  Synthesis spends spare time on area, so these figures do not show how deep the logic is: the
+  unit met 2,000 ps by the estimate before and after its header paths were shortened, and it
+  misses 1,700 ps by 52 ps, where the older RTL missed by 241 ps. The deepest logic left is the
+  pass of a restore from layer to layer, which every later layer reads at the top of its rules.
+  With that pass removed on a copy, the area needed at 2,000 ps fell from 3,210 to 2,964 um2.
+  Working out each layer's rules for both outcomes of an earlier restore would take it off the
+  path.
 - dup's least slack is on the cap decision, from the fill bank's valid bits through the count
   of the entries left and the lane chain back to the valid bits. It has +17 ps by the synthesis
   estimate and -5 ps in the netlist's own timing (49 levels) at 2,777 ps.
