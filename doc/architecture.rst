@@ -272,6 +272,17 @@ each layer of a lane interleaves two walks and its read port is busy in every
 cycle. The pool holds 64 road buffers. With 32 the review cases of heavy and
 light roads took 150 to 167 cycles per event.
 
+The pool hands a road to a lane when it reserves the road's buffer. Up to four
+roads leave the queue per cycle. The first of them goes to the least loaded
+ready lane, the second to the next one, and so on. A lane's load is the number
+of stubs that its busiest layer still has to fetch, because one read port per
+layer limits a lane, and the lower lane comes first on a tie. The pool keeps
+the loads per lane and layer and registers the rank order as a matrix of
+pairwise compares. The ranks therefore lag the loads by one cycle, and the
+picks of one cycle do not depend on each other. A lane takes at most one road
+per cycle. The choice of lane changes only when a buffer fills, and with it the
+timing of the combinations, not their order.
+
 Fit, duplicates and output
 --------------------------
 

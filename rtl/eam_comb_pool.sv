@@ -32,8 +32,8 @@ module eam_comb_pool
   localparam int PTR_W = BUFFER_W + 1;
   localparam int LOAD_W = 8;
   localparam int ENTRY_W = $clog2(DISPATCH);
-  localparam int LANE_W = LANES > 1 ? $clog2(LANES) : 1;
   localparam int BLOCK_W = 3;
+  localparam int RANK_W = $clog2(LANES > DISPATCH ? LANES + 1 : DISPATCH + 1);
 
   // ==========================================================================
   // RESERVATION AND LANE CHOICE
@@ -43,8 +43,12 @@ module eam_comb_pool
   logic [PTR_W-1:0] space;
   logic [LANES-1:0][LAYERS-1:0][LOAD_W-1:0] load_r;
   logic [LANES-1:0][LOAD_W-1:0] busiest;
+  logic [LANES-1:0][LANES-1:0] before_r;
+  logic [LANES-1:0][RANK_W-1:0] ready_rank;
+  logic [RANK_W-1:0] ready_count;
+  logic [DISPATCH-1:0][RANK_W-1:0] road_rank;
+  logic [DISPATCH-1:0][LANES-1:0] pick;
   logic [DISPATCH-1:0] take;
-  logic [DISPATCH-1:0][LANE_W-1:0] lane_pick;
   logic [DISPATCH-1:0][LAYERS-1:0][POS_W:0] fetch;
 
   assign space = PTR_W'(POOL_BUFFERS) - (tail_r - free_r);
@@ -65,8 +69,10 @@ module eam_comb_pool
     end
   end
 
-  // Each road goes to the ready lane whose busiest layer has the fewest stubs
-  // still to fetch, because one read port per layer limits a lane
+  // Lanes are ranked by the stubs their busiest layer still has to fetch,
+  // because one read port per layer limits a lane. The rank order is
+  // registered and lags the loads by one cycle, to keep the picks of one cycle
+  // free of each other.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       busiest[lane] = '0;
@@ -78,30 +84,61 @@ module eam_comb_pool
     end
   end
 
-  always_comb begin
-    logic [LANES-1:0] open;
-    open = i_lane_ready;
-    take = '0;
-    lane_pick = '0;
-    for (int k = 0; k < DISPATCH; k++) begin
-      logic [LOAD_W-1:0] best;
-      logic any;
-      any  = 1'b0;
-      best = '0;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        if (open[lane] && (!any || busiest[lane] < best)) begin
-          any = 1'b1;
-          best = busiest[lane];
-          lane_pick[k] = LANE_W'(lane);
+        for (int other = 0; other < LANES; other++) begin
+          before_r[other][lane] <= other < lane;
         end
       end
-      if (i_head_valid[k] && space > PTR_W'(k) && (k == 0 || take[k-1])
-          && (!i_head[k].has_road || any)) begin
-        take[k] = 1'b1;
-        if (i_head[k].has_road) begin
-          open[lane_pick[k]] = 1'b0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = 0; other < LANES; other++) begin
+          before_r[other][lane] <= other < lane ? busiest[other] <= busiest[lane]
+              : busiest[other] < busiest[lane];
         end
       end
+    end
+  end
+
+  // Rank among the ready lanes
+  always_comb begin
+    ready_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ready_count += RANK_W'(i_lane_ready[lane]);
+      ready_rank[lane] = '0;
+      for (int other = 0; other < LANES; other++) begin
+        ready_rank[lane] += RANK_W'(i_lane_ready[other] && before_r[other][lane]);
+      end
+    end
+  end
+
+  // The k-th road of the heads goes to the ready lane of rank k
+  always_comb begin
+    road_rank = '0;
+    for (int k = 1; k < DISPATCH; k++) begin
+      road_rank[k] = road_rank[k-1] + RANK_W'(i_head[k-1].has_road);
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int k = 0; k < DISPATCH; k++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_lane_ready[lane] && ready_rank[lane] == road_rank[k]) begin
+          pick[k][lane] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic ahead;
+    ahead = 1'b1;
+    for (int k = 0; k < DISPATCH; k++) begin
+      ahead = ahead && i_head_valid[k] && space > PTR_W'(k)
+          && (!i_head[k].has_road || road_rank[k] < ready_count);
+      take[k] = ahead;
     end
   end
 
@@ -115,14 +152,16 @@ module eam_comb_pool
   always_comb begin
     o_lane_push = '0;
     o_lane_desc = '0;
-    for (int k = 0; k < DISPATCH; k++) begin
-      if (take[k] && i_head[k].has_road) begin
-        o_lane_push[lane_pick[k]] = 1'b1;
-        o_lane_desc[lane_pick[k]].buffer = BUFFER_W'(tail_r + PTR_W'(k));
-        o_lane_desc[lane_pick[k]].slot = i_head[k].slot;
-        o_lane_desc[lane_pick[k]].combs = i_head[k].combs;
-        for (int layer = 0; layer < LAYERS; layer++) begin
-          o_lane_desc[lane_pick[k]].row[layer] = i_head[k].layer[layer].row;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < DISPATCH; k++) begin
+        if (take[k] && i_head[k].has_road && pick[k][lane]) begin
+          o_lane_push[lane] = 1'b1;
+          o_lane_desc[lane].buffer = BUFFER_W'(tail_r + PTR_W'(k));
+          o_lane_desc[lane].slot = i_head[k].slot;
+          o_lane_desc[lane].combs = i_head[k].combs;
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            o_lane_desc[lane].row[layer] = i_head[k].layer[layer].row;
+          end
         end
       end
     end
@@ -141,7 +180,7 @@ module eam_comb_pool
           logic [LOAD_W-1:0] load;
           load = load_r[lane][layer] - LOAD_W'(i_write[lane][layer].valid);
           for (int k = 0; k < DISPATCH; k++) begin
-            if (take[k] && i_head[k].has_road && lane_pick[k] == LANE_W'(lane)) begin
+            if (take[k] && i_head[k].has_road && pick[k][lane]) begin
               load += LOAD_W'(fetch[k][layer]);
             end
           end
@@ -318,7 +357,29 @@ module eam_comb_pool
     else $error("road %0d taken before the one ahead of it", k);
   end
 
+  for (genvar k = 0; k < DISPATCH; k++) begin : g_assert_pick
+    a_pick_one_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[k]))
+    else $error("road %0d picks more than one lane", k);
+
+    a_pick_road_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[k] && i_head[k].has_road |-> pick[k] != '0)
+    else $error("road %0d taken with no lane", k);
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
+    a_rank_self :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !before_r[lane][lane])
+    else $error("lane %0d ranked before itself", lane);
+
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      a_rank_order :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          before_r[lane][other] != before_r[other][lane])
+      else $error("lanes %0d and %0d not in one rank order", lane, other);
+    end
+
     a_lane_push_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_lane_push[lane] |-> i_lane_ready[lane])
