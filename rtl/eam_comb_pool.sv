@@ -42,7 +42,7 @@ module eam_comb_pool
   logic [PTR_W-1:0] free_r;
   logic [PTR_W-1:0] space;
   logic [LANES-1:0][LAYERS-1:0][LOAD_W-1:0] load_r;
-  logic [LANES-1:0][LOAD_W-1:0] busiest;
+  logic [LANES-1:0][LAYERS-1:0][POS_W:0] added;
   logic [LANES-1:0][LANES-1:0] before_r;
   logic [LANES-1:0][RANK_W-1:0] ready_rank;
   logic [RANK_W-1:0] ready_count;
@@ -72,18 +72,8 @@ module eam_comb_pool
   // Lanes are ranked by the stubs their busiest layer still has to fetch,
   // because one read port per layer limits a lane. The rank order is
   // registered and lags the loads by one cycle, to keep the picks of one cycle
-  // free of each other.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      busiest[lane] = '0;
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        if (load_r[lane][layer] > busiest[lane]) begin
-          busiest[lane] = load_r[lane][layer];
-        end
-      end
-    end
-  end
-
+  // free of each other. Every layer of one lane is compared with every layer of
+  // the other, to avoid a chain through the maximum of each lane.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -94,8 +84,20 @@ module eam_comb_pool
     end else begin
       for (int lane = 0; lane < LANES; lane++) begin
         for (int other = 0; other < LANES; other++) begin
-          before_r[other][lane] <= other < lane ? busiest[other] <= busiest[lane]
-              : busiest[other] < busiest[lane];
+          logic covered;
+          covered = 1'b1;
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            logic below;
+            below = 1'b0;
+            for (int match = 0; match < LAYERS; match++) begin
+              if (other < lane ? load_r[other][layer] <= load_r[lane][match]
+                  : load_r[other][layer] < load_r[lane][match]) begin
+                below = 1'b1;
+              end
+            end
+            covered = covered && below;
+          end
+          before_r[other][lane] <= covered;
         end
       end
     end
@@ -167,6 +169,18 @@ module eam_comb_pool
     end
   end
 
+  // At most one road goes to a lane per cycle
+  always_comb begin
+    added = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int k = 0; k < DISPATCH; k++) begin
+        if (take[k] && i_head[k].has_road && pick[k][lane]) begin
+          added[lane] |= fetch[k];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tail_r <= '0;
@@ -177,14 +191,8 @@ module eam_comb_pool
       free_r <= free_r + PTR_W'(i_release);
       for (int lane = 0; lane < LANES; lane++) begin
         for (int layer = 0; layer < LAYERS; layer++) begin
-          logic [LOAD_W-1:0] load;
-          load = load_r[lane][layer] - LOAD_W'(i_write[lane][layer].valid);
-          for (int k = 0; k < DISPATCH; k++) begin
-            if (take[k] && i_head[k].has_road && pick[k][lane]) begin
-              load += LOAD_W'(fetch[k][layer]);
-            end
-          end
-          load_r[lane][layer] <= load;
+          load_r[lane][layer] <= load_r[lane][layer] + LOAD_W'(added[lane][layer])
+              - LOAD_W'(i_write[lane][layer].valid);
         end
       end
     end
