@@ -41,7 +41,9 @@ module eam_comb_pool
   logic [PTR_W-1:0] tail_r;
   logic [PTR_W-1:0] free_r;
   logic [PTR_W-1:0] space;
-  logic [LANES-1:0][LAYERS-1:0][LOAD_W-1:0] load_r;
+  logic [LANES-1:0][LAYERS-1:0][LOAD_W-1:0] base_r;
+  logic [LANES-1:0][LAYERS-1:0][POS_W:0] added_r;
+  logic [LANES-1:0][LAYERS-1:0][LOAD_W-1:0] load;
   logic [LANES-1:0][LAYERS-1:0][POS_W:0] added;
   logic [LANES-1:0][LANES-1:0] before_r;
   logic [LANES-1:0][RANK_W-1:0] ready_rank;
@@ -74,6 +76,14 @@ module eam_comb_pool
   // registered and lags the loads by one cycle, to keep the picks of one cycle
   // free of each other. Every layer of one lane is compared with every layer of
   // the other, to avoid a chain through the maximum of each lane.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        load[lane][layer] = base_r[lane][layer] + LOAD_W'(added_r[lane][layer]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -90,8 +100,8 @@ module eam_comb_pool
             logic below;
             below = 1'b0;
             for (int match = 0; match < LAYERS; match++) begin
-              if (other < lane ? load_r[other][layer] <= load_r[lane][match]
-                  : load_r[other][layer] < load_r[lane][match]) begin
+              if (other < lane ? load[other][layer] <= load[lane][match]
+                  : load[other][layer] < load[lane][match]) begin
                 below = 1'b1;
               end
             end
@@ -181,18 +191,21 @@ module eam_comb_pool
     end
   end
 
+  // The stubs of the roads just handed out are added a cycle later, to keep
+  // the adder out of the path from the queue head. The ranks see their sum.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tail_r <= '0;
-      free_r <= '0;
-      load_r <= '0;
+      tail_r  <= '0;
+      free_r  <= '0;
+      base_r  <= '0;
+      added_r <= '0;
     end else begin
-      tail_r <= tail_r + PTR_W'(o_pop);
-      free_r <= free_r + PTR_W'(i_release);
+      tail_r  <= tail_r + PTR_W'(o_pop);
+      free_r  <= free_r + PTR_W'(i_release);
+      added_r <= added;
       for (int lane = 0; lane < LANES; lane++) begin
         for (int layer = 0; layer < LAYERS; layer++) begin
-          load_r[lane][layer] <= load_r[lane][layer] + LOAD_W'(added[lane][layer])
-              - LOAD_W'(i_write[lane][layer].valid);
+          base_r[lane][layer] <= load[lane][layer] - LOAD_W'(i_write[lane][layer].valid);
         end
       end
     end
