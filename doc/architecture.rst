@@ -291,12 +291,22 @@ dup resolves a group of up to four tracks in every cycle, at every list fill.
 The compare stage compares each track with every entry of the list and with the
 other tracks of its group. The resolve stage (``eam_dup_resolve``) then works
 out, for every set of kept earlier tracks in the group, the entries that are
-left, their count and whether a later track hits or loses against them. The
-chain through the four tracks only selects among these outcomes, so the cap
-decision is exact after any removals in the same cycle. Each track is written
-to an entry preallocated for its lane whether it is kept or not, and only the
-entry's valid bit waits for the decision. The keep list (``eam_dup_list``)
-keeps the append order in an age matrix for the drain.
+left and whether a later track hits or loses against them. The chain through
+the four tracks only selects among these outcomes, so the cap decision is exact
+after any removals in the same cycle. Each track is written to an entry
+preallocated for its lane whether it is kept or not, and only the entry's valid
+bit waits for the decision. The keep list (``eam_dup_list``) keeps the append
+order in an age matrix for the drain.
+
+The count of kept entries is held in a register rather than counted from the
+valid bits. The cap can only be reached when fewer than four entries are
+removed, so each set of kept earlier tracks needs its removals counted only up
+to four, by a tree of saturated counts. This count and the register's distance
+from the cap give the cap decision for every number of tracks appended before a
+lane. The count after each of the 16 sets of kept tracks is worked out beside
+the chain, and the chain's decision selects the one that updates the register.
+The deadline abort arrives late from the event manager, so the chain runs
+without it and the abort clears the chain's decisions afterwards.
 
 The four entries of the next cycle are chosen among the entries that are
 neither valid nor preallocated in this cycle. A parallel prefix counts, for

@@ -41,6 +41,7 @@ module eam_dup_resolve
   localparam int EARLIER = LANES > 1 ? LANES - 1 : 1;  // lanes whose removals a later lane sees
   localparam int SUBSETS = 2 ** (LANES - 1);  // sets of kept earlier lanes
   localparam int APPENDED_W = LANES > 1 ? $clog2(LANES) : 1;
+  localparam int SETS = 2 ** LANES;  // sets of kept lanes
 
   // ==========================================================================
   // STAGE REGISTERS
@@ -70,35 +71,113 @@ module eam_dup_resolve
   assign o_slot    = slot_r;
 
   // ==========================================================================
+  // KEPT COUNT
+  // ==========================================================================
+  // The count of kept entries is held in a register, so that the cap decision
+  // needs only the removals of this cycle, and those only up to LANES - 1. The
+  // count after every set of kept lanes is worked out beside the lane chain,
+  // and the chain's decision selects one of them.
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic [LANES-1:0][ENTRIES-1:0] live_dup;  // duplicates among the kept entries
+  logic [SETS-1:0][ENTRIES-1:0] removed_by;
+  logic [SETS-1:0][LANES-1:0] set_alive;
+  logic [SETS-1:0][COUNT_W-1:0] set_count;  // count after the group if the set is kept
+  logic [LANES-1:0] room;  // [d]: d entries below the cap
+
+  // Thermometer sum saturated at LANES
+  function automatic logic [LANES-1:0] count_add(input logic [LANES-1:0] low,
+                                                 input logic [LANES-1:0] high);
+    logic [LANES-1:0] sum = low | high;
+    for (int n = 1; n < LANES; n++) begin
+      for (int m = 0; m < n; m++) begin
+        sum[n] = sum[n] | (low[m] & high[n-1-m]);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Bit n is set when more than n bits of the mask are set
+  function automatic logic [LANES-1:0] count_low(input logic [ENTRIES-1:0] mask);
+    logic [ENTRIES-1:0][LANES-1:0] count;
+    for (int k = 0; k < ENTRIES; k++) begin
+      count[k] = LANES'(mask[k]);
+    end
+    for (int span = 1; span < ENTRIES; span = span * 2) begin
+      for (int k = 0; k + span < ENTRIES; k = k + 2 * span) begin
+        count[k] = count_add(count[k], count[k+span]);
+      end
+    end
+    return count[0];
+  endfunction
+
+  // The valid bits are applied once per lane here, because as a term of every
+  // set below they gave each valid bit the load of all lanes.
+  always_comb begin
+    for (int n = 0; n < LANES; n++) begin
+      live_dup[n] = dup_r[n] & i_list_valid;
+    end
+    for (int set = 0; set < SETS; set++) begin
+      removed_by[set] = '0;
+      for (int n = 0; n < LANES; n++) begin
+        if (set[n]) begin
+          removed_by[set] = removed_by[set] | live_dup[n];
+        end
+      end
+      set_alive[set] = '0;
+      for (int n = 0; n < LANES; n++) begin
+        if (set[n]) begin
+          set_alive[set] = (set_alive[set] & ~pair_dup_r[n]) | LANES'(1 << n);
+        end
+      end
+      set_count[set] = count_r - COUNT_W'($countones(removed_by[set])) +
+          COUNT_W'($countones(set_alive[set]));
+    end
+    for (int d = 0; d < LANES; d++) begin
+      room[d] = 32'(count_r) + d == TRACK_CAP;
+    end
+  end
+
+  // ==========================================================================
   // OUTCOMES FOR EVERY SET OF KEPT EARLIER TRACKS
   // ==========================================================================
-  // Each subset s of the earlier lanes gives the entries left after their
-  // removals, the count left and whether a later track hits or loses against
-  // them. The lane chain below then only selects, so that the cap decision is
-  // exact after any removals in the same cycle.
-  logic [SUBSETS-1:0][ENTRIES-1:0] left;
-  logic [SUBSETS-1:0][COUNT_W-1:0] remain;
-  logic [SUBSETS-1:0][  LANES-1:0] full;  // [s][a]: remain plus a appended reaches the cap
+  // Each subset s of the earlier lanes gives the entries it removes, whether a
+  // later track hits or loses against the entries left and whether the cap is
+  // reached. The lane chain below then only selects, so that the cap decision
+  // is exact after any removals in the same cycle.
+  logic [SUBSETS-1:0][ENTRIES-1:0] gone_mask;
+  logic [SUBSETS-1:0][  LANES-1:0] gone;  // [s][r]: more than r entries removed
+  logic [SUBSETS-1:0][  LANES-1:0] gone_exact;  // [s][r]: exactly r entries removed
+  logic [SUBSETS-1:0][  LANES-1:0] full;  // [s][a]: count left plus a appended reaches the cap
   logic [  LANES-1:0][SUBSETS-1:0] hit_list;
   logic [  LANES-1:0][SUBSETS-1:0] win_list;  // a hit entry has lower or equal chi-square
 
   always_comb begin
     for (int s = 0; s < SUBSETS; s++) begin
-      left[s] = i_list_valid;
+      gone_mask[s] = '0;
       for (int m = 0; m < EARLIER; m++) begin
         if (s[m]) begin
-          left[s] = left[s] & ~dup_r[m];
+          gone_mask[s] = gone_mask[s] | dup_r[m];
         end
       end
-      remain[s] = COUNT_W'($countones(left[s]));
+      gone[s] = count_low(removed_by[s]);
+      gone_exact[s][0] = !gone[s][0];
+      for (int r = 1; r < LANES; r++) begin
+        gone_exact[s][r] = gone[s][r-1] && !gone[s][r];
+      end
       for (int a = 0; a < LANES; a++) begin
-        full[s][a] = 32'(remain[s]) + a == TRACK_CAP;
+        full[s][a] = 1'b0;
+        for (int d = 0; d <= a; d++) begin
+          if (room[d] && gone_exact[s][a-d]) begin
+            full[s][a] = 1'b1;
+          end
+        end
       end
     end
     for (int n = 0; n < LANES; n++) begin
       for (int s = 0; s < SUBSETS; s++) begin
-        hit_list[n][s] = |(dup_r[n] & left[s]);
-        win_list[n][s] = |(dup_r[n] & better_r[n] & left[s]);
+        hit_list[n][s] = |(live_dup[n] & ~gone_mask[s]);
+        win_list[n][s] = |(live_dup[n] & better_r[n] & ~gone_mask[s]);
       end
     end
   end
@@ -106,8 +185,9 @@ module eam_dup_resolve
   // ==========================================================================
   // LANE CHAIN
   // ==========================================================================
-  logic [LANES-1:0] keep;  // decision of each track
+  logic [LANES-1:0] chain_keep;  // decision of each track unless the event is aborted
   logic [LANES-1:0] alive;  // kept and not removed by a later track of the group
+  logic chain_cap;
   logic [EARLIER-1:0] subset;  // kept earlier lanes
   logic [APPENDED_W-1:0] appended;  // alive tracks before the lane
   logic hit;
@@ -115,10 +195,12 @@ module eam_dup_resolve
   logic at_cap;
   logic cap_now;
 
+  // The chain leaves out the deadline abort, which arrives late from the event
+  // manager, and the abort clears its results afterwards.
   always_comb begin
-    keep = '0;
+    chain_keep = '0;
     alive = '0;
-    cap_now = 1'b0;
+    chain_cap = 1'b0;
     subset = '0;
     appended = '0;
     hit = 1'b0;
@@ -127,7 +209,7 @@ module eam_dup_resolve
     for (int n = 0; n < LANES; n++) begin
       subset = '0;
       for (int m = 0; m < EARLIER; m++) begin
-        if (m < n && keep[m]) begin
+        if (m < n && chain_keep[m]) begin
           subset = subset | EARLIER'(1 << m);
         end
       end
@@ -135,11 +217,11 @@ module eam_dup_resolve
       hit = hit_list[n][subset] || (alive & pair_dup_r[n]) != '0;
       win = win_list[n][subset] || (alive & pair_dup_r[n] & pair_better_r[n]) != '0;
       at_cap = full[subset][appended];
-      keep[n] = lanes_r[n] && !abort_now && !win && (hit || !at_cap);
-      if (lanes_r[n] && !abort_now && !win && !hit && at_cap) begin
-        cap_now = 1'b1;
+      chain_keep[n] = lanes_r[n] && !win && (hit || !at_cap);
+      if (lanes_r[n] && !win && !hit && at_cap) begin
+        chain_cap = 1'b1;
       end
-      if (keep[n]) begin
+      if (chain_keep[n]) begin
         alive = (alive & ~pair_dup_r[n]) | LANES'(1 << n);
       end
     end
@@ -148,13 +230,37 @@ module eam_dup_resolve
   always_comb begin
     o_removed = '0;
     for (int n = 0; n < LANES; n++) begin
-      if (keep[n]) begin
-        o_removed = o_removed | (dup_r[n] & i_list_valid);
+      if (chain_keep[n]) begin
+        o_removed = o_removed | live_dup[n];
       end
+    end
+    if (abort_now) begin
+      o_removed = '0;
     end
   end
 
-  assign o_keep = alive;
+  assign cap_now = chain_cap && !abort_now;
+  assign o_keep  = abort_now ? '0 : alive;
+
+  // The fill bank is empty after a close, because a close waits for the
+  // other bank to drain.
+  always_comb begin
+    if (close) begin
+      count_nxt = '0;
+    end else if (abort_now) begin
+      count_nxt = count_r;
+    end else begin
+      count_nxt = set_count[chain_keep];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
 
   // ==========================================================================
   // MASK UPKEEP
@@ -243,7 +349,7 @@ module eam_dup_resolve
         report_r.slot <= slot_r;
         report_r.status[ST_TRACK_CAP] <= event_cap_r;
         report_r.status[ST_DUP_DEADLINE] <= event_abort_r || abort_now;
-        report_r.count <= COMB_COUNT_W'(remain[0]);
+        report_r.count <= COMB_COUNT_W'(count_r);
         strobe_r[EV_TRACK_CAP] <= event_cap_r;
       end else begin
         if (cap_now) begin
@@ -270,6 +376,10 @@ module eam_dup_resolve
   a_lanes_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_r != '0 |-> valid_r)
   else $error("tracks without a group");
+
+  a_count_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(i_list_valid))
+  else $error("kept count differs from the valid bits");
 
   a_count_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
