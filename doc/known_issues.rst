@@ -55,9 +55,11 @@ Weaknesses found by reasoning or in review
   top-level tests and the slot-ownership proof, but a proof that the new RTL equals the old
   did not finish. Its estimate slack is 29 ps at 2,777 ps, and the layer-abort path through
   every layer's trailer state is the first to shorten if it shrinks.
-- dup's least slack is on the cap decision, from the fill bank's valid bits through the count
-  of the entries left and the lane chain back to the valid bits. It has +17 ps by the synthesis
-  estimate and -5 ps in the netlist's own timing (49 levels) at 2,777 ps.
+- dup's least slack is on the keep decision, from the fill bank's valid bits through the
+  duplicate test against the entries left, the lane chain and the spread of the last lane's
+  decision to all 72 valid bits. It has +47 ps by the synthesis estimate (33 levels) and
+  +402 ps in the netlist's own timing (39 levels) at 2,777 ps. Most of the estimate's loss
+  is in the high fanout of the valid bits and of the lane decisions.
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
   masks are not visible at the encoder. The unit test and the proof check them.
 - The road-stall test forces the ready between the encoder and comb. In the simulator the
