@@ -64,9 +64,11 @@ Weaknesses found by reasoning or in review
   With that pass removed on a copy, the area needed at 2,000 ps fell from 3,210 to 2,964 um2.
   Working out each layer's rules for both outcomes of an earlier restore would take it off the
   path.
-- dup's least slack is on the cap decision, from the fill bank's valid bits through the count
-  of the entries left and the lane chain back to the valid bits. It has +17 ps by the synthesis
-  estimate and -5 ps in the netlist's own timing (49 levels) at 2,777 ps.
+- dup's least slack is on the keep decision, from the fill bank's valid bits through the
+  duplicate test against the entries left, the lane chain and the spread of the last lane's
+  decision to all 72 valid bits. It has +47 ps by the synthesis estimate (33 levels) and
+  +402 ps in the netlist's own timing (39 levels) at 2,777 ps. Most of the estimate's loss
+  is in the high fanout of the valid bits and of the lane decisions.
 - Each fitter keeps a copy of the coordinates for each of its 12 rows, about 1,700 flops,
   so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
   grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
