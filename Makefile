@@ -78,7 +78,7 @@ test:
 # PHYSICS
 # ============================================================================
 PHYSICS_OUT := $(OUT)/physics
-PHYSICS_EVENTS ?= 100
+PHYSICS_EVENTS ?= 500
 
 # The toy tracker trains its bank and constants and runs its study on a NumPy model of the
 # block's rules. It also writes the tables and the first events of the study for the large

@@ -197,7 +197,7 @@ The tracker writes the inputs of the top-level test ``top_physics`` into
   of 1,024. These are 16,987 loader beats.
 * ``registers.txt`` sets the majority to 5, the chi-square cut to 1,536 and the
   duplicate threshold to 3. The other registers keep their reset values.
-* ``events.txt`` holds the first 100 events of the study as layer beats
+* ``events.txt`` holds the first 500 events of the study as layer beats (``PHYSICS_EVENTS``)
   (header, stubs, count and CRC-32). The lost layer's CRC has bit 0 inverted.
 * ``expected.txt`` holds the track beats that the NumPy model gives for these
   events, and ``state.pkl`` what the measurement needs.
@@ -223,11 +223,11 @@ parameters of the records, while the study covers every fitted combination.
 Results on the RTL
 ------------------
 
-The sample is the first 100 events of the acceptance run, with 400 tracks in
-acceptance, of which 304 are covered by the bank. Larger samples are limited
-by the simulator's speed. The run takes about 31,000 cycles, more than half of
-them for the loader, and about 7 minutes of processor time. ``make physics``
-took 14 minutes in all on a shared machine, so it stays outside CI.
+The sample is the first 500 events of the acceptance run, with 2,000 tracks in
+acceptance, of which 1,542 are covered by the bank. The run takes about 90,000
+cycles, 17,000 of them for the loader. The simulator took 7 minutes on it, and
+``make physics`` about 12 minutes in all on a shared machine, so it stays
+outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -238,31 +238,31 @@ took 14 minutes in all on a shared machine, so it stays outside CI.
      - NumPy model, same events
    * - covered tracks found
      - at least 95%
-     - 99.34% (302 of 304)
-     - 99.34% (302 of 304)
+     - 97.92% (1,510 of 1,542)
+     - 97.92% (1,510 of 1,542)
    * - fitted parameters within 1 LSB
      - at least 99.9%
-     - 100% of 1,292 (largest 0.542 LSB)
-     - 100% of 1,292 (largest 0.542 LSB)
+     - 100% of 6,524 (largest 0.555 LSB)
+     - 100% of 6,524 (largest 0.555 LSB)
    * - fitted parameters more than 2 LSB off
      - none
      - none
      - none
    * - records equal to the model's
      - all
-     - 323 of 323, and all 100 trailers
+     - 1,631 of 1,631, and all 500 trailers
      - 
    * - all tracks found
      - 
-     - 80.75% (323 of 400)
-     - 80.75% (323 of 400)
+     - 81.55% (1,631 of 2,000)
+     - 81.55% (1,631 of 2,000)
 
 Against the float64 evaluation with the loaded constants, no parameter is more
-than 0.500 LSB off, which is the rounding of the output alone. Both misses are
-also misses of the model, and ``make physics`` prints them:
-
-* Event 26, track 1, whose road 12041 was cut by the event's combination cap.
-* Event 91, track 3, whose road 5405 reached its cap of 16 combinations.
+than 0.500 LSB off, which is the rounding of the output alone. All 32 misses
+are also misses of the model, and ``make physics`` prints each with its cause.
+Every one is a road that reached its cap of 16 combinations or was cut by the
+event's cap of 512 combinations (for example event 26, track 1, road 12041,
+cut by the event's cap, and event 91, track 3, road 5405, at its own cap).
 
 The RTL and the model have not disagreed on any record or trailer.
 

@@ -75,7 +75,7 @@ make lint test elab
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
 | `make eqcheck` | the equivalence check of each routed netlist against its RTL |
 | `make gates` | the small build at 64 patterns per bank, synthesized and run through `top_one_track` from unknown state |
-| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) and its first 100 events through the large build in the simulator |
+| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) and its first 500 events through the large build in the simulator (`PHYSICS_EVENTS`) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
 coverage. `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
@@ -105,11 +105,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
 | routed netlists equal to their RTL | proved | 6 of 6 proved equal | `make eqcheck` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
-| tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (100 events, 304 covered tracks) | 95% | 99.3% (302 of 304), as the NumPy model | `make physics` |
-| fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 1,292, largest 0.54 LSB | `make physics` |
+| tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
+| fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
 
-The RTL physics figures come from the first 100 events of the toy tracker's study, run through
+The RTL physics figures come from the first 500 events of the toy tracker's study, run through
 the large build in the simulator, and the study's 3,000 events on the NumPy model give the
 larger sample (`doc/physics.rst`). The synthesis figures are the tool's estimate of the layout,
 which decides. Which units were laid out, and at which size, is given in `doc/layout.rst`.
