@@ -43,6 +43,13 @@ export CORE_UTILIZATION = 15
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The stub mapper's 24 map macros spread its cells over a die of 480 um at the usual
+# utilization, and its clock tree grew so deep that hold repair at the fast corner ran out of
+# buffers on paths from its inputs. A denser die shortens the tree.
+ifeq ($(DESIGN_NICKNAME),eam_ssid_map)
+export CORE_UTILIZATION = 60
+endif
+
 # ============================================================================
 # TIMING REPAIR
 # ============================================================================
