@@ -11,30 +11,22 @@ No test is expected to fail at present.
 Missed targets
 --------------
 
-- The whole large build misses the clock at the slow corner by 633 ps (``make synth``, run
-  ``eam_top_large``, with the bank's timing model standing in for the 16 banks). The worst
-  path is the lane choice of comb's road pool, which the later changes to dup, the event
-  manager and the RAM wrappers did not touch, from ``load_r`` through the busiest-layer
-  compare, the four chained lane picks and the load update back to ``load_r`` (95 levels).
-  Synthesis reports the clock out of reach on that path and then aims lower on every other
-  path, so the cross-unit slack is not known until the pool's lane choice is pipelined. comb
-  alone at its large-build size meets the clock by the synthesis estimate (+93 ps), on the
-  same lane choice.
-- The netlist's own timing (ideal clock, area wire loads) is negative where the synthesis
-  estimate meets the clock: comb -439 ps on its pool's lane choice (``load_r``, 76 levels),
-  and the small build -689 ps in the event manager (``make synth``). The estimate, which
-  places the cells and buffers wide nets, decides.
+- The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in
+  three runs of ``make synth`` whose synthesis estimate meets 2,777 ps: the whole large build
+  -432 ps, from the event manager's slot release (``release_slot_r``) through the header rules
+  to ``last_id_r`` (72 levels), the whole small build -269 ps, from out's flush history through
+  the event manager's ID compare (68 levels), and comb -430 ps, from the queue head through the
+  pool's take to the reservation writes of its 64 road buffers (25 levels). The estimate, which
+  places the cells and buffers wide nets, decides. The event manager's header paths were
+  shortened once (per-layer rule module), which took the small build from -689 to -269 ps. The
+  next step is to work out each layer's rules for both outcomes of an earlier layer's restore,
+  and to register the lane ready or take count in comb's pool.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
   with all 64 free each cycle past 16 costs more than a minute. A queued event whose output is
   held for more than 2 cycles lies past the bound, and k-induction with every flag free did not
   finish in 10 minutes.
-- The physics run on the RTL (``make physics``) has 100 events and 304 covered tracks, a sample
-  limited by the simulator's speed. The 3,000-event figures come from the NumPy model.
-- The full readback of the large build (``top_readback_full_large``) runs for more than two
-  hours in the simulator, so it runs only with ``make test TAGS=long`` and has not run yet.
-  The small build's full readback runs in ``make test``.
 - The CI checks take about an hour on this machine (``make test`` 22 minutes, ``make mutants``
   18, ``make coverage`` 14, ``make formal`` 7) against the half hour aimed at. The mutant run
   spends most of it in the two eqy proofs, and coverage repeats every Verilator test.

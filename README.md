@@ -7,7 +7,11 @@ all. Matched roads are encoded, expanded into stub combinations, fitted by
 four linear fitters, cleaned of duplicates and sent out with one trailer per
 event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
-cycles. This is release 1.0, and the VERSION register reads 1.0.
+cycles. Synthesis of the whole large build meets 2,777 ps at the slow corner
+with 111 ps to spare by its estimate of the layout (`make synth`). The
+netlist's own timing without placement is still negative in the event manager
+and comb (see the results). This is release 1.0, and the VERSION register
+reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -99,9 +103,9 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: road_enc +13 ps) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | +124 ps by the synthesis estimate | `make synth` |
-| clock at the slow corner, whole large build | 2,777 ps | missed by 633 ps on comb's lane choice (see known issues) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +9 ps, comb +14 ps, link_rx +28 ps); the netlist's own timing is negative only in comb (-430 ps, queue head to the pool's reservation writes) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +142 ps by the synthesis estimate; the netlist's own timing -269 ps (out's flush history to the event manager, 68 levels) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +111 ps by the synthesis estimate (inside dup; every cross-unit path has more), the bank itself +142 ps; the netlist's own timing -432 ps (event manager, slot release to the header rules, 72 levels) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
 | routed netlists equal to their RTL | proved | 6 of 6 proved equal | `make eqcheck` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
