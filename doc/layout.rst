@@ -12,22 +12,39 @@ netlist equal to its RTL at the same parameters.
 What is laid out
 ----------------
 
-The large build is far past 40,000 cells (one bank alone has 404,000), so we lay out units.
-Units under 40,000 cells at their large-build size are laid out at that size. The bank is laid
-out at 64 patterns and the road encoder at the size of the small build, because with 16 banks
-its 16,384 flag inputs need more pins than a die of its area holds. The other units past 40,000
-cells are not laid out yet (see below).
+The large build is far past what one layout run takes (one bank alone has 404,000 cells), so we
+lay out every unit on its own. A unit is laid out at its large-build size where the flow
+completes on it, which holds for every unit but the bank, the road encoder, comb and the data
+organizer.
 
-=====================  ================  ========================================
+=====================  ================  ==============================================
 Layout                 Top               Parameters
-=====================  ================  ========================================
+=====================  ================  ==============================================
 ``eam_evt_mgr``        ``eam_evt_mgr``   large-build size
 ``eam_cfg``            ``eam_cfg``       large-build size (16 banks of 1,024 patterns, 4 lanes)
 ``eam_am_bank_p64``    ``eam_am_bank``   64 patterns in place of 1,024
+``eam_am_bank_p256``   ``eam_am_bank``   256 patterns in place of 1,024
 ``eam_road_enc_b2``    ``eam_road_enc``  small-build size (2 banks of 1,024 patterns)
 ``eam_out``            ``eam_out``       large-build size, four ``fakeregfile_128x64``
 ``eam_link_rx``        ``eam_link_rx``   large-build size
-=====================  ================  ========================================
+``eam_fit``            ``eam_fit``       large-build size (one of the four fitters)
+``eam_fit_const``      ``eam_fit_const`` large-build size (seven constant sets)
+``eam_ssid_map``       ``eam_ssid_map``  large-build size, 24 ``fakeram7_2048x39``
+``eam_dup``            ``eam_dup``       large-build size (4 lanes)
+=====================  ================  ==============================================
+
+The bank at 1,024 patterns (404,000 cells) is laid out at 64 and 256 patterns, which keep its
+compare-and-latch path and its majority logic whole. The road encoder at 16 banks has 16,384
+flag inputs, more pins than a die of its area holds, so it takes the small build's two banks.
+comb is not laid out. It has 1.8 million cells, most of them in its pool of 64 road buffers,
+which does not shrink with the lane count, and the synthesis for its layout was ended twice by
+the kernel for lack of memory while other runs shared the machine. The data organizer at its
+large-build size (4 lanes, 120,734 cells and 504 ``fakeregfile_128x64``) was placed, its clock
+tree built and its hold repaired to the flow's buffer limit, but detailed routing left 37,652
+violations after four rounds with no progress between them, most of them spacing on M4 at the
+edges of the macros (``Fixed Spacing`` 14,114, ``Same Net`` 3,112, ``Metal Spacing`` 1,137,
+``Short`` 463 in the report of the fifth round). A second attempt at the small build's two lanes
+did not finish within the session.
 
 A layout passes when every net is routed, the router reports no DRC violation, no setup or hold
 slack is negative at either corner on the extracted layout, and the equivalence checker proves
@@ -36,48 +53,97 @@ the routed netlist equal to the RTL.
 Results
 -------
 
-All figures are from ``make pnr`` with one thread per layout. Cells are the routed standard
-cells without taps and fill (synthesis gave fewer, before buffering, hold repair and the clock
-tree). Slack is worst and total, in ps, at the slow (WC) and fast (BC) corner.
+All figures are from ``make pnr`` and ``make eqcheck`` on the RTL that ships: each layout was
+made from sources equal in every file that its top reads. Cells are the routed standard cells
+without taps and fill (synthesis gave fewer, before buffering, hold repair and the clock tree).
+Slack is worst and total, in ps, at the slow (WC) and fast (BC) corner. Run times are of the
+flow alone, on two threads, while other runs shared the machine.
 
-=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
-Layout             Cells   Die um     WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
-=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        32,086  87 x 87    298 / 0   47 / 0    1367 / 0  10 / 0    0    0         241    equal
-eam_cfg            28,249  88 x 88    620 / 0   59 / 0    781 / 0   16 / 0    0    0         161    equal
-eam_am_bank_p64    26,330  92 x 92    1472 / 0  39 / 0    1658 / 0  9 / 0     0    0         174    equal
-eam_road_enc_b2    23,566  86 x 86    1064 / 0  43 / 0    1477 / 0  8 / 0     0    0         182    equal
-eam_out            5,335   63 x 63    680 / 0   48 / 0    811 / 0   11 / 0    0    0         132    equal
-eam_link_rx        4,615   41 x 41    278 / 0   46 / 0    619 / 0   10 / 0    0    0         83     equal
-=================  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
+=================  =======  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
+Layout             Cells    Macros  Die um     WC setup  WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
+=================  =======  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
+eam_evt_mgr        30,366   0       86 x 86    358 / 0   46 / 0    1353 / 0  10 / 0    0    0         163    equal
+eam_cfg            28,249   0       88 x 88    620 / 0   59 / 0    781 / 0   16 / 0    0    0         1083   equal
+eam_am_bank_p64    26,330   0       92 x 92    1472 / 0  39 / 0    1658 / 0  9 / 0     0    0         265    equal
+eam_am_bank_p256   104,288  0       177 x 177  1133 / 0  42 / 0    1513 / 0  9 / 0     0    0         2270   equal
+eam_road_enc_b2    24,185   0       87 x 87    1210 / 0  40 / 0    1507 / 0  8 / 0     0    0         889    equal
+eam_out            5,335    4       63 x 63    680 / 0   48 / 0    811 / 0   11 / 0    0    0         313    equal
+eam_link_rx        4,615    0       41 x 41    278 / 0   46 / 0    619 / 0   10 / 0    0    0         684    equal
+eam_fit            206,672  0       346 x 346  279 / 0   48 / 0    1079 / 0  11 / 0    0    0         1448   equal
+eam_fit_const      138,380  0       281 x 281  363 / 0   69 / 0    1157 / 0  22 / 0    0    0         2840   equal
+eam_dup            294,625  15      285 x 285  719 / 0   43 / 0    1360 / 0  9 / 0     0    0         1350   equal
+eam_ssid_map       197,044  24      416 x 416  83 / 0    17 / 0    1026 / 0  11 / 0    0    0         1247   equal
+=================  =======  ======  =========  ========  ========  ========  ========  ===  ========  =====  ===========
 
-Every layout is routed without violations, meets setup and hold at both corners, and its routed
-netlist is proved equal to its RTL (``make eqcheck``, the checker exits with 0).
+Every layout in the table passes: all nets routed, no DRC violation, no negative slack at either
+corner, and the routed netlist proved equal to its RTL. The least setup slack is +83 ps
+(``eam_ssid_map`` at WC) and the least hold slack +8 ps (``eam_road_enc_b2`` at BC).
 
-With the clock's full 50 ps of uncertainty on hold as well as setup, ``eam_out`` missed hold at
-the fast corner by 5 ps over 219 endpoints, because hold repair stopped at the flow's buffer
-limit. The constraints now keep 50 ps for setup and 20 ps for hold, since period jitter does not
-count in a check between launch and capture on one edge.
+The synthesis of each layout is part of ``make pnr`` and is not listed. The equivalence checker
+took from a few seconds (``eam_out``) to 13 minutes (``eam_fit_const``) per layout.
 
 Notes
 -----
 
 - Hold is repaired with 10 ps of margin (``HOLD_SLACK_MARGIN``). Without it, flops of the
   configuration counters that feed themselves were left 1.3 ps short at the fast corner.
+- The clock keeps 50 ps of uncertainty for setup and 20 ps for hold, since period jitter does
+  not count in a check between launch and capture on one edge. With 50 ps on hold as well,
+  ``eam_out`` missed hold at the fast corner by 5 ps over 219 endpoints, because hold repair
+  stopped at the flow's buffer limit.
 - After macro placement ``pnr/macro_pins.tcl`` moves each RAM macro sideways by less than one
   M5 pitch, so that no M5 track crosses a signal pin. Without it the router dropped vias onto
   the narrow pins of ``fakeregfile_128x64``, whose landings came too near the macro's own supply
   stripes, and the output unit was left with 682 violations (``make pnr``).
+- The fitter and its constants share the seven constant sets as about 21,000 ports, three times
+  the pin sites of a die sized by their cells. The flow stopped at pin placement (21,421 pins
+  for 6,768 sites on ``eam_fit_const``), so the config sizes their die at 15% utilization and
+  puts a pin on every track of the edge. In the block the two sit side by side and these nets
+  never reach a pin.
+- The stub mapper's 24 map macros spread it over a die of 480 um at the usual 45%
+  utilization. Its clock tree was so deep there (about 380 ps at the fast corner) that hold
+  repair ran out of buffers on paths from its inputs and left one endpoint 5 ps short at the
+  fast corner. The config lays it out at 60% utilization, on a die of 416 um, where it passes.
 - The slack is read from ``reports/.../6_signoff.rpt``, which ``pnr/signoff.tcl`` writes for each
   corner after the final extraction, because the flow's own reports give the worst over all
   corners.
 
-Not laid out
-------------
+Synthesis
+---------
 
-- The bank at 1,024 patterns (404,000 cells), the road encoder at 16 banks (130,000), the
-  stub mapper (143,000) and the data organizer (85,000, with 504 RAM macros at four lanes).
-- The fitter (104,000) and its constants (79,000), which have no size to reduce.
-- The combiner and the duplicate remover, whose synthesis at large-build size did not finish
-  on the shared machine.
-- The whole small build, which holds two full banks (800,000 cells).
+``make synth`` synthesizes every unit at its large-build size as its own top, the whole small
+build, and the whole large build with the bank's timing model for its 16 instances, all at
+2,777 ps at the slow corner. The estimate places the cells roughly, adds the clock tree and
+buffers wide nets, and decides. The netlist's own timing takes the clock as ideal and wire loads
+from the area, and is listed beside it. Figures are in ps.
+
+==============  =========  =========  ========  ======  ============  ======
+Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
+==============  =========  =========  ========  ======  ============  ======
+eam_am_bank     403,980    88,412     +142      8       +947          57
+eam_top_small   2,678,967  580,177    +142      59      -269          944
+eam_top_large   3,032,697  475,797    +111      49      -432          1196
+eam_road_enc    133,905    24,251     +133      1       +466          292
+eam_comb        1,773,133  260,291    +14       52      -430          829
+eam_cfg         23,852     5,012      +168      4       +494          42
+eam_data_org    120,734    25,933     +467      24      +645          362
+eam_ssid_map    143,259    34,626     +102      1       +950          112
+eam_evt_mgr     23,391     2,971      +9        50      +12           41
+eam_fit         122,517    13,872     +171      45      +130          301
+eam_fit_const   79,141     21,241     +551      9       +352          67
+eam_dup         249,396    40,523     +47       33      +402          119
+eam_link_rx     4,256      955        +28       14      +137          10
+eam_out         3,211      801        +633      5       +711          10
+==============  =========  =========  ========  ======  ============  ======
+
+The whole large build's least slack is +111 ps, inside dup (its valid bits through the keep
+decision to the count of kept entries). Every path between units, and from and to the banks, is
+timed in the same run and has at least that much. The bank's own least slack is +142 ps. In the
+whole small build the least slack is +142 ps, in the event manager. Synthesis trades spare time
+for area, so a unit's estimate near zero (evt_mgr +9 ps, comb +14 ps) says that the unit met the
+clock, not how deep its logic is.
+
+The netlist's own timing is negative on three runs, each on a path of many levels: the event
+manager in both whole builds (slot release and out's flush history through the header rules and
+the ID compare, 68 to 72 levels) and comb (queue head through the pool's take to the reservation
+writes of its 64 road buffers, 25 levels). These are listed in ``doc/known_issues.rst``.
