@@ -27,17 +27,22 @@ Missed targets
   with all 64 free each cycle past 16 costs more than a minute. A queued event whose output is
   held for more than 2 cycles lies past the bound, and k-induction with every flag free did not
   finish in 10 minutes.
-- The CI checks take about an hour on this machine (``make test`` 22 minutes, ``make mutants``
-  18, ``make coverage`` 14, ``make formal`` 7) against the half hour aimed at. The mutant run
-  spends most of it in the two eqy proofs, and coverage repeats every Verilator test.
 
 Not built yet
 -------------
 
-- Layouts of the units past 40,000 cells that have no reduced size (ssid_map, data_org, fit,
-  fit_const), of comb and dup, and of the small build as a whole (about 800,000 cells).
-- The bank at its full 1,024 patterns (404,000 cells) and the road encoder at 16 banks
-  (4,435 pins) are laid out only at reduced sizes.
+- No layout of comb. At its large-build size it has 1.8 million cells (its pool of 64 road
+  buffers is flops), far past what the router takes in one run, and the synthesis run for its
+  layout was ended twice by the kernel for lack of memory while other runs shared the machine.
+  The pool is the same at the small build's size, so a smaller comb needs fewer or smaller road
+  buffers before it can be laid out.
+- No layout of the data organizer. At its large-build size (4 lanes, 504 register-file macros)
+  detailed routing left 37,652 violations after four rounds with no progress between them,
+  most of them spacing on M4 at the macro edges. A second attempt at two lanes did not finish
+  within the session.
+- The bank at its full 1,024 patterns (404,000 cells) is laid out only at 64 and 256 patterns,
+  and the road encoder at 16 banks (16,384 flag inputs) only at the small build's two banks.
+- No layout of the small build as a whole (2.7 million cells).
 
 Weaknesses found by reasoning or in review
 ------------------------------------------
@@ -87,6 +92,13 @@ Weaknesses found by reasoning or in review
   and synthesis would join them. comb's queue banks (one row of 6 macros) and dup's FIFO (one
   row of 15) drive all tiles of the row from one register. The project uses no keep
   attribute.
+- CI time was measured on 8 cores only. On two cores ``make test`` will take several times
+  longer, and the Verilator build of the large top-level testbench may pass the runner's
+  1,200 s build limit, which fails its tests.
+- dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
+  because each takes its width from its own ``LANES`` parameter.
+- The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
+  data, and the coverage report notes it on every run.
 - No mutant row falls in fit, ssid_map, am_bank or out: the draws did not land there, and
   both rows drawn in out did not build.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the

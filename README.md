@@ -82,7 +82,20 @@ make lint test elab
 | `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) and its first 500 events through the large build in the simulator (`PHYSICS_EVENTS`) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
-coverage. `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
+coverage. Verilator runs each test once, built with coverage, and `make coverage` reads those
+runs; the proofs run beside the mutants. On a clean clone with an empty HOME, on this machine
+of 8 cores while one or two layout runs shared it (load 4 to 19), `.ci/run` passed in
+1,214 s:
+
+| step | wall s |
+|---|---|
+| `make lint` | 37 |
+| `make test` | 872 |
+| `make elab` | 28 |
+| `make mutants`, with `make formal` beside it | 129 and 272 |
+| `make coverage` | 5 |
+
+`make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
 
 ## Results
@@ -94,20 +107,21 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | one output record per accepted header, in order, under every link error | always | always, including `top_errors`, `top_errors_large` and `top_error_sweep` | `make test` |
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
-| comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 for both | `make test` (`comb_throughput`) |
+| comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 heavy then light, 143.9 light then heavy | `make test` (`comb_throughput`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact, on time, both builds | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
+| full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly | `make test` (`top_threshold_switch`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point | 99.7% of lines (657 of 659), 99.2% of branches (881 of 888), 217 of 217 cover bins | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point | 99.7% of lines (718 of 720), 99.1% of branches (910 of 918), 217 of 217 cover bins | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +9 ps, comb +14 ps, link_rx +28 ps); the netlist's own timing is negative only in comb (-430 ps, queue head to the pool's reservation writes) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +142 ps by the synthesis estimate; the netlist's own timing -269 ps (out's flush history to the event manager, 68 levels) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +111 ps by the synthesis estimate (inside dup; every cross-unit path has more), the bank itself +142 ps; the netlist's own timing -432 ps (event manager, slot release to the header rules, 72 levels) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 6 layouts pass: evt_mgr, cfg, out and link_rx at large-build size, the bank at 64 patterns, road_enc at 2 banks; least WC setup +278 ps, least BC hold +8 ps, 0 DRC, 0 unrouted | `make pnr` |
-| routed netlists equal to their RTL | proved | 6 of 6 proved equal | `make eqcheck` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 11 layouts pass: every unit at large-build size but comb and data_org (not laid out), the bank at 64 and 256 patterns, road_enc at 2 banks; least WC setup +83 ps, least BC hold +8 ps, 0 DRC, 0 unrouted (table below) | `make pnr` |
+| routed netlists equal to their RTL | proved | 11 of 11 proved equal | `make eqcheck` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -115,6 +129,51 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 
 The RTL physics figures come from the first 500 events of the toy tracker's study, run through
 the large build in the simulator, and the study's 3,000 events on the NumPy model give the
-larger sample (`doc/physics.rst`). The synthesis figures are the tool's estimate of the layout,
-which decides. Which units were laid out, and at which size, is given in `doc/layout.rst`.
-Known issues, missed targets and weaknesses are listed in `doc/known_issues.rst`.
+larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses are listed in
+`doc/known_issues.rst`.
+
+### Synthesis
+
+`make synth` at 2,777 ps at the slow corner, slack in ps. The estimate places the cells, adds
+the clock tree and buffers wide nets, and decides. The netlist's own timing takes an ideal clock
+and area wire loads. `doc/layout.rst` gives cells, levels and run times.
+
+| run | estimate | netlist's own |
+|---|---|---|
+| whole large build (bank's timing model for its 16 instances) | +111 | -432 |
+| whole small build | +142 | -269 |
+| am_bank (1,024 patterns) | +142 | +947 |
+| road_enc | +133 | +466 |
+| comb | +14 | -430 |
+| cfg | +168 | +494 |
+| data_org | +467 | +645 |
+| ssid_map | +102 | +950 |
+| evt_mgr | +9 | +12 |
+| fit | +171 | +130 |
+| fit_const | +551 | +352 |
+| dup | +47 | +402 |
+| link_rx | +28 | +137 |
+| out | +633 | +711 |
+
+### Layouts
+
+`make pnr` and `make eqcheck`, slack worst in ps at the slow (WC) and fast (BC) corner on the
+extracted layout. Every layout has every net routed and no router DRC violation. Sizes and
+reasons are in `doc/layout.rst`.
+
+| layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
+|---|---|---|---|---|---|---|---|---|
+| evt_mgr | 30,366 | 86 x 86 | 358 | 46 | 1,353 | 10 | 0 | equal |
+| cfg | 28,249 | 88 x 88 | 620 | 59 | 781 | 16 | 0 | equal |
+| am_bank, 64 patterns | 26,330 | 92 x 92 | 1,472 | 39 | 1,658 | 9 | 0 | equal |
+| am_bank, 256 patterns | 104,288 | 177 x 177 | 1,133 | 42 | 1,513 | 9 | 0 | equal |
+| road_enc, 2 banks | 24,185 | 87 x 87 | 1,210 | 40 | 1,507 | 8 | 0 | equal |
+| out | 5,335 | 63 x 63 | 680 | 48 | 811 | 11 | 0 | equal |
+| link_rx | 4,615 | 41 x 41 | 278 | 46 | 619 | 10 | 0 | equal |
+| fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
+| fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
+| ssid_map | 197,044 | 416 x 416 | 83 | 17 | 1,026 | 11 | 0 | equal |
+| dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
+
+comb (1.8 million cells) and data_org are not laid out: the router left 37,652 violations on
+data_org at its large-build size (504 macros). Both are listed in `doc/known_issues.rst`.
