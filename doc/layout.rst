@@ -17,21 +17,21 @@ lay out every unit on its own. A unit is laid out at its large-build size where 
 completes on it, which holds for every unit but the bank, the road encoder, comb and the data
 organizer.
 
-=====================  ================  ==============================================
-Layout                 Top               Parameters
-=====================  ================  ==============================================
-``eam_evt_mgr``        ``eam_evt_mgr``   large-build size
-``eam_cfg``            ``eam_cfg``       large-build size (16 banks of 1,024 patterns, 4 lanes)
-``eam_am_bank_p64``    ``eam_am_bank``   64 patterns in place of 1,024
-``eam_am_bank_p256``   ``eam_am_bank``   256 patterns in place of 1,024
-``eam_road_enc_b2``    ``eam_road_enc``  small-build size (2 banks of 1,024 patterns)
-``eam_out``            ``eam_out``       large-build size, four ``fakeregfile_128x64``
-``eam_link_rx``        ``eam_link_rx``   large-build size
-``eam_fit``            ``eam_fit``       large-build size (one of the four fitters)
-``eam_fit_const``      ``eam_fit_const`` large-build size (seven constant sets)
-``eam_ssid_map``       ``eam_ssid_map``  large-build size, 24 ``fakeram7_2048x39``
-``eam_dup``            ``eam_dup``       large-build size (4 lanes)
-=====================  ================  ==============================================
+====================  =================  ======================================================
+Layout                Top                Parameters
+====================  =================  ======================================================
+``eam_evt_mgr``       ``eam_evt_mgr``    large-build size
+``eam_cfg``           ``eam_cfg``        large-build size (16 banks of 1,024 patterns, 4 lanes)
+``eam_am_bank_p64``   ``eam_am_bank``    64 patterns in place of 1,024
+``eam_am_bank_p256``  ``eam_am_bank``    256 patterns in place of 1,024
+``eam_road_enc_b2``   ``eam_road_enc``   small-build size (2 banks of 1,024 patterns)
+``eam_out``           ``eam_out``        large-build size, four ``fakeregfile_128x64``
+``eam_link_rx``       ``eam_link_rx``    large-build size
+``eam_fit``           ``eam_fit``        large-build size (one of the four fitters)
+``eam_fit_const``     ``eam_fit_const``  large-build size (seven constant sets)
+``eam_ssid_map``      ``eam_ssid_map``   large-build size, 24 ``fakeram7_2048x39``
+``eam_dup``           ``eam_dup``        large-build size (4 lanes)
+====================  =================  ======================================================
 
 The bank at 1,024 patterns (404,000 cells) is laid out at 64 and 256 patterns, which keep its
 compare-and-latch path and its majority logic whole. The road encoder at 16 banks has 16,384
@@ -117,24 +117,24 @@ build, and the whole large build with the bank's timing model for its 16 instanc
 buffers wide nets, and decides. The netlist's own timing takes the clock as ideal and wire loads
 from the area, and is listed beside it. Figures are in ps.
 
-==============  =========  =========  ========  ======  ============  ======
+==============  =========  =========  ========  ======  =============  ======
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
-==============  =========  =========  ========  ======  ============  ======
-eam_am_bank     403,980    88,412     +142      8       +947          57
-eam_top_small   2,678,967  580,177    +142      59      -269          944
-eam_top_large   3,032,697  475,797    +111      49      -432          1196
-eam_road_enc    133,905    24,251     +133      1       +466          292
-eam_comb        1,773,133  260,291    +14       52      -430          829
-eam_cfg         23,852     5,012      +168      4       +494          42
-eam_data_org    120,734    25,933     +467      24      +645          362
-eam_ssid_map    143,259    34,626     +102      1       +950          112
-eam_evt_mgr     23,391     2,971      +9        50      +12           41
-eam_fit         122,517    13,872     +171      45      +130          301
-eam_fit_const   79,141     21,241     +551      9       +352          67
-eam_dup         249,396    40,523     +47       33      +402          119
-eam_link_rx     4,256      955        +28       14      +137          10
-eam_out         3,211      801        +633      5       +711          10
-==============  =========  =========  ========  ======  ============  ======
+==============  =========  =========  ========  ======  =============  ======
+eam_am_bank     403,980    88,412     +142      8       +947           57
+eam_top_small   2,678,967  580,177    +142      59      -269           944
+eam_top_large   3,032,697  475,797    +111      49      -432           1196
+eam_road_enc    133,905    24,251     +133      1       +466           292
+eam_comb        1,773,133  260,291    +14       52      -430           829
+eam_cfg         23,852     5,012      +168      4       +494           42
+eam_data_org    120,734    25,933     +467      24      +645           362
+eam_ssid_map    143,259    34,626     +102      1       +950           112
+eam_evt_mgr     23,391     2,971      +9        50      +12            41
+eam_fit         122,517    13,872     +171      45      +130           301
+eam_fit_const   79,141     21,241     +551      9       +352           67
+eam_dup         249,396    40,523     +47       33      +402           119
+eam_link_rx     4,256      955        +28       14      +137           10
+eam_out         3,211      801        +633      5       +711           10
+==============  =========  =========  ========  ======  =============  ======
 
 The whole large build's least slack is +111 ps, inside dup (its valid bits through the keep
 decision to the count of kept entries). Every path between units, and from and to the banks, is
