@@ -40,11 +40,12 @@ comb is not laid out. It has 1.8 million cells, most of them in its pool of 64 r
 which does not shrink with the lane count, and the synthesis for its layout was ended twice by
 the kernel for lack of memory while other runs shared the machine. The data organizer at its
 large-build size (4 lanes, 120,734 cells and 504 ``fakeregfile_128x64``) was placed, its clock
-tree built and its hold repaired to the flow's buffer limit, but detailed routing left 37,652
-violations after four rounds with no progress between them, most of them spacing on M4 at the
-edges of the macros (``Fixed Spacing`` 14,114, ``Same Net`` 3,112, ``Metal Spacing`` 1,137,
-``Short`` 463 in the report of the fifth round). A second attempt at the small build's two lanes
-did not finish within the session.
+tree built and its hold repaired to the flow's buffer limit, but detailed routing did not
+converge. Most violations are spacing on M4 at the edges of the macros (``Fixed Spacing``
+14,114, ``Same Net`` 3,112, ``Metal Spacing`` 1,137 and ``Short`` 463 of 37,652 after the fourth
+round), and 25,359 were left before the seventh round, when the session ended. A second attempt
+at the small build's two lanes (408 macros) had 29,704 violations before its third round, when
+the session ended. The best figure is thus 25,359 violations, at four lanes.
 
 A layout passes when every net is routed, the router reports no DRC violation, no setup or hold
 slack is negative at either corner on the extracted layout, and the equivalence checker proves

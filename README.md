@@ -175,5 +175,5 @@ reasons are in `doc/layout.rst`.
 | ssid_map | 197,044 | 416 x 416 | 83 | 17 | 1,026 | 11 | 0 | equal |
 | dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
 
-comb (1.8 million cells) and data_org are not laid out: the router left 37,652 violations on
-data_org at its large-build size (504 macros). Both are listed in `doc/known_issues.rst`.
+comb (1.8 million cells) and data_org are not laid out: the router did not converge on data_org
+(504 macros at four lanes, 25,359 violations at best). Both are listed in `doc/known_issues.rst`.
