@@ -41,9 +41,10 @@ which does not shrink with the lane count, and the synthesis for its layout was 
 the kernel for lack of memory while other runs shared the machine. The data organizer at its
 large-build size (4 lanes, 120,734 cells and 504 ``fakeregfile_128x64``) was placed, its clock
 tree built and its hold repaired to the flow's buffer limit, but detailed routing did not
-converge. Most violations are spacing on M4 at the edges of the macros (``Fixed Spacing``
-14,114, ``Same Net`` 3,112, ``Metal Spacing`` 1,137 and ``Short`` 463 of 37,652 after the fourth
-round), and 25,359 were left before the seventh round, when the session ended. A second attempt
+converge. It had 37,652 violations after the fourth round, and the router's sample of 18,826
+of them was mostly spacing on M4 at the edges of the macros (``Fixed Spacing`` 14,114,
+``Same Net`` 3,112, ``Metal Spacing`` 1,137, ``Short`` 463). 25,359 were left before the
+seventh round, when the session ended. A second attempt
 at the small build's two lanes (408 macros) had 29,704 violations before its third round, when
 the session ended. The best figure is thus 25,359 violations, at four lanes.
 
