@@ -275,6 +275,9 @@ def main():
                         help="remove the rows whose line is gone and draw as many of the same "
                         "unit and class")
     parser.add_argument("--reason", default="", help="why the lines are gone, for the notes")
+    parser.add_argument("--files", default="",
+                        help="comma-separated RTL file names that the draw keeps to, for the share "
+                        "of a new feature")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -289,6 +292,9 @@ def main():
 
     reach, top_test = tests_reaching(args.manifest, root)
     pool = candidates(root, reach, top_test)
+    if args.files:
+        kept = {f"rtl/{name}" for name in args.files.split(",")}
+        pool = [item for item in pool if item[0] in kept]
     wants = [("control", None, args.control), ("data", None, args.data)]
     gone = [row for row in rows if args.replace_gone and not line_present(root, row)]
     if gone:
@@ -306,9 +312,10 @@ def main():
     if added:
         replaced = f" for {', '.join(row[0] for row in gone)}" if gone else ""
         control = sum(row[6] == "control" for row in added)
+        among = f" of {args.files}" if args.files else ""
         text = (text or HEADER + "\t".join(COLUMNS) + "\n") + (
             f"# draw seed {args.seed}{replaced}: {control} control, {len(added) - control} data,"
-            f" from {len(pool)} candidate lines\n")
+            f" from {len(pool)} candidate lines{among}\n")
         text += "".join("\t".join(row) + "\n" for row in added)
         args.table.write_text(text)
     print(f"removed {len(gone)} rows whose line is gone, added {len(added)} rows to {args.table}")
