@@ -42,6 +42,7 @@ package eam_pkg;
   localparam int COMB_IDX_W = 4;
   localparam int STUB_USE_CAP = 32;  // usable stubs counted per layer and road
   localparam int COMB_COUNT_W = 10;
+  localparam int USAGE_COUNT_W = 16;  // saturating events per pattern
   localparam int TRACK_CAP = 64;
   localparam int TRACK_COUNT_W = 7;
 
@@ -308,6 +309,8 @@ package eam_pkg;
     logic [9:0] enc_deadline;
     logic [9:0] comb_deadline;
     logic [9:0] dup_deadline;
+    logic count_freeze;
+    logic count_clear;
   } snapshot_t;
 
   // ==========================================================================
@@ -424,6 +427,8 @@ package eam_pkg;
     logic [LAYERS-1:0] enabled;  // not dead and valid for the event
     logic [2:0] majority;
     logic [15:0] bank_enable;
+    logic count_freeze;  // the banks leave their usage counts as they are
+    logic count_clear;  // usage counts restart with this event
   } match_end_t;
 
   // ==========================================================================
