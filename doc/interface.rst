@@ -597,7 +597,8 @@ had come and are not specified. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
 leave it, and their beats up to the next header are late beats. A flush
 counts no missing trailer and no skipped event. Tables, registers, counters
-and the ID state keep their values.
+and the ID state keep their values. A flushed event still reaches the usage
+counts.
 
 Loader
 ------
@@ -661,6 +662,77 @@ Reset clears the banks' loaded bits only, so after a reset a pattern can read
 back as loaded and still match nothing until it is written again. If a loader write and a readback meet on one
 entry in one cycle, the readback returns the value before the write.
 
+Pattern usage counts
+--------------------
+
+Every pattern has a usage count, which tuning software reads to find patterns
+that never fire and patterns that fire on noise. The count of a pattern is the
+number of events in which its road flag was set when its bank copied the match
+of the event. The count is 16 bits wide and saturates at 65,535.
+
+Every accepted event (event counter 0) reaches the copy exactly once, in
+opening order and before its trailer leaves. This includes empty events,
+events closed by the input deadline, events whose layers are all invalid and
+flushed events. A refused header opens no event and counts nothing. For each
+event, the count of a pattern rises by one when its road flag, as defined under
+Matching, is set. The road cap, the deadlines and a flush that cut the event's
+roads later do not change this, so every flag counts and not only the 256
+roads reported. A bank outside the event's bank mask sets no flags, so it
+counts nothing for the event. Patterns that are not loaded never count.
+
+For an event whose trailer carries the flushed bit or the encoder deadline bit,
+the match may have been cut before the copy. Which of its flags are set is not
+specified, so a count rises by zero or one for such an event.
+
+Two settings in USAGE_CTRL are taken into the event's snapshot at its opening,
+like the threshold registers, and apply to that event alone:
+
+* **Freeze** leaves every count unchanged for the event. The event is counted
+  in event counter 21 (events not scanned) instead.
+* **Clear** makes the counts restart with the event. After it, the count of a
+  pattern is 1 if its flag was set in the event and 0 otherwise, also in banks
+  outside the bank mask. Every event opened while the bit is set restarts the
+  counts, so software normally clears the bit again after one event.
+
+Freeze takes precedence, so an event with both bits set leaves the counts
+unchanged. Event counter 21 counts an event once its match is copied, which is
+before its trailer leaves.
+
+A write of USAGE_CTRL with the clear bit set while the run bit is clear sweeps
+zeros into every count instead. The sweep waits until no slot is busy and the
+last event's counts are updated, then takes 128 cycles. STATUS bit 6 is set in
+the cycle the write takes effect and clears once the sweep is done. While it is
+set, headers are refused as with the run bit clear, and a run bit written
+meanwhile opens events only from the cycle after bit 6 clears. The loader
+follows the run bit alone. A clear written while bit 6 is set starts no second
+sweep. When no slot has been busy for the last 140 cycles, bit 6 clears at
+most 140 cycles after the write takes effect.
+
+Reset sets every count to zero. Each bank sweeps zeros into its counts in the
+first 130 cycles after reset, and the first match copy waits for the sweep,
+so events that open meanwhile are counted normally. This sweep does not set
+STATUS bit 6 and does not hold the run bit.
+
+Readback
+~~~~~~~~
+
+Counts are read one at a time by pattern address, which is the road ID (0 to
+``BANKS * PATTERNS_PER_BANK - 1``, the bank being the address divided by
+``PATTERNS_PER_BANK``). A write to USAGE_ADDR starts the read of that
+pattern's count and clears USAGE_DATA bit 31. Bit 31 is set when bits 15:0
+hold the count, at most 140 cycles after the write takes effect. One read is
+in flight at a time, so a second write to USAGE_ADDR waits (its B response is
+held) until the first has its data. An address outside the build reads as zero.
+
+A read returns the count after every event whose trailer left before the write
+to USAGE_ADDR took effect, and it may include events that are still in the
+block. A read that arrives while the bank updates the counts of an event
+returns the count after that event, and one that arrives during a sweep
+returns zero. With no slot busy, a read is exact. A read issued right after
+reset waits for the reset sweep and returns zero.
+
+Loading a pattern leaves its count as it is.
+
 Registers
 ---------
 
@@ -688,7 +760,7 @@ time.
      - STATUS
      - RO
      - 
-     - [3:0] busy slots, [4] run, [5] loader may write (run clear and no slot busy)
+     - [3:0] busy slots, [4] run, [5] loader may write (run clear and no slot busy), [6] usage sweep busy
    * - 0x008
      - MAJORITY
      - RW
@@ -774,6 +846,21 @@ time.
      - RO
      - 0
      - [15:0] agreed ID of the last opened event
+   * - 0x054
+     - USAGE_CTRL
+     - RW
+     - 0
+     - [0] freeze, [1] clear (a write of 1 while the run bit is clear also sweeps)
+   * - 0x058
+     - USAGE_ADDR
+     - RW
+     - 0
+     - [13:0] pattern address; a write starts a read
+   * - 0x05C
+     - USAGE_DATA
+     - RO
+     - 0
+     - [15:0] usage count, [31] done
    * - 0x100 + 0x80 L + 4 c
      - layer counters
      - RO
@@ -785,16 +872,17 @@ time.
      - 0
      - event counter i
 
-The threshold registers (0x008 to 0x02C) are the active copy. Each event
-takes its snapshot at its opening, so a write never changes an event that is
-already open.
+The threshold registers (0x008 to 0x02C) and USAGE_CTRL are the active copy.
+Each event takes its snapshot at its opening, so a write never changes an
+event that is already open.
 
 Counters
 ~~~~~~~~
 
 Counters are 32 bits and saturate. A write of 1 to the counter clear bit sets
 all of them to zero, and the beats-written field of LOADER_STATUS too. A clear
-and an increment in the same cycle leave zero. A discard in the cycle of a
+and an increment in the same cycle leave zero. The counter clear bit does not
+change the usage counts. A discard in the cycle of a
 write that clears the discard flag leaves the flag set.
 
 Each counter counts once per occurrence as listed, with these details. Refused
@@ -892,6 +980,8 @@ counted when their trailer leaves.
      - high-water mark: combinations in an event
    * - 20
      - high-water mark: trailer age at release (cycles after opening)
+   * - 21
+     - events not scanned (usage counts frozen)
 
 Reset
 -----
@@ -903,7 +993,8 @@ during reset. Reset frees every slot, clears status, counters and the ID state,
 sets every register to its reset value and clears the banks' loaded bits, so no
 pattern matches until it is loaded. It does not clear the other tables
 (pattern words, module maps, hot-strip masks, fit constants), which keep their
-contents. Every port accepts a transfer in the first cycle after reset.
+contents. The usage counts read zero after reset. Every port accepts a
+transfer in the first cycle after reset.
 
 Requests that meet
 ------------------
@@ -937,3 +1028,13 @@ Requests that meet
      - the event's output has started, so it is not flushed
    * - AW and W of one write in any order or together
      - the write happens when both have arrived
+   * - a USAGE_CTRL write in the cycle an event opens
+     - the event keeps the old freeze and clear bits
+   * - a usage read while the bank updates the counts of an event
+     - the read returns the count after the event
+   * - a usage read during a sweep
+     - the read returns zero
+   * - a clear written with the run bit clear, and a run bit written before the sweep is done
+     - the run bit takes effect after the sweep
+   * - a loader write of a pattern
+     - the pattern's usage count is unchanged

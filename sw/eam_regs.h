@@ -25,6 +25,9 @@
 #define EAM_REG_BUILD             0x048u
 #define EAM_REG_VERSION           0x04Cu
 #define EAM_REG_LAST_EVENT_ID     0x050u
+#define EAM_REG_USAGE_CTRL        0x054u
+#define EAM_REG_USAGE_ADDR        0x058u
+#define EAM_REG_USAGE_DATA        0x05Cu
 
 /* Layer counter of class c on layer l, and event counter i */
 #define EAM_REG_LAYER_COUNTER(l, c) (0x100u + 0x80u * (uint32_t)(l) + 4u * (uint32_t)(c))
@@ -40,6 +43,7 @@
 #define EAM_STATUS_BUSY_SLOTS_SHIFT 0
 #define EAM_STATUS_RUN              (1u << 4)
 #define EAM_STATUS_LOADER_MAY_WRITE (1u << 5)
+#define EAM_STATUS_USAGE_SWEEP      (1u << 6) /* headers refused until clear */
 
 /* Threshold fields */
 #define EAM_MAJORITY_MASK         0x00000007u
@@ -63,6 +67,13 @@
 #define EAM_READBACK_WORD(target, addr)                                         \
   ((((uint32_t)(target) << EAM_READBACK_TARGET_SHIFT) & EAM_READBACK_TARGET_MASK) \
    | ((uint32_t)(addr) & EAM_READBACK_ADDR_MASK))
+
+/* USAGE_CTRL, USAGE_ADDR and USAGE_DATA */
+#define EAM_USAGE_FREEZE          (1u << 0) /* snapshotted at each opening */
+#define EAM_USAGE_CLEAR           (1u << 1) /* sweeps when written with run clear */
+#define EAM_USAGE_ADDR_MASK       0x00003FFFu /* road ID */
+#define EAM_USAGE_COUNT_MASK      0x0000FFFFu /* saturates */
+#define EAM_USAGE_DONE            (1u << 31)
 
 /* BUILD */
 #define EAM_BUILD_BANKS_MASK            0x000000FFu
@@ -91,6 +102,7 @@
 #define EAM_RESET_ENC_DEADLINE    420u
 #define EAM_RESET_COMB_DEADLINE   436u
 #define EAM_RESET_DUP_DEADLINE    446u
+#define EAM_RESET_USAGE_CTRL      0u
 
 /* LOADER BEAT (128 bits) */
 #define EAM_LOADER_TARGET_SHIFT   124 /* bits 127:124 */
@@ -155,7 +167,8 @@ enum eam_event_counter {
   EAM_HWM_ROADS           = 18,
   EAM_HWM_COMBS           = 19,
   EAM_HWM_LATENCY         = 20,
-  EAM_EVENT_COUNTERS      = 21
+  EAM_EV_NOT_SCANNED      = 21,
+  EAM_EVENT_COUNTERS      = 22
 };
 
 #define EAM_LAYERS 6u
