@@ -41,6 +41,15 @@ module eam_cfg
     output snapshot_t                                          o_active,
     output logic                                               o_run,
     output logic                                               o_flush,
+    // Usage counts
+    output logic                                               o_count_sweep,
+    input  logic                                               i_sweep_busy,
+    input  logic                                               i_copy_hold,
+    input  logic                                               i_scan_frozen,
+    output logic                                               o_count_read,
+    output logic           [    ROAD_ID_W-1:0]                 o_count_addr,
+    input  logic                                               i_count_valid,
+    input  logic           [USAGE_COUNT_W-1:0]                 i_count_data,
     // Tables
     output table_write_t                                       o_table_write,
     output table_read_t                                        o_table_read,
@@ -62,6 +71,7 @@ module eam_cfg
   localparam int READBACK_ADDR_W = 4 + LOADER_ADDR_W;
   localparam int BUSY_COUNT_W = $clog2(SLOTS + 1);
   localparam int REG_BLOCK_LSB = 7;  // registers sit below 0x080
+  localparam int USAGE_CTRL_W = 2;
 
   localparam logic [BANKS-1:0] RESET_BANK_ENABLE = '1;
   localparam logic [DATA_W-1:0] BUILD_WORD = {
@@ -161,6 +171,15 @@ module eam_cfg
   logic [DEADLINE_W-1:0] dup_deadline_r;
   logic flush_r;
   logic clear_r;
+  logic [USAGE_CTRL_W-1:0] usage_ctrl_r;
+  logic run_nxt;
+
+  always_comb begin
+    run_nxt = run_r;
+    if (wr_valid && hit(wr_word, REG_CTRL) && wr_strb[0]) begin
+      run_nxt = wr_data[CTRL_RUN];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,13 +196,12 @@ module eam_cfg
       dup_deadline_r <= RESET_DUP_DEADLINE;
       flush_r <= 1'b0;
       clear_r <= 1'b0;
+      usage_ctrl_r <= '0;
     end else begin
       flush_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_FLUSH];
       clear_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_COUNTER_CLEAR];
+      run_r   <= run_nxt;
       if (wr_valid) begin
-        if (hit(wr_word, REG_CTRL) && wr_strb[0]) begin
-          run_r <= wr_data[CTRL_RUN];
-        end
         if (hit(wr_word, REG_MAJORITY)) begin
           majority_r <= 3'(merge(DATA_W'(majority_r), wr_data, wr_mask));
         end
@@ -214,11 +232,13 @@ module eam_cfg
         if (hit(wr_word, REG_DUP_DEADLINE)) begin
           dup_deadline_r <= DEADLINE_W'(merge(DATA_W'(dup_deadline_r), wr_data, wr_mask));
         end
+        if (hit(wr_word, REG_USAGE_CTRL)) begin
+          usage_ctrl_r <= USAGE_CTRL_W'(merge(DATA_W'(usage_ctrl_r), wr_data, wr_mask));
+        end
       end
     end
   end
 
-  assign o_run   = run_r;
   assign o_flush = flush_r;
 
   logic [BANK_ENABLE_W-1:0] bank_enable_wide;
@@ -238,8 +258,59 @@ module eam_cfg
           input_deadline: input_deadline_r,
           enc_deadline: enc_deadline_r,
           comb_deadline: comb_deadline_r,
-          dup_deadline: dup_deadline_r
+          dup_deadline: dup_deadline_r,
+          count_freeze: usage_ctrl_r[USAGE_FREEZE],
+          count_clear: usage_ctrl_r[USAGE_CLEAR]
       };
+
+  // ==========================================================================
+  // USAGE SWEEP
+  // ==========================================================================
+  // A clear written while stopped waits until no slot is busy and bank 0 holds
+  // no copy, so the sweep never meets a scan. Openings stay held from the write
+  // until bank 0 has finished the sweep.
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_WAIT,
+    SWEEP_START,
+    SWEEP_RUN
+  } sweep_state_e;
+
+  sweep_state_e sweep_state_r;
+  sweep_state_e sweep_state_nxt;
+  logic sweep_request;
+  logic block_empty;
+  logic sweep_pulse_r;
+  logic run_out_r;
+
+  assign sweep_request = wr_valid && hit(wr_word, REG_USAGE_CTRL) && wr_ones[USAGE_CLEAR] && !run_r;
+  assign block_empty = i_slot_busy == '0 && !i_copy_hold && !i_sweep_busy;
+
+  always_comb begin
+    sweep_state_nxt = sweep_state_r;
+    case (sweep_state_r)
+      SWEEP_IDLE:  if (sweep_request) sweep_state_nxt = SWEEP_WAIT;
+      SWEEP_WAIT:  if (block_empty) sweep_state_nxt = SWEEP_START;
+      SWEEP_START: if (i_sweep_busy) sweep_state_nxt = SWEEP_RUN;
+      SWEEP_RUN:   if (!i_sweep_busy) sweep_state_nxt = SWEEP_IDLE;
+      default:     sweep_state_nxt = SWEEP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_state_r <= SWEEP_IDLE;
+      sweep_pulse_r <= 1'b0;
+      run_out_r <= 1'b0;
+    end else begin
+      sweep_state_r <= sweep_state_nxt;
+      sweep_pulse_r <= sweep_state_r == SWEEP_WAIT && sweep_state_nxt == SWEEP_START;
+      run_out_r <= run_nxt && sweep_state_nxt == SWEEP_IDLE;
+    end
+  end
+
+  assign o_count_sweep = sweep_pulse_r;
+  assign o_run = run_out_r;
 
   // ==========================================================================
   // LOADER
@@ -307,7 +378,6 @@ module eam_cfg
   end
 
   assign readback_start = wr_valid && hit(wr_word, REG_READBACK_ADDR);
-  assign wr_hold = hit(wr_word, REG_READBACK_ADDR) && readback_pending_r;
   assign readback_addr_nxt = READBACK_ADDR_W'(merge(DATA_W'(readback_addr_r), wr_data, wr_mask));
 
   eam_cfg_table_range #(
@@ -347,6 +417,59 @@ module eam_cfg
   end
 
   assign o_table_read = table_read_r;
+
+  // ==========================================================================
+  // USAGE COUNT READBACK
+  // ==========================================================================
+  // The request goes to every bank through the top's register, which picks the
+  // bank of the address. One read is in flight, as for the tables.
+  logic [ROAD_ID_W-1:0] usage_addr_r;
+  logic [ROAD_ID_W-1:0] usage_addr_nxt;
+  logic usage_start;
+  logic usage_in_range;
+  logic usage_pending_r;
+  logic usage_local_r;
+  logic usage_done_r;
+  logic [USAGE_COUNT_W-1:0] usage_count_r;
+  logic count_read_r;
+
+  assign usage_start = wr_valid && hit(wr_word, REG_USAGE_ADDR);
+  assign usage_addr_nxt = ROAD_ID_W'(merge(DATA_W'(usage_addr_r), wr_data, wr_mask));
+  assign usage_in_range = {1'b0, usage_addr_nxt} < (ROAD_ID_W + 1)'(PATTERNS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      usage_addr_r <= '0;
+      usage_pending_r <= 1'b0;
+      usage_local_r <= 1'b0;
+      usage_done_r <= 1'b0;
+      usage_count_r <= '0;
+      count_read_r <= 1'b0;
+    end else begin
+      usage_local_r <= usage_start && !usage_in_range;
+      count_read_r  <= usage_start && usage_in_range;
+      if (usage_start) begin
+        usage_addr_r <= usage_addr_nxt;
+        usage_pending_r <= 1'b1;
+        usage_done_r <= 1'b0;
+      end else if (usage_pending_r && (i_count_valid || usage_local_r)) begin
+        usage_pending_r <= 1'b0;
+        usage_done_r <= 1'b1;
+        usage_count_r <= usage_local_r ? '0 : i_count_data;
+      end
+    end
+  end
+
+  assign o_count_read = count_read_r;
+  assign o_count_addr = usage_addr_r;
+
+  // Either readback holds a second write of its address until the answer
+  logic table_hold;
+  logic usage_hold;
+
+  assign table_hold = hit(wr_word, REG_READBACK_ADDR) && readback_pending_r;
+  assign usage_hold = hit(wr_word, REG_USAGE_ADDR) && usage_pending_r;
+  assign wr_hold = table_hold || usage_hold;
 
   // ==========================================================================
   // LAST OPENED EVENT
@@ -416,6 +539,7 @@ module eam_cfg
       .i_layer_strobe(layer_strobe),
       .i_event_strobe(event_strobe),
       .i_hwm(i_hwm),
+      .i_not_scanned(i_scan_frozen),
       .i_clear(clear_r),
       .i_rd_valid(rd_valid),
       .i_rd_addr(rd_addr),
@@ -448,6 +572,7 @@ module eam_cfg
         reg_word[BUSY_COUNT_W-1:0] = busy_count;
         reg_word[4] = run_r;
         reg_word[5] = !run_r && (i_slot_busy == '0);
+        reg_word[STATUS_USAGE_SWEEP] = sweep_state_r != SWEEP_IDLE;
       end
       REG_MAJORITY[AXIL_ADDR_W-1:2]: reg_word[2:0] = majority_r;
       REG_DEAD_LAYERS[AXIL_ADDR_W-1:2]: reg_word[LAYERS-1:0] = dead_layers_r;
@@ -472,6 +597,12 @@ module eam_cfg
       REG_BUILD[AXIL_ADDR_W-1:2]: reg_word = BUILD_WORD;
       REG_VERSION[AXIL_ADDR_W-1:2]: reg_word = VERSION_ID;
       REG_LAST_EVENT_ID[AXIL_ADDR_W-1:2]: reg_word[EVENT_ID_W-1:0] = last_event_id_r;
+      REG_USAGE_CTRL[AXIL_ADDR_W-1:2]: reg_word[USAGE_CTRL_W-1:0] = usage_ctrl_r;
+      REG_USAGE_ADDR[AXIL_ADDR_W-1:2]: reg_word[ROAD_ID_W-1:0] = usage_addr_r;
+      REG_USAGE_DATA[AXIL_ADDR_W-1:2]: begin
+        reg_word[USAGE_COUNT_W-1:0] = usage_count_r;
+        reg_word[USAGE_DONE] = usage_done_r;
+      end
       default: reg_word = '0;
     endcase
   end
@@ -544,6 +675,43 @@ module eam_cfg
 
   a_readback_start_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) readback_start |-> !readback_pending_r);
+
+  // Bank answer within a scan or sweep and a read, plus the top's two registers
+  localparam int COUNT_AGE_W = 9;
+  localparam logic [COUNT_AGE_W-1:0] COUNT_TIMEOUT = COUNT_AGE_W'(PATTERNS_PER_BANK / 8 + 12);
+
+  logic [COUNT_AGE_W-1:0] count_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !usage_pending_r) begin
+      count_age_r <= '0;
+    end else if (count_age_r != COUNT_TIMEOUT) begin
+      count_age_r <= count_age_r + 1'b1;
+    end
+  end
+
+  a_count_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) count_age_r != COUNT_TIMEOUT);
+
+  a_count_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      i_count_valid |-> usage_pending_r && !usage_local_r);
+
+  a_count_read_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_read |=> !o_count_read);
+
+  a_usage_start_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) usage_start |-> !usage_pending_r);
+
+  a_sweep_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |=> !o_count_sweep);
+
+  a_sweep_on_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |-> i_slot_busy == '0);
+
+  a_run_held_by_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      sweep_state_r != SWEEP_IDLE |-> !o_run);
 `endif
 
 endmodule

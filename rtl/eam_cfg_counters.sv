@@ -7,6 +7,7 @@ module eam_cfg_counters
     input  layer_strobes_t [     LAYERS-1:0]       i_layer_strobe,
     input  logic           [ EV_STROBES-1:0]       i_event_strobe,
     input  logic           [  HWM_COUNT-1:0][15:0] i_hwm,
+    input  logic                                   i_not_scanned,
     input  logic                                   i_clear,
     input  logic                                   i_rd_valid,
     input  logic           [AXIL_ADDR_W-1:0]       i_rd_addr,
@@ -31,6 +32,7 @@ module eam_cfg_counters
   layer_strobes_t [LAYERS-1:0] layer_strobe_r;
   logic [EV_STROBES-1:0] event_strobe_r;
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_r;
+  logic not_scanned_r;
   logic clear_r;
 
   always_ff @(posedge i_clk) begin
@@ -38,11 +40,13 @@ module eam_cfg_counters
       layer_strobe_r <= '0;
       event_strobe_r <= '0;
       hwm_r <= '0;
+      not_scanned_r <= 1'b0;
       clear_r <= 1'b0;
     end else begin
       layer_strobe_r <= i_layer_strobe;
       event_strobe_r <= i_event_strobe;
       hwm_r <= i_hwm;
+      not_scanned_r <= i_not_scanned;
       clear_r <= i_clear;
     end
   end
@@ -56,6 +60,8 @@ module eam_cfg_counters
   count_t [EV_STROBES-1:0] event_count_nxt;
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_count_r;
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_count_nxt;
+  count_t not_scanned_count_r;
+  count_t not_scanned_count_nxt;
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
@@ -86,17 +92,26 @@ module eam_cfg_counters
         hwm_count_nxt[mark] = hwm_r[mark];
       end
     end
+
+    not_scanned_count_nxt = not_scanned_count_r;
+    if (clear_r) begin
+      not_scanned_count_nxt = '0;
+    end else if (not_scanned_r && !(&not_scanned_count_r)) begin
+      not_scanned_count_nxt = not_scanned_count_r + 1'b1;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       layer_count_r <= '0;
       event_count_r <= '0;
-      hwm_count_r   <= '0;
+      hwm_count_r <= '0;
+      not_scanned_count_r <= '0;
     end else begin
       layer_count_r <= layer_count_nxt;
       event_count_r <= event_count_nxt;
-      hwm_count_r   <= hwm_count_nxt;
+      hwm_count_r <= hwm_count_nxt;
+      not_scanned_count_r <= not_scanned_count_nxt;
     end
   end
 
@@ -136,6 +151,9 @@ module eam_cfg_counters
         event_word = COUNT_W'(hwm_count_r[mark]);
       end
     end
+    if (read_index == INDEX_W'(EV_NOT_SCANNED)) begin
+      event_word = not_scanned_count_r;
+    end
   end
 
   logic [LAYERS-1:0][COUNT_W-1:0] layer_word_r;
@@ -173,7 +191,8 @@ module eam_cfg_counters
 
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
-      clear_r |=> layer_count_r == '0 && event_count_r == '0 && hwm_count_r == '0);
+      clear_r |=> layer_count_r == '0 && event_count_r == '0 && hwm_count_r == '0
+      && not_scanned_count_r == '0);
 
   for (genvar entry = 0; entry < EV_STROBES; entry++) begin : g_event_checks
     a_no_decrease :

@@ -195,6 +195,8 @@ module eam_data_org_bcast
     match_end_nxt.enabled = ~dead & ~i_slot_status[slot_r].invalid_layers & ~overflow;
     match_end_nxt.majority = majority;
     match_end_nxt.bank_enable = bank_enable;
+    match_end_nxt.count_freeze = i_snapshot[slot_r].count_freeze;
+    match_end_nxt.count_clear = i_snapshot[slot_r].count_clear;
   end
 
   // ==========================================================================

@@ -226,12 +226,19 @@ package eam_pkg;
   localparam logic [11:0] REG_BUILD = 12'h048;
   localparam logic [11:0] REG_VERSION = 12'h04C;
   localparam logic [11:0] REG_LAST_EVENT_ID = 12'h050;
+  localparam logic [11:0] REG_USAGE_CTRL = 12'h054;
+  localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
+  localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;  // layer * 0x80 + class * 4
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;  // index * 4
 
   localparam int CTRL_RUN = 0;
   localparam int CTRL_FLUSH = 1;
   localparam int CTRL_COUNTER_CLEAR = 2;
+  localparam int STATUS_USAGE_SWEEP = 6;
+  localparam int USAGE_FREEZE = 0;
+  localparam int USAGE_CLEAR = 1;
+  localparam int USAGE_DONE = 31;
 
   localparam logic [31:0] VERSION_ID = 32'h0001_0000;
 
@@ -290,8 +297,9 @@ package eam_pkg;
   localparam int HWM_ROADS = 18;
   localparam int HWM_COMBS = 19;
   localparam int HWM_LATENCY = 20;
-  localparam int EV_COUNTERS = 21;
-  localparam int HWM_COUNT = EV_COUNTERS - EV_STROBES;
+  localparam int EV_NOT_SCANNED = 21;  // usage counts frozen, counted apart from the strobes
+  localparam int EV_COUNTERS = 22;
+  localparam int HWM_COUNT = EV_NOT_SCANNED - EV_STROBES;
 
   typedef logic [CLS_COUNT_USED-1:0] layer_strobes_t;
 
