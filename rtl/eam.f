@@ -27,6 +27,7 @@ eam_cfg_axil.sv
 eam_cfg_loader.sv
 eam_cfg_counters.sv
 eam_cfg.sv
+eam_am_bank_count.sv
 eam_am_bank.sv
 eam_road_enc_prefix.sv
 eam_road_enc_count.sv

@@ -3,7 +3,8 @@ module eam_am_bank
   import eam_pkg::*;
 #(
     parameter int BANK_INDEX = 0,
-    parameter int PATTERNS   = 1024
+    parameter int PATTERNS   = 1024,
+    parameter int COUNT_W    = USAGE_COUNT_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -15,7 +16,17 @@ module eam_am_bank
     output logic [SLOT_W-1:0] o_flag_slot,
     input logic i_release,
     input logic [ROADS_PER_CYCLE-1:0][$clog2(PATTERNS)-1:0] i_mask_addr,
-    output logic [ROADS_PER_CYCLE-1:0][LAYERS-1:0] o_mask
+    output logic [ROADS_PER_CYCLE-1:0][LAYERS-1:0] o_mask,
+
+    // Usage counts
+    input logic i_count_sweep,
+    output logic o_sweep_busy,
+    output logic o_copy_hold,
+    input logic i_count_read,
+    input logic [$clog2(PATTERNS)-1:0] i_count_addr,
+    output logic o_count_valid,
+    output logic [COUNT_W-1:0] o_count_data,
+    output logic o_scan_frozen
 );
 
   localparam int INDEX_W = $clog2(PATTERNS);
@@ -91,6 +102,8 @@ module eam_am_bank
   end_copy_t [COPIES-1:0] end_copy_r;
   logic end_valid_r;  // control copy of the end
   logic [SLOT_W-1:0] end_slot_r;
+  logic end_freeze_r;
+  logic end_clear_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -107,10 +120,12 @@ module eam_am_bank
     for (int layer = 0; layer < LAYERS; layer++) begin
       bcast_r[layer].ss <= i_bcast[layer].ss;
     end
-    end_r.slot        <= i_match_end.slot;
-    end_r.enabled     <= i_match_end.enabled;
-    end_r.majority    <= i_match_end.majority;
-    end_r.bank_enable <= i_match_end.bank_enable;
+    end_r.slot         <= i_match_end.slot;
+    end_r.enabled      <= i_match_end.enabled;
+    end_r.majority     <= i_match_end.majority;
+    end_r.bank_enable  <= i_match_end.bank_enable;
+    end_r.count_freeze <= i_match_end.count_freeze;
+    end_r.count_clear  <= i_match_end.count_clear;
   end
 
   always_ff @(posedge i_clk) begin
@@ -139,7 +154,9 @@ module eam_am_bank
       end_copy_r[copy].majority    <= end_r.majority;
       end_copy_r[copy].bank_enable <= end_r.bank_enable[BANK_INDEX];
     end
-    end_slot_r <= end_r.slot;
+    end_slot_r   <= end_r.slot;
+    end_freeze_r <= end_r.count_freeze;
+    end_clear_r  <= end_r.count_clear;
   end
 
   // ==========================================================================
@@ -237,6 +254,32 @@ module eam_am_bank
     end
   end
 
+  // ==========================================================================
+  // USAGE COUNTS
+  // ==========================================================================
+  eam_am_bank_count #(
+      .PATTERNS(PATTERNS),
+      .COUNT_W (COUNT_W)
+  ) u_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flags      (flag_r),
+      .i_copy_next  (end_r.valid),
+      .i_copy       (end_valid_r),
+      .i_copy_freeze(end_freeze_r),
+      .i_copy_clear (end_clear_r),
+      .i_flag_full  (full_r),
+      .i_release    (i_release),
+      .i_count_sweep(i_count_sweep),
+      .o_sweep_busy (o_sweep_busy),
+      .o_copy_hold  (o_copy_hold),
+      .i_count_read (i_count_read),
+      .i_count_addr (i_count_addr),
+      .o_count_valid(o_count_valid),
+      .o_count_data (o_count_data),
+      .o_scan_frozen(o_scan_frozen)
+  );
+
   assign o_flags = flag_r;
   assign o_flag_full = full_r;
   assign o_flag_slot = flag_slot_r;
@@ -251,7 +294,7 @@ module eam_am_bank
 
   a_end_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_match_end.valid |-> !full_r && !end_r.valid && !end_valid_r);
+      i_match_end.valid |-> !o_copy_hold && !full_r && !end_r.valid && !end_valid_r);
 
   a_release_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> full_r);

@@ -1,0 +1,327 @@
+// Per-pattern usage counts of a bank, updated by a scan of the flag buffer after each copy.
+module eam_am_bank_count #(
+    parameter int PATTERNS = 1024,
+    parameter int COUNT_W  = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Flag buffer
+    input logic [PATTERNS-1:0] i_flags,
+    input logic i_copy_next,  // the copy follows in the next cycle
+    input logic i_copy,  // the flags load at the end of this cycle
+    input logic i_copy_freeze,
+    input logic i_copy_clear,
+    input logic i_flag_full,
+    input logic i_release,
+
+    // Usage counts
+    input logic i_count_sweep,
+    output logic o_sweep_busy,
+    output logic o_copy_hold,
+    input logic i_count_read,
+    input logic [$clog2(PATTERNS)-1:0] i_count_addr,
+    output logic o_count_valid,
+    output logic [COUNT_W-1:0] o_count_data,
+    output logic o_scan_frozen
+);
+
+  localparam int ROW_COUNTS = 8;  // counts per RAM row
+  localparam int LANE_W = $clog2(ROW_COUNTS);
+  localparam int ROWS = PATTERNS / ROW_COUNTS;
+  localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
+  localparam int INDEX_W = $clog2(PATTERNS);
+  localparam int LAST_ROW = ROWS - 1;
+
+  // Worst case: the request meets the first read of a scan, then waits for its last write
+  localparam int READ_BOUND = ROWS + 4;
+
+  typedef logic [ROW_COUNTS-1:0][COUNT_W-1:0] count_row_t;
+
+  typedef enum logic [1:0] {
+    SWEEP_IDLE,
+    SWEEP_WAIT,
+    SWEEP_RUN
+  } sweep_state_e;
+
+  // ==========================================================================
+  // SCAN AND SWEEP
+  // ==========================================================================
+  logic [ROWS-1:0][ROW_COUNTS-1:0] flag_rows;
+  logic scan_r;  // reads one row of flags and counts
+  logic scan_nxt;
+  logic scan_clear_r;
+  logic [ROW_W-1:0] row_r;  // scan read or sweep write
+  logic [ROW_W-1:0] row_nxt;
+  logic write_r;  // scan write of the row read last
+  logic [ROW_W-1:0] write_row_r;
+  logic [ROW_COUNTS-1:0] write_flags_r;
+  sweep_state_e sweep_r;
+  sweep_state_e sweep_nxt;
+  logic sweep_start;
+  logic sweep_busy_r;
+  logic copy_hold_r;
+  logic frozen_r;
+
+  assign flag_rows   = i_flags;
+
+  // The sweep waits for a copy in flight and its whole scan, so that it comes last
+  assign sweep_start = sweep_r == SWEEP_WAIT && !scan_r && !write_r && !i_copy_next && !i_copy;
+
+  always_comb begin
+    scan_nxt  = scan_r;
+    sweep_nxt = sweep_r;
+    row_nxt   = row_r;
+
+    if (scan_r || sweep_r == SWEEP_RUN) begin
+      row_nxt = row_r + ROW_W'(1);
+    end
+    if (scan_r && row_r == ROW_W'(LAST_ROW)) begin
+      scan_nxt = 1'b0;
+    end
+    if (i_copy && !i_copy_freeze) begin
+      scan_nxt = 1'b1;
+      row_nxt  = '0;
+    end
+
+    unique case (sweep_r)
+      SWEEP_IDLE: begin
+        if (i_count_sweep) begin
+          sweep_nxt = SWEEP_WAIT;
+        end
+      end
+      SWEEP_WAIT: begin
+        if (sweep_start) begin
+          sweep_nxt = SWEEP_RUN;
+          row_nxt   = '0;
+        end
+      end
+      SWEEP_RUN: begin
+        if (row_r == ROW_W'(LAST_ROW)) begin
+          sweep_nxt = SWEEP_IDLE;
+        end
+      end
+      default: sweep_nxt = SWEEP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_r       <= 1'b0;
+      write_r      <= 1'b0;
+      sweep_r      <= SWEEP_WAIT;
+      sweep_busy_r <= 1'b1;
+      copy_hold_r  <= 1'b1;
+      frozen_r     <= 1'b0;
+      row_r        <= '0;
+    end else begin
+      scan_r       <= scan_nxt;
+      write_r      <= scan_r;
+      sweep_r      <= sweep_nxt;
+      sweep_busy_r <= sweep_nxt != SWEEP_IDLE;
+      copy_hold_r  <= i_copy || (i_flag_full && !i_release) || scan_nxt || sweep_nxt != SWEEP_IDLE;
+      frozen_r     <= i_copy && i_copy_freeze;
+      row_r        <= row_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_copy) begin
+      scan_clear_r <= i_copy_clear;
+    end
+    write_row_r   <= row_r;
+    write_flags_r <= flag_rows[row_r];
+  end
+
+  // ==========================================================================
+  // READBACK
+  // ==========================================================================
+  logic read_pending_r;
+  logic [ROW_W-1:0] read_row_r;
+  logic [LANE_W-1:0] read_lane_r;
+  logic read_issue;
+  logic read_zero;
+  logic read_due_r;
+  logic count_valid_r;
+  logic [COUNT_W-1:0] count_data_r;
+  count_row_t ram_rdata;
+
+  // A read waits for the scan's last write, so that it returns the count after the update. While
+  // a sweep is due or runs, the count after it is zero and no read is needed.
+  assign read_issue = read_pending_r && !scan_r && !write_r && !sweep_busy_r;
+  assign read_zero  = read_pending_r && sweep_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_pending_r <= 1'b0;
+      read_due_r     <= 1'b0;
+      count_valid_r  <= 1'b0;
+    end else begin
+      read_pending_r <= i_count_read || (read_pending_r && !read_issue && !read_zero);
+      read_due_r     <= read_issue;
+      count_valid_r  <= read_due_r || read_zero;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_count_read) begin
+      read_row_r  <= i_count_addr[INDEX_W-1:LANE_W];
+      read_lane_r <= i_count_addr[LANE_W-1:0];
+    end
+    count_data_r <= read_due_r ? ram_rdata[read_lane_r] : '0;
+  end
+
+  // ==========================================================================
+  // COUNT RAM
+  // ==========================================================================
+  logic ram_re;
+  logic [ROW_W-1:0] ram_raddr;
+  logic ram_we;
+  logic [ROW_W-1:0] ram_waddr;
+  count_row_t ram_wdata;
+
+  assign ram_re = scan_r || read_issue;
+  assign ram_raddr = scan_r ? row_r : read_row_r;
+  assign ram_we = write_r || sweep_r == SWEEP_RUN;
+  assign ram_waddr = write_r ? write_row_r : row_r;
+
+  // Saturating add, or with the clear the flags alone
+  always_comb begin
+    for (int lane = 0; lane < ROW_COUNTS; lane++) begin
+      if (!write_r) begin
+        ram_wdata[lane] = '0;
+      end else if (scan_clear_r) begin
+        ram_wdata[lane] = COUNT_W'(write_flags_r[lane]);
+      end else if (ram_rdata[lane] == '1) begin
+        ram_wdata[lane] = ram_rdata[lane];
+      end else begin
+        ram_wdata[lane] = ram_rdata[lane] + COUNT_W'(write_flags_r[lane]);
+      end
+    end
+  end
+
+  eam_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(ROW_COUNTS * COUNT_W)
+  ) u_count_ram (
+      .i_clk  (i_clk),
+      .i_re   (ram_re),
+      .i_raddr(ram_raddr),
+      .o_rdata(ram_rdata),
+      .i_we   (ram_we),
+      .i_waddr(ram_waddr),
+      .i_wdata(ram_wdata)
+  );
+
+  assign o_sweep_busy  = sweep_busy_r;
+  assign o_copy_hold   = copy_hold_r;
+  assign o_count_valid = count_valid_r;
+  assign o_count_data  = count_data_r;
+  assign o_scan_frozen = frozen_r;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  if (ROWS < 2 || ROWS * ROW_COUNTS != PATTERNS || COUNT_W < 1) begin : g_size_check
+    $error("eam_am_bank_count: PATTERNS must be a power of two of at least 16");
+  end
+
+  // Rows written by the scan under way and by the sweep under way
+  logic [ROWS-1:0] scan_written_r;
+  logic [ROWS-1:0] swept_r;
+  logic [ROWS-1:0] write_bit;
+  logic [ROWS-1:0] sweep_bit;
+
+  assign write_bit = ROWS'(1) << write_row_r;
+  assign sweep_bit = ROWS'(1) << row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_written_r <= '0;
+      swept_r <= '0;
+    end else begin
+      if (i_copy && !i_copy_freeze) begin
+        scan_written_r <= '0;
+      end else if (write_r) begin
+        scan_written_r <= scan_written_r | write_bit;
+      end
+      if (sweep_start) begin
+        swept_r <= '0;
+      end else if (sweep_r == SWEEP_RUN) begin
+        swept_r <= swept_r | sweep_bit;
+      end
+    end
+  end
+
+  // A scan starts at row 0 and reads one row a cycle to the last
+  a_scan_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_copy && !i_copy_freeze |=> scan_r && row_r == '0);
+
+  a_scan_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      scan_r
+  ) |-> scan_r [* ROWS] ##1 !scan_r);
+
+  a_scan_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_r && row_r != ROW_W'(LAST_ROW) |=> scan_r && row_r == $past(
+      row_r
+  ) + ROW_W'(1));
+
+  a_no_scan_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_r);
+
+  // Every row exactly once per scan
+  a_scan_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_r |-> (scan_written_r & write_bit) == '0)
+  else $error("row %0d written twice in one scan", write_row_r);
+
+  a_scan_write_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_r && write_row_r == ROW_W'(LAST_ROW) |-> (scan_written_r | write_bit) == '1);
+
+  // The flag buffer goes to the next copy only after road_enc and the scan are done with it
+  a_release_after_both :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_copy_hold |-> !i_flag_full && !scan_r && !sweep_busy_r);
+
+  a_copy_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_copy |-> !i_flag_full && !scan_r && sweep_r != SWEEP_RUN);
+
+  a_hold_with_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_r |-> o_copy_hold);
+
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_r && sweep_r == SWEEP_RUN));
+
+  a_sweep_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r == SWEEP_RUN |-> !scan_r);
+
+  // Readback
+  a_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_count_read |-> !read_pending_r && !read_due_r && !count_valid_r);
+
+  a_read_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_count_read |-> ##[1:READ_BOUND] o_count_valid);
+
+  a_read_not_during_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_issue |-> !ram_we);
+
+  // The sweep writes every row once, then ends
+  a_sweep_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_r == SWEEP_RUN && row_r == ROW_W'(LAST_ROW) |-> (swept_r | sweep_bit) == '1
+          ##1 !o_sweep_busy);
+
+  a_sweep_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
+`endif
+
+endmodule
