@@ -53,6 +53,8 @@ module eam_top
   localparam int REP_ENC = LAYERS;
   localparam int REP_COMB = LAYERS + 1;
   localparam int REP_DUP = LAYERS + 2;
+  localparam int INDEX_W = $clog2(PATTERNS_PER_BANK);
+  localparam int BANK_W = ROAD_ID_W - INDEX_W;
 
   // ==========================================================================
   // SIGNALS
@@ -102,6 +104,20 @@ module eam_top
   logic flag_release;
   logic [ROADS_PER_CYCLE-1:0][$clog2(PATTERNS_PER_BANK)-1:0] mask_addr;
   logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data;
+
+  logic count_sweep;
+  logic [BANKS-1:0] sweep_busy;
+  logic [BANKS-1:0] copy_hold;
+  logic [BANKS-1:0] scan_frozen;
+  logic count_read;
+  logic [ROAD_ID_W-1:0] count_addr;
+  logic [BANKS-1:0] bank_read_r;
+  logic [INDEX_W-1:0] bank_addr_r;
+  logic [BANKS-1:0] count_valid;
+  logic [BANKS-1:0][USAGE_COUNT_W-1:0] count_data;
+  logic [USAGE_COUNT_W-1:0] count_answer;
+  logic count_valid_r;
+  logic [USAGE_COUNT_W-1:0] count_data_r;
 
   road_beat_t road;
   logic road_valid;
@@ -163,6 +179,14 @@ module eam_top
       .o_active(active_cfg),
       .o_run(run),
       .o_flush(flush),
+      .o_count_sweep(count_sweep),
+      .i_sweep_busy(sweep_busy[0]),
+      .i_copy_hold(copy_hold[0]),
+      .i_scan_frozen(scan_frozen[0]),
+      .o_count_read(count_read),
+      .o_count_addr(count_addr),
+      .i_count_valid(count_valid_r),
+      .i_count_data(count_data_r),
       .o_table_write(table_write),
       .o_table_read(table_read),
       .i_table_rdata({const_rdata, pattern_rdata, map_rdata}),
@@ -251,7 +275,7 @@ module eam_top
       .i_abort(abort_enc),
       .o_bcast(bcast),
       .o_match_end(match_end),
-      .i_flags_full(flag_full[0]),
+      .i_flags_full(copy_hold[0]),
       .i_head_read(head_read),
       .o_head_row(head_row),
       .i_stub_read(stub_read),
@@ -279,8 +303,43 @@ module eam_top
         .o_flag_slot(flag_slot[bank]),
         .i_release(flag_release),
         .i_mask_addr(mask_addr),
-        .o_mask(mask_data[bank])
+        .o_mask(mask_data[bank]),
+        .i_count_sweep(count_sweep),
+        .o_sweep_busy(sweep_busy[bank]),
+        .o_copy_hold(copy_hold[bank]),
+        .i_count_read(bank_read_r[bank]),
+        .i_count_addr(bank_addr_r),
+        .o_count_valid(count_valid[bank]),
+        .o_count_data(count_data[bank]),
+        .o_scan_frozen(scan_frozen[bank])
     );
+  end
+
+  // Usage count reads go to the bank of the address, and the one answer comes back
+  always_comb begin
+    count_answer = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (count_valid[bank]) begin
+        count_answer = count_answer | count_data[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_read_r   <= '0;
+      count_valid_r <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_read_r[bank] <= count_read && count_addr[INDEX_W+:BANK_W] == BANK_W'(bank);
+      end
+      count_valid_r <= |count_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_addr_r  <= count_addr[INDEX_W-1:0];
+    count_data_r <= count_answer;
   end
 
   eam_road_enc #(
