@@ -292,7 +292,7 @@ module eam_cfg
       SWEEP_IDLE:  if (sweep_request) sweep_state_nxt = SWEEP_WAIT;
       SWEEP_WAIT:  if (block_empty) sweep_state_nxt = SWEEP_START;
       SWEEP_START: if (i_sweep_busy) sweep_state_nxt = SWEEP_RUN;
-      SWEEP_RUN:   if (!i_sweep_busy) sweep_state_nxt = SWEEP_IDLE;
+      SWEEP_RUN:   if (!i_sweep_busy) sweep_state_nxt = sweep_request ? SWEEP_WAIT : SWEEP_IDLE;
       default:     sweep_state_nxt = SWEEP_IDLE;
     endcase
   end

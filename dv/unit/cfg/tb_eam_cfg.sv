@@ -17,6 +17,7 @@ module tb_eam_cfg;
   localparam int TABLE_OWNERS = 3;
   localparam int LAYER_SOURCES = 4;
   localparam int EVENT_SOURCES = 5;
+  localparam int COUNT_LATENCY_MAX = PATTERNS_PER_BANK / 8 + 10;  // bank and the top's registers
 
   typedef enum int {
     READ_EXACT,
@@ -70,6 +71,15 @@ module tb_eam_cfg;
   logic [EVENT_SOURCES-1:0][EV_STROBES-1:0] event_source_strobe = '0;
   logic [HWM_COUNT-1:0][15:0] hwm = '0;
 
+  logic count_sweep;
+  logic sweep_busy = 1'b0;
+  logic copy_hold = 1'b0;
+  logic scan_frozen = 1'b0;
+  logic count_read;
+  logic [ROAD_ID_W-1:0] count_addr;
+  logic count_valid = 1'b0;
+  logic [USAGE_COUNT_W-1:0] count_data = '0;
+
   eam_cfg #(
       .BANKS(BANKS),
       .PATTERNS_PER_BANK(PATTERNS_PER_BANK),
@@ -104,6 +114,14 @@ module tb_eam_cfg;
       .o_active(active),
       .o_run(run),
       .o_flush(flush),
+      .o_count_sweep(count_sweep),
+      .i_sweep_busy(sweep_busy),
+      .i_copy_hold(copy_hold),
+      .i_scan_frozen(scan_frozen),
+      .o_count_read(count_read),
+      .o_count_addr(count_addr),
+      .i_count_valid(count_valid),
+      .i_count_data(count_data),
       .o_table_write(table_write),
       .o_table_read(table_read),
       .i_table_rdata(table_rdata),
@@ -169,6 +187,19 @@ module tb_eam_cfg;
   logic model_any_opened;
   logic [15:0] model_last_id;
   logic [95:0] model_table[longint];
+  logic [31:0] model_not_scanned;
+  logic [ROAD_ID_W-1:0] model_usage_addr;
+  logic model_usage_done;
+  logic [USAGE_COUNT_W-1:0] model_usage_count;
+
+  // Sweep of a clear written while stopped, as the usage counts section gives it
+  typedef enum int {
+    SWEEP_IDLE,
+    SWEEP_WAIT,
+    SWEEP_START,
+    SWEEP_RUN
+  } sweep_state_e;
+  sweep_state_e model_sweep;
 
   function automatic logic [31:0] rw_mask(input int addr);
     case (addr)
@@ -181,6 +212,8 @@ module tb_eam_cfg;
       int'(REG_OUT_LATENCY), int'(REG_INPUT_DEADLINE), int'(REG_ENC_DEADLINE): return 32'h3FF;
       int'(REG_COMB_DEADLINE), int'(REG_DUP_DEADLINE): return 32'h3FF;
       int'(REG_READBACK_ADDR): return 32'h0FFF_FFFF;
+      int'(REG_USAGE_CTRL): return 32'h3;
+      int'(REG_USAGE_ADDR): return 32'h3FFF;
       default: return 32'h0;
     endcase
   endfunction
@@ -198,6 +231,7 @@ module tb_eam_cfg;
     model_rw[int'(REG_ENC_DEADLINE)] = 32'd420;
     model_rw[int'(REG_COMB_DEADLINE)] = 32'd436;
     model_rw[int'(REG_DUP_DEADLINE)] = 32'd446;
+    model_rw[int'(REG_USAGE_CTRL)] = 32'd0;
     model_discard_flag = 1'b0;
     model_written = '0;
     model_readback_addr = '0;
@@ -209,6 +243,11 @@ module tb_eam_cfg;
     model_last_slot = SLOTS - 1;
     model_any_opened = 1'b0;
     model_last_id = '0;
+    model_not_scanned = '0;
+    model_usage_addr = '0;
+    model_usage_done = 1'b0;
+    model_usage_count = '0;
+    model_sweep = SWEEP_IDLE;
   endfunction
 
   // Loader address rules of the interface specification
@@ -254,7 +293,10 @@ module tb_eam_cfg;
     case (word_addr)
       int'(REG_CTRL): return 32'(model_run);
       int'(REG_STATUS):
-      return popcount(slot_busy) | (32'(model_run) << 4) | (32'(!model_run && slot_busy == 0) << 5);
+      return popcount(
+          slot_busy
+      ) | (32'(model_run) << 4) | (32'(!model_run && slot_busy == 0) << 5) |
+          (32'(model_sweep != SWEEP_IDLE) << 6);
       int'(REG_LOADER_STATUS):
       return 32'(model_discard_flag) | (32'(!model_run && slot_busy != 0) << 1)
           | (32'(model_written) << 16);
@@ -269,6 +311,8 @@ module tb_eam_cfg;
       )) << 12) | (32'(COMB_CAP) << 16);
       int'(REG_VERSION): return 32'h0001_0000;
       int'(REG_LAST_EVENT_ID): return 32'(model_last_id);
+      int'(REG_USAGE_ADDR): return 32'(model_usage_addr);
+      int'(REG_USAGE_DATA): return 32'(model_usage_count) | (32'(model_usage_done) << 31);
       default: ;
     endcase
     if (model_rw.exists(word_addr)) begin
@@ -281,6 +325,7 @@ module tb_eam_cfg;
     end
     if (word_addr >= 'h400 && word_addr < 'h400 + 4 * EV_COUNTERS) begin
       int index = (word_addr - 'h400) / 4;
+      if (index == EV_NOT_SCANNED) return model_not_scanned;
       return (index < EV_STROBES) ? model_event_count[index] : 32'(model_hwm[index-EV_STROBES]);
     end
     return 32'h0;
@@ -330,6 +375,27 @@ module tb_eam_cfg;
   int beats_discarded = 0;
   int reads_checked = 0;
 
+  // Usage count reads and the sweep, towards the bank model
+  typedef struct {
+    longint due;
+    logic [USAGE_COUNT_W-1:0] data;
+  } count_answer_t;
+  count_answer_t count_queue[$];
+  int count_latency = 4;
+  bit expect_count_read = 0;
+  bit usage_local_due = 0;
+  bit sweep_due = 0;
+  bit block_empty_prev = 0;
+  bit sweep_busy_prev = 0;
+  int count_reads_seen = 0;
+  int count_answers_seen = 0;
+  int sweeps_seen = 0;
+  int frozen_seen = 0;
+  int sweep_left = 0;
+  int hold_left = 0;
+  bit hold_request = 0;
+  bit sweep_ordered = 0;  // pulse seen at the last falling edge
+
   // Apply a write in the cycle it takes effect
   function automatic void apply_write(input int addr, input logic [31:0] data,
                                       input logic [3:0] strb, output bit flush_now,
@@ -354,9 +420,23 @@ module tb_eam_cfg;
       end else begin
         local_answer_next = 1'b1;
       end
+    end else if (word_addr == int'(REG_USAGE_ADDR)) begin
+      logic [31:0] merged = (32'(model_usage_addr) & ~mask) | (data & mask);
+      model_usage_addr = ROAD_ID_W'(merged & rw_mask(word_addr));
+      model_usage_done = 1'b0;
+      if (int'(model_usage_addr) < PATTERNS) begin
+        expect_count_read = 1'b1;
+      end else begin
+        usage_local_due = 1'b1;
+      end
     end else if (model_rw.exists(word_addr)) begin
       logic [31:0] merged = (model_rw[word_addr] & ~mask) | (data & mask);
       model_rw[word_addr] = merged & rw_mask(word_addr);
+      // A clear written while stopped and no sweep is under way
+      if (word_addr == int'(REG_USAGE_CTRL) && ones[1] && !model_run
+          && model_sweep == SWEEP_IDLE) begin
+        model_sweep = SWEEP_WAIT;
+      end
     end
   endfunction
 
@@ -391,9 +471,28 @@ module tb_eam_cfg;
       local_answer_due = 0;
       local_answer_next = 0;
       busy_prev = '0;
+      count_queue.delete();
+      expect_count_read = 0;
+      usage_local_due = 0;
+      sweep_due = 0;
+      block_empty_prev = 0;
+      sweep_busy_prev = 0;
     end else begin
       flush_now = 1'b0;
       clear_now = 1'b0;
+
+      // Sweep steps on the bank's state of the last cycle
+      sweep_due = 0;
+      case (model_sweep)
+        SWEEP_WAIT:
+        if (block_empty_prev) begin
+          model_sweep = SWEEP_START;
+          sweep_due   = 1;
+        end
+        SWEEP_START: if (sweep_busy_prev) model_sweep = SWEEP_RUN;
+        SWEEP_RUN: if (!sweep_busy_prev) model_sweep = SWEEP_IDLE;
+        default: ;
+      endcase
 
       // Write address and data, in any order
       if (axil_awvalid && axil_awready) aw_queue.push_back(axil_awaddr);
@@ -418,7 +517,13 @@ module tb_eam_cfg;
       if (clear_now) clears_seen++;
 
       // Control outputs follow the model
-      check(run == model_run, "o_run differs from the model");
+      check(run == (model_run && model_sweep == SWEEP_IDLE), "o_run differs from the model");
+      check(count_sweep == sweep_due, $sformatf(
+            "sweep pulse %0b, expected %0b", count_sweep, sweep_due));
+      if (count_sweep) begin
+        sweeps_seen++;
+        sweep_ordered = 1;
+      end
       check(
           active.majority == 3'(model_rw[int'(REG_MAJORITY)]) &&
                 active.dead_layers == 6'(model_rw[int'(REG_DEAD_LAYERS)]) &&
@@ -429,7 +534,9 @@ module tb_eam_cfg;
                 active.input_deadline == 10'(model_rw[int'(REG_INPUT_DEADLINE)]) &&
                 active.enc_deadline == 10'(model_rw[int'(REG_ENC_DEADLINE)]) &&
                 active.comb_deadline == 10'(model_rw[int'(REG_COMB_DEADLINE)]) &&
-                active.dup_deadline == 10'(model_rw[int'(REG_DUP_DEADLINE)]),
+                active.dup_deadline == 10'(model_rw[int'(REG_DUP_DEADLINE)]) &&
+                active.count_freeze == model_rw[int'(REG_USAGE_CTRL)][0] &&
+                active.count_clear == model_rw[int'(REG_USAGE_CTRL)][1],
           "o_active differs from the threshold registers");
 
       // Read sampling: the value of the cycle after the address is taken
@@ -528,12 +635,36 @@ module tb_eam_cfg;
       local_answer_due  = local_answer_next;
       local_answer_next = 1'b0;
 
+      // Usage count read: one request to the bank, one answer back
+      check(count_read == expect_count_read, $sformatf(
+            "count read %0b, expected %0b", count_read, expect_count_read));
+      if (count_read) begin
+        automatic
+        logic [USAGE_COUNT_W-1:0]
+        value = ($urandom_range(
+            7, 0
+        ) == 0) ? '1 : USAGE_COUNT_W'($urandom);
+        count_reads_seen++;
+        check(count_addr == model_usage_addr, $sformatf(
+              "count read of %0d, expected %0d", count_addr, model_usage_addr));
+        count_queue.push_back('{due: cycle + longint'(count_latency), data: value});
+      end
+      expect_count_read = 0;
+      if (count_valid || usage_local_due) begin
+        if (count_valid) count_answers_seen++;
+        model_usage_done  = 1'b1;
+        model_usage_count = count_valid ? count_data : '0;
+      end
+      usage_local_due = 0;
+
       // Counters: a clear drops the increments of its own cycle
       if (clear_now) begin
         foreach (model_layer_count[layer, cls]) model_layer_count[layer][cls] = '0;
         foreach (model_event_count[index]) model_event_count[index] = '0;
         foreach (model_hwm[mark]) model_hwm[mark] = '0;
+        model_not_scanned = '0;
       end else begin
+        if (scan_frozen && model_not_scanned != COUNT_MAX) model_not_scanned++;
         foreach (model_layer_count[layer, cls]) begin
           if (layer_strobe[layer][cls] && model_layer_count[layer][cls] != COUNT_MAX)
             model_layer_count[layer][cls]++;
@@ -562,6 +693,40 @@ module tb_eam_cfg;
         model_last_id = slot_status[model_last_slot].event_id;
       end
       busy_prev = slot_busy;
+      block_empty_prev = slot_busy == '0 && !copy_hold && !sweep_busy;
+      sweep_busy_prev = sweep_busy;
+      if (scan_frozen) frozen_seen++;
+    end
+  end
+
+  // Bank model: a sweep raises the busy flag from the next cycle for a while,
+  // and each count read is answered once after its latency
+
+  always @(posedge clk) begin
+    #DRIVE_SKEW;
+    count_valid = 1'b0;
+    count_data  = USAGE_COUNT_W'($urandom);
+    if (!rst_n) begin
+      // The banks sweep after reset on their own
+      sweep_left = $urandom_range(140, 20);
+      sweep_ordered = 0;
+      hold_left = 0;
+      sweep_busy = 1'b1;
+      copy_hold = 1'b1;
+    end else begin
+      if (sweep_ordered) begin
+        sweep_ordered = 0;
+        sweep_left = $urandom_range(140, 2);
+      end else if (sweep_left > 0) begin
+        sweep_left--;
+      end
+      sweep_busy = sweep_left > 0;
+      if (hold_left > 0) hold_left--;
+      copy_hold = sweep_busy || hold_request || hold_left > 0;
+      if (count_queue.size() > 0 && count_queue[0].due == cycle + 1) begin
+        count_valid = 1'b1;
+        count_data  = count_queue.pop_front().data;
+      end
     end
   end
 
@@ -739,6 +904,7 @@ module tb_eam_cfg;
   task automatic quiet(input int cycles = 4);
     layer_strobe = '0;
     event_strobe = '0;
+    scan_frozen  = 1'b0;
     wait_cycles(cycles);
   endtask
 
@@ -755,6 +921,9 @@ module tb_eam_cfg;
     hwm = '0;
     slot_busy = '0;
     slot_status = '0;
+    scan_frozen = 1'b0;
+    hold_request = 0;
+    hold_left = 0;
     wait_cycles(cycles);
   endtask
 
@@ -949,6 +1118,7 @@ module tb_eam_cfg;
     end
     layer_strobe = '0;
     event_strobe = '0;
+    scan_frozen  = 1'b0;
   endtask
 
   task automatic fill_strobes(input int percent);
@@ -961,6 +1131,7 @@ module tb_eam_cfg;
     layer_strobe = layers;
     event_strobe = events;
     hwm = marks;
+    scan_frozen = ($urandom_range(99, 0) < percent);
   endtask
 
   task automatic test_counters();
@@ -1002,12 +1173,15 @@ module tb_eam_cfg;
     @(negedge clk);
     force dut.u_counters.event_count_r[EV_ACCEPTED] = 32'hFFFF_FFFD;
     force dut.u_counters.layer_count_r[3][CLS_CRC] = 32'hFFFF_FFFE;
+    force dut.u_counters.not_scanned_count_r = 32'hFFFF_FFFC;
     model_event_count[EV_ACCEPTED] = 32'hFFFF_FFFD;
-    model_layer_count[3][CLS_CRC]  = 32'hFFFF_FFFE;
+    model_not_scanned = 32'hFFFF_FFFC;
+    model_layer_count[3][CLS_CRC] = 32'hFFFF_FFFE;
     @(posedge clk);
     #DRIVE_SKEW;
     release dut.u_counters.event_count_r[EV_ACCEPTED];
     release dut.u_counters.layer_count_r[3][CLS_CRC];
+    release dut.u_counters.not_scanned_count_r;
     for (int count = 0; count < 6; count++) begin
       logic [EV_STROBES-1:0] events = '0;
       layer_strobes_t [LAYERS-1:0] layers = '0;
@@ -1015,11 +1189,13 @@ module tb_eam_cfg;
       layers[3][CLS_CRC] = 1'b1;
       event_strobe = events;
       layer_strobe = layers;
+      scan_frozen = 1'b1;
       @(posedge clk);
       #DRIVE_SKEW;
     end
     read_all_counters();
     check(model_event_count[EV_ACCEPTED] == 32'hFFFF_FFFF, "model did not saturate");
+    check(model_not_scanned == 32'hFFFF_FFFF, "model did not saturate the not-scanned counter");
   endtask
 
   task automatic test_loader();
@@ -1249,6 +1425,166 @@ module tb_eam_cfg;
   endtask
 
   // ==========================================================================
+  // USAGE COUNTS
+  // ==========================================================================
+  task automatic usage_read(input logic [31:0] addr_word, input logic [3:0] strb = 4'hF);
+    logic [31:0] data;
+    int polls = 0;
+    count_latency = $urandom_range(COUNT_LATENCY_MAX, 1);
+    axi_write(REG_USAGE_ADDR, addr_word, strb);
+    do begin
+      axi_read(REG_USAGE_DATA, data, READ_FREE);
+      polls++;
+    end while (data[USAGE_DONE] == 1'b0 && polls < 100);
+    check(polls < 100, "usage count never became ready");
+    read_check(REG_USAGE_DATA);
+    read_check(REG_USAGE_ADDR);
+  endtask
+
+  task automatic wait_sweep_done();
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      axi_read(REG_STATUS, data, READ_FREE);
+      polls++;
+    end while (data[STATUS_USAGE_SWEEP] && polls < 200);
+    check(polls < 200, "usage sweep never finished");
+    read_check(REG_STATUS);
+  endtask
+
+  task automatic test_usage_readback();
+    logic [31:0] data;
+    int answers_before;
+    phase("usage count readback");
+    for (int round = 0; round < 40; round++) begin
+      logic [31:0] word = $urandom;
+      // Mostly addresses of the build, the rest beyond it where the build has room
+      if ($urandom_range(3, 0) != 0 || PATTERNS == MAX_PATTERNS) begin
+        word[ROAD_ID_W-1:0] = ROAD_ID_W'($urandom_range(PATTERNS - 1, 0));
+      end else begin
+        word[ROAD_ID_W-1:0] = ROAD_ID_W'($urandom_range(MAX_PATTERNS - 1, PATTERNS));
+      end
+      hold_request = ($urandom_range(2, 0) == 0);
+      slot_busy = SLOTS'($urandom);
+      usage_read(word, ($urandom_range(4, 0) == 0) ? 4'($urandom) : 4'hF);
+    end
+    hold_request = 0;
+    slot_busy = '0;
+
+    // The done bit clears with the write
+    count_latency = 60;
+    axi_write(REG_USAGE_ADDR, 32'd3);
+    read_check(REG_USAGE_DATA);
+    wait_cycles(70);
+    read_check(REG_USAGE_DATA);
+
+    // A second read while the first is in flight waits for its answer
+    count_latency = COUNT_LATENCY_MAX;
+    axi_write(REG_USAGE_ADDR, 32'(PATTERNS - 1));
+    answers_before = count_answers_seen;
+    axi_write(REG_USAGE_ADDR, 32'd1);
+    check(count_answers_seen > answers_before, "second usage read was not held back");
+    wait_cycles(COUNT_LATENCY_MAX + 4);
+    read_check(REG_USAGE_ADDR);
+    read_check(REG_USAGE_DATA);
+    check(count_reads_seen == count_answers_seen, "count reads and answers do not pair up");
+  endtask
+
+  task automatic test_usage_sweep();
+    logic [31:0] data;
+    int sweeps_before;
+    phase("usage sweep");
+    axi_write(REG_CTRL, 32'h0);
+    wait_sweep_done();
+
+    // Stopped and empty: the sweep starts at once, and run waits for it
+    sweeps_before = sweeps_seen;
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    read_check(REG_STATUS);
+    axi_write(REG_CTRL, 32'h1);
+    read_check(REG_CTRL);
+    read_check(REG_STATUS);
+    wait_sweep_done();
+    check(sweeps_seen == sweeps_before + 1, "clear while stopped did not sweep once");
+
+    // Run set: the clear goes to the snapshot alone
+    sweeps_before = sweeps_seen;
+    axi_write(REG_USAGE_CTRL, 32'h3);
+    read_check(REG_USAGE_CTRL);
+    read_check(REG_STATUS);
+    wait_cycles(10);
+    check(sweeps_seen == sweeps_before, "clear with run set swept");
+
+    // Busy slots, then a held copy, keep the sweep waiting
+    axi_write(REG_CTRL, 32'h0);
+    slot_busy = SLOTS'($urandom_range(255, 1));
+    sweeps_before = sweeps_seen;
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    wait_cycles(30);
+    read_check(REG_STATUS);
+    hold_request = 1;
+    slot_busy = '0;
+    wait_cycles(30);
+    check(sweeps_seen == sweeps_before, "sweep started while the block was busy");
+    axi_write(REG_CTRL, 32'h1);
+    read_check(REG_STATUS);
+    hold_request = 0;
+    wait_sweep_done();
+    check(sweeps_seen == sweeps_before + 1, "waiting sweep did not run once");
+
+    // A clear during a sweep starts no second one, nor does one without byte 0
+    axi_write(REG_CTRL, 32'h0);
+    sweeps_before = sweeps_seen;
+    hold_left = 20;
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    wait_sweep_done();
+    axi_write(REG_USAGE_CTRL, 32'h2, 4'hE);
+    wait_cycles(10);
+    read_check(REG_STATUS);
+    check(sweeps_seen == sweeps_before + 1, "sweep count after repeated clears");
+
+    // Reads during a sweep still go to the bank
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    usage_read(32'($urandom_range(PATTERNS - 1, 0)));
+    wait_sweep_done();
+
+    // Random mix of run, settings, busy slots and held copies
+    for (int round = 0; round < 60; round++) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: axi_write(REG_CTRL, 32'($urandom_range(1, 0)));
+        1, 2:
+        axi_write(REG_USAGE_CTRL, $urandom, ($urandom_range(3, 0) == 0) ? 4'($urandom) : 4'hF);
+        // Slots open only while run is in effect
+        3: begin
+          if (run && $urandom_range(1, 0) == 0) slot_busy = SLOTS'($urandom);
+          else slot_busy = '0;
+        end
+        4: hold_left = $urandom_range(40, 0);
+        default: usage_read(32'($urandom_range(PATTERNS - 1, 0)));
+      endcase
+      wait_cycles($urandom_range(20, 0));
+      read_check(REG_STATUS);
+      read_check(REG_USAGE_CTRL);
+    end
+    slot_busy = '0;
+    axi_write(REG_CTRL, 32'h0);
+    wait_sweep_done();
+
+    // Right after reset the sweep waits for the banks' own
+    do_reset(3);
+    rst_n = 1'b1;
+    sweeps_before = sweeps_seen;
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    read_check(REG_STATUS);
+    wait_sweep_done();
+    check(sweeps_seen == sweeps_before + 1, "clear after reset did not sweep once");
+    axi_write(REG_USAGE_CTRL, 32'h0);
+  endtask
+
+  // ==========================================================================
   // MAIN
   // ==========================================================================
   initial begin
@@ -1267,6 +1603,8 @@ module tb_eam_cfg;
     test_saturation();
     test_loader();
     test_readback();
+    test_usage_readback();
+    test_usage_sweep();
     test_last_event();
     test_mid_traffic_reset();
     test_loader();
@@ -1275,8 +1613,13 @@ module tb_eam_cfg;
 
     check(flushes_seen > 0 && clears_seen > 0, "no flush or clear was exercised");
     check(beats_written_seen > 100 && beats_discarded > 50, "loader traffic too thin");
+    check(sweeps_seen > 4 && count_reads_seen > 40 && frozen_seen > 50,
+          "usage count traffic too thin");
+    check(count_reads_seen == count_answers_seen, "count reads and answers do not pair up");
     $display("checks %0d, reads compared %0d, beats %0d written %0d discarded %0d", checks,
              reads_checked, beats_taken, beats_written_seen, beats_discarded);
+    $display("usage: sweeps %0d, count reads %0d, frozen scans %0d", sweeps_seen, count_reads_seen,
+             frozen_seen);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
