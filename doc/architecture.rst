@@ -68,7 +68,7 @@ Pipeline
      - eight slots, header rules, deadlines, status, flush
    * - eam_cfg
      - 1
-     - AXI4-Lite registers, loader and readback, counters
+     - AXI4-Lite registers, loader and readback, counters, usage count control
 
 The large build has 16 banks, four comb lanes and four fitters and a cap of 512
 combinations. The small build has 2 banks, two lanes, two fitters and a cap of
@@ -586,6 +586,40 @@ Every signal that link_rx, evt_mgr and out send to another unit leaves a
 register in the sender. The one exception among them is out's record ready
 (``o_track_ready``), the ready of a valid-ready pair, which out compares from
 its registered buffer fill in the cycle it is used.
+
+Control and usage counts
+------------------------
+
+cfg holds the registers, the loader and the counters. The threshold registers
+and USAGE_CTRL form the active copy (``o_active``) that evt_mgr takes into a
+slot's snapshot at each opening. data_org copies the freeze and clear bits of
+the slot's snapshot into the match end, so every bank scans or skips each event
+by the settings of the event itself.
+
+A clear written while the run bit is clear starts cfg's sweep sequence:
+
+- wait until no slot is busy and bank 0 shows neither ``o_copy_hold`` nor
+  ``o_sweep_busy``, so the sweep never meets a scan;
+- pulse ``o_count_sweep`` to every bank from a register;
+- wait for bank 0's ``o_sweep_busy`` to rise and fall again.
+
+From the write until the end of the sequence, ``o_run`` is held low while the
+run bit itself reads back as written. ``o_run`` is a register of its own, so a
+run bit written meanwhile reaches evt_mgr in the cycle the sequence ends. The
+banks run their sweeps in lockstep, so bank 0 stands for all of them.
+
+A write to USAGE_ADDR sends ``o_count_read`` with the pattern address from a
+register. eam_top registers the request once more into the bank of the
+address, ORs the banks' answers and registers the result towards cfg. A bank
+answers within ``PATTERNS_PER_BANK / 8 + 8`` cycles of its request, which
+covers a whole scan or sweep ahead of the read. With the register of cfg's
+request, the top's two registers and cfg's data register, USAGE_DATA is ready
+at most 140 cycles after the write takes effect. An address beyond the build
+is answered in cfg with zero.
+
+The not-scanned counter is event counter 21 in ``eam_cfg_counters``. It counts
+bank 0's ``o_scan_frozen`` through the same input register as the other
+strobes, so the counter clear drops an increment of its own cycle.
 
 Memories
 --------

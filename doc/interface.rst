@@ -703,7 +703,7 @@ zeros into every count instead. The sweep waits until no slot is busy and the
 last event's counts are updated, then takes 128 cycles. STATUS bit 6 is set in
 the cycle the write takes effect and clears once the sweep is done. While it is
 set, headers are refused as with the run bit clear, and a run bit written
-meanwhile opens events only from the cycle after bit 6 clears. The loader
+meanwhile opens events only once bit 6 has cleared. The loader
 follows the run bit alone. A clear written while bit 6 is set starts no second
 sweep. When no slot has been busy for the last 140 cycles, bit 6 clears at
 most 140 cycles after the write takes effect.
