@@ -321,7 +321,7 @@ module eam_am_bank_count #(
 
   a_sweep_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
+      i_rst_n && sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
 `endif
 
 endmodule

@@ -1,12 +1,16 @@
-// Bank test: ternary match, majority, flag buffer timing and the mask port against a pattern model.
+// Bank test: match, flag buffer, mask port and usage counts against a pattern and count model.
 module tb_eam_am_bank;
   import eam_pkg::*;
 
-  localparam int PATTERNS = 64;
+  parameter int PATTERNS = 64;
+  parameter int COUNT_W = USAGE_COUNT_W;
+
   localparam int BANK_INDEX = 1;
   localparam int INDEX_W = $clog2(PATTERNS);
-  localparam int EVENTS = 60;
-  localparam int WATCHDOG_CYCLES = 100000;
+  localparam int ROWS = PATTERNS / 8;  // scan length in cycles
+  localparam int READ_BOUND = ROWS + 4;  // request to answer, in cycles
+  localparam int COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int WATCHDOG_CYCLES = 200000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -19,12 +23,21 @@ module tb_eam_am_bank;
   logic release_pulse;
   logic [ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
   logic [ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask;
+  logic count_sweep;
+  logic sweep_busy;
+  logic copy_hold;
+  logic count_read;
+  logic [INDEX_W-1:0] count_addr;
+  logic count_valid;
+  logic [COUNT_W-1:0] count_data;
+  logic scan_frozen;
 
   always #5 clk = ~clk;
 
   eam_am_bank #(
       .BANK_INDEX(BANK_INDEX),
-      .PATTERNS  (PATTERNS)
+      .PATTERNS  (PATTERNS),
+      .COUNT_W   (COUNT_W)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -36,18 +49,50 @@ module tb_eam_am_bank;
       .o_flag_slot  (flag_slot),
       .i_release    (release_pulse),
       .i_mask_addr  (mask_addr),
-      .o_mask       (mask)
+      .o_mask       (mask),
+      .i_count_sweep(count_sweep),
+      .o_sweep_busy (sweep_busy),
+      .o_copy_hold  (copy_hold),
+      .i_count_read (count_read),
+      .i_count_addr (count_addr),
+      .o_count_valid(count_valid),
+      .o_count_data (count_data),
+      .o_scan_frozen(scan_frozen)
   );
 
   // ==========================================================================
   // MODEL
   // ==========================================================================
+  // Time is counted in steps, one a clock edge. At step N the testbench drives the inputs of
+  // cycle N and sees the outputs of cycle N - 1.
   logic [PATTERNS-1:0][LAYERS-1:0][PATTERN_WORD_W-1:0] words;
   logic [PATTERNS-1:0] loaded;
   logic [PATTERNS-1:0][LAYERS-1:0] seen;  // layers matched by the event being broadcast
+  int counts[PATTERNS];
+  int now = 0;
+  int scan_first = -1;  // cycles of the scan under way
+  int scan_last = -1;
+  int sweep_pulse = -1;  // cycle of the last sweep request
+  int sweep_end = -1;  // first cycle without the last sweep
+  bit sweep_seen = 1'b0;
+  int reset_end = 0;  // first cycle out of reset
+  bit frozen_due = 1'b0;
 
   int errors = 0;
   int checks = 0;
+
+  // Cases reached, each required by the tests that aim at it
+  int freeze_events = 0;
+  int clear_events = 0;
+  int masked_events = 0;
+  int early_releases = 0;
+  int late_releases = 0;
+  int reads_in_scan = 0;
+  int reads_in_sweep = 0;
+  int sweeps = 0;
+  int sweeps_in_scan = 0;
+  int saturations = 0;
+  int read_latency_max = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -78,6 +123,95 @@ module tb_eam_am_bank;
     return matched;
   endfunction
 
+  function automatic void model_count(input logic [PATTERNS-1:0] event_flags, input bit clear);
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      if (clear) begin
+        counts[pattern] = int'(event_flags[pattern]);
+      end else if (event_flags[pattern] && counts[pattern] == COUNT_MAX) begin
+        saturations++;
+      end else begin
+        counts[pattern] += int'(event_flags[pattern]);
+      end
+    end
+  endfunction
+
+  function automatic bit in_scan(input int cycle);
+    return cycle >= scan_first && cycle <= scan_last;
+  endfunction
+
+  // ==========================================================================
+  // READBACK AGENT
+  // ==========================================================================
+  bit reads_allowed = 1'b1;
+  int read_percent = 0;
+  bit read_outstanding = 1'b0;
+  int read_wait = 0;
+  int read_expected = 0;
+  int read_pattern = 0;
+
+  // One cycle: take an answer, or send a request while none is outstanding
+  task automatic readback_cycle(input bit force_request = 1'b0, input int pattern = 0);
+    count_read <= 1'b0;
+    if (read_outstanding) begin
+      read_wait++;
+      if (count_valid) begin
+        int latency = read_wait - 1;
+        check(latency <= READ_BOUND, $sformatf(
+              "count of pattern %0d answered after %0d cycles, bound %0d",
+              read_pattern,
+              latency,
+              READ_BOUND
+              ));
+        check(int'(count_data) == read_expected, $sformatf(
+              "count of pattern %0d is %0d, expected %0d", read_pattern, count_data, read_expected
+              ));
+        if (latency > read_latency_max) read_latency_max = latency;
+        read_outstanding = 1'b0;
+      end
+    end else begin
+      check(!count_valid, "count answer without a request");
+      if (force_request || (reads_allowed && $urandom_range(99) < read_percent)) begin
+        read_pattern = force_request ? pattern : $urandom_range(PATTERNS - 1);
+        read_expected = counts[read_pattern];
+        read_outstanding = 1'b1;
+        read_wait = 0;
+        count_read <= 1'b1;
+        count_addr <= INDEX_W'(read_pattern);
+        if (in_scan(now)) reads_in_scan++;
+        if (sweep_pulse >= 0 && sweep_busy) reads_in_sweep++;
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // STEP AND CHECKS OF EVERY CYCLE
+  // ==========================================================================
+  // The copy hold is the union of road_enc's hold, the scan and the sweep
+  task automatic step(input bit force_request = 1'b0, input int pattern = 0);
+    int cycle = now - 1;
+    if (rst_n && cycle > reset_end) begin
+      check(copy_hold == (flag_full || in_scan(cycle) || sweep_busy), $sformatf(
+            "copy hold %b in cycle %0d, flag buffer full %b, sweep %b, scan %0d to %0d",
+            copy_hold,
+            cycle,
+            flag_full,
+            sweep_busy,
+            scan_first,
+            scan_last
+            ));
+      check(scan_frozen == frozen_due, $sformatf(
+            "scan frozen %b, expected %b", scan_frozen, frozen_due));
+      if (cycle == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+    end
+    if (sweep_seen && !sweep_busy) sweep_end = cycle;
+    sweep_seen = sweep_busy;
+    frozen_due = 1'b0;
+    if (rst_n && cycle > reset_end) readback_cycle(force_request, pattern);
+    else count_read <= 1'b0;
+    @(posedge clk);
+    now++;
+  endtask
+
   // ==========================================================================
   // DRIVERS
   // ==========================================================================
@@ -86,6 +220,9 @@ module tb_eam_am_bank;
     match_end <= '0;
     table_write <= '0;
     release_pulse <= 1'b0;
+    count_sweep <= 1'b0;
+    count_read <= 1'b0;
+    count_addr <= '0;
   endtask
 
   task automatic write_pattern(input int road, input bit load,
@@ -107,12 +244,19 @@ module tb_eam_am_bank;
       words[road%PATTERNS]  = value;
       loaded[road%PATTERNS] = load;
     end
-    @(posedge clk);
+    step();
   endtask
 
   task automatic write_done();
     table_write <= '0;
-    @(posedge clk);
+    step();
+  endtask
+
+  task automatic load_bank(input int percent_loaded);
+    for (int index = 0; index < PATTERNS; index++) begin
+      write_pattern(BANK_INDEX * PATTERNS + index, $urandom_range(99) < percent_loaded);
+    end
+    write_done();
   endtask
 
   // One cycle of random broadcast on every layer, added to the model
@@ -126,79 +270,338 @@ module tb_eam_am_bank;
     bcast <= buses;
   endtask
 
-  // Ends the event, checks the copy timing, the flags and every mask, then releases
-  task automatic end_event(input int slot);
-    logic [LAYERS-1:0] enabled = LAYERS'($urandom);
-    logic [2:0] majority = 3'($urandom_range(6));
-    logic bank_on = $urandom_range(9) != 0;
+  task automatic broadcast_gap(input int cycles, input int percent);
+    repeat (cycles) begin
+      broadcast_cycle(percent);
+      step();
+    end
+  endtask
+
+  // A sweep request, after any readback in flight
+  task automatic sweep_request();
+    while (read_outstanding) begin
+      broadcast_cycle(30);
+      step();
+    end
+    count_sweep <= 1'b1;
+    sweep_pulse   = now;
+    reads_allowed = 1'b1;
+    sweeps++;
+    if (in_scan(now)) sweeps_in_scan++;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
+    broadcast_cycle(30);
+    step();
+    count_sweep <= 1'b0;
+  endtask
+
+  // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
+  task automatic sweep_finish(input int percent = 30);
+    int start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
+    while (sweep_end <= sweep_pulse && now <= start + ROWS + 8) begin
+      broadcast_cycle(percent);
+      step();
+    end
+    check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
+          "sweep requested in cycle %0d after a scan to cycle %0d ended in cycle %0d",
+          sweep_pulse,
+          scan_last,
+          sweep_end
+          ));
+  endtask
+
+  typedef struct {
+    int slot;
+    int release_delay;  // cycles from the copy, or -1 to read every mask first
+    int gap;  // broadcast cycles ahead of the end
+    int majority_max;
+    bit freeze;
+    bit clear;
+    bit bank_on;
+    int sweep_at;  // cycle of the scan at which a sweep is requested, or -1
+    int reset_at;  // cycle of the scan at which reset is applied, or -1
+  } event_t;
+
+  // Ends an event once the flag buffer is free, checks the copy, flags and masks, releases it
+  // and counts it in the model
+  task automatic end_event(input event_t ev);
+    logic [LAYERS-1:0] enabled = $urandom_range(4) != 0 ? '1 : LAYERS'($urandom);
+    logic [2:0] majority = 3'($urandom_range(ev.majority_max));
     logic [PATTERNS-1:0] expected_flags;
     logic [PATTERNS-1:0][LAYERS-1:0] expected_masks;
     int latency = 0;
+    int copy_cycle;
+    int release_cycle;
+
+    broadcast_gap(ev.gap, 60);
+    while (copy_hold) begin
+      broadcast_cycle(60);
+      step();
+    end
 
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       expected_masks[pattern] = model_mask(pattern);
-      expected_flags[pattern] = loaded[pattern] && bank_on &&
+      expected_flags[pattern] = loaded[pattern] && ev.bank_on &&
           $countones(expected_masks[pattern] & enabled) >= majority;
     end
     seen = '0;
     match_end <= '{
         valid: 1'b1,
-        slot: SLOT_W'(slot),
+        slot: SLOT_W'(ev.slot),
         enabled: enabled,
         majority: majority,
-        bank_enable: 16'(bank_on) << BANK_INDEX
+        bank_enable: 16'(ev.bank_on) << BANK_INDEX,
+        count_freeze: ev.freeze,
+        count_clear: ev.clear
     };
 
-    // The next event's superstrips keep arriving, also in the end cycle
+    // No readback request while the end is on its way to the copy, where the order of the two
+    // is not defined. The next event's superstrips keep arriving, also in the end cycle.
+    reads_allowed = 1'b0;
     broadcast_cycle(50);
-    @(posedge clk);
+    step();
     match_end <= '0;
     do begin
       broadcast_cycle(50);
-      @(posedge clk);
+      step();
       latency++;
     end while (!flag_full && latency < 10);
+    copy_cycle = now - 1;
     check(latency == BANK_LATENCY + 1, $sformatf(
           "flag buffer full %0d cycles after the end", latency));
     check(flags == expected_flags, $sformatf("flags %h, expected %h", flags, expected_flags));
-    check(flag_slot == SLOT_W'(slot), "flag slot");
+    check(flag_slot == SLOT_W'(ev.slot), "flag slot");
 
-    // Read every mask through both ports while matching goes on
-    for (int pattern = 0; pattern <= PATTERNS; pattern += ROADS_PER_CYCLE) begin
-      if (pattern < PATTERNS) begin
-        for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
-          mask_addr[port] <= INDEX_W'(pattern + ROADS_PER_CYCLE - 1 - port);
-        end
-      end
-      broadcast_cycle(30);
-      @(posedge clk);
-      if (pattern > 0) begin
-        for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
-          int read = pattern - ROADS_PER_CYCLE + ROADS_PER_CYCLE - 1 - port;
-          check(mask[port] == expected_masks[read], $sformatf(
-                "mask of pattern %0d is %b, expected %b", read, mask[port], expected_masks[read]));
-        end
-      end
-      check(flag_full && flags == expected_flags, "flag buffer changed before the release");
+    // Count model and scan window from the copy on
+    if (ev.freeze) begin
+      freeze_events++;
+      frozen_due = 1'b1;
+    end else begin
+      model_count(expected_flags, ev.clear);
+      scan_first = copy_cycle;
+      scan_last  = copy_cycle + ROWS - 1;
+      if (ev.clear) clear_events++;
     end
+    if (!ev.bank_on) masked_events++;
+
+    // A read outstanding across a sweep request may return either count, so none is sent ahead
+    // of the sweep
+    reads_allowed = ev.sweep_at < 0;
+
+    if (ev.release_delay < 0) begin
+      // Read every mask through both ports while matching goes on
+      for (int pattern = 0; pattern <= PATTERNS; pattern += ROADS_PER_CYCLE) begin
+        if (pattern < PATTERNS) begin
+          for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
+            mask_addr[port] <= INDEX_W'(pattern + ROADS_PER_CYCLE - 1 - port);
+          end
+        end
+        broadcast_cycle(30);
+        step();
+        if (pattern > 0) begin
+          for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
+            int read = pattern - ROADS_PER_CYCLE + ROADS_PER_CYCLE - 1 - port;
+            check(mask[port] == expected_masks[read], $sformatf(
+                  "mask of pattern %0d is %b, expected %b", read, mask[port], expected_masks[read]
+                  ));
+          end
+        end
+        check(flag_full && flags == expected_flags, "flag buffer changed before the release");
+      end
+    end else begin
+      while (now - copy_cycle < ev.release_delay) begin
+        if (now == copy_cycle + ev.sweep_at) sweep_request();
+        else if (now == copy_cycle + ev.reset_at) break;
+        else begin
+          broadcast_cycle(50);
+          step();
+        end
+        check(flag_full && flags == expected_flags, "flag buffer changed before the release");
+      end
+    end
+
+    // Reset in mid-scan: the counts restart from zero
+    if (ev.reset_at >= 0) begin
+      apply_reset();
+      return;
+    end
+
+    release_cycle = now;
+    if (ev.freeze || release_cycle >= scan_last) late_releases++;
+    else early_releases++;
     release_pulse <= 1'b1;
     broadcast_cycle(50);
-    @(posedge clk);
+    step();
     release_pulse <= 1'b0;
-    repeat (2) begin
-      broadcast_cycle(50);
-      @(posedge clk);
+
+    // The step checks the hold against the scan window and the sweep, cycle by cycle
+    while (flag_full || copy_hold || now - 1 <= release_cycle) begin
+      if (now == copy_cycle + ev.sweep_at) begin
+        sweep_request();
+      end else begin
+        broadcast_cycle(50);
+        step();
+      end
+      check(flags == expected_flags, "flag buffer changed before the next copy");
+      check(!flag_full || now - 1 <= release_cycle, "flag buffer still full after the release");
+      if (now > release_cycle + 4 * ROWS + 20) begin
+        check(1'b0, "flag buffer never free after the release");
+        break;
+      end
     end
-    check(!flag_full, "flag buffer still full after the release");
+    if (ev.sweep_at >= 0) sweep_finish();
   endtask
 
   task automatic apply_reset();
+    bit reads_were_allowed = reads_allowed;
     rst_n <= 1'b0;
     idle_inputs();
-    repeat (3) @(posedge clk);
+    reads_allowed = 1'b0;
+    repeat (3) step();
     rst_n <= 1'b1;
+    reads_allowed = reads_were_allowed;
     loaded = '0;
-    seen   = '0;
+    seen = '0;
+    for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
+    scan_first = -1;
+    scan_last = -1;
+    read_outstanding = 1'b0;
+    frozen_due = 1'b0;
+    reset_end = now;
+
+    // Every row is swept before the first copy
+    step();
+    check(sweep_busy && copy_hold, "no sweep after reset");
+    sweep_pulse = now - 2;
+    sweep_finish(0);
+  endtask
+
+  // Reads every count and compares it with the model
+  task automatic read_all_counts(input int percent = 30);
+    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
+      while (read_outstanding) begin
+        broadcast_cycle(percent);
+        step();
+      end
+      broadcast_cycle(percent);
+      step(1'b1, pattern);
+    end
+    while (read_outstanding) begin
+      broadcast_cycle(percent);
+      step();
+    end
+  endtask
+
+  function automatic event_t random_event(input int index, input int majority_max,
+                                          input int freeze_percent, input int clear_percent,
+                                          input int sweep_percent);
+    event_t ev;
+    ev.slot = index % SLOTS;
+    ev.gap = $urandom_range(1, 20);
+    ev.majority_max = majority_max;
+    ev.freeze = $urandom_range(99) < freeze_percent;
+    ev.clear = $urandom_range(99) < clear_percent;
+    ev.bank_on = $urandom_range(9) != 0;
+    case ($urandom_range(
+        5
+    ))
+      0: ev.release_delay = 0;
+      1: ev.release_delay = $urandom_range(1, ROWS - 2);
+      2: ev.release_delay = $urandom_range(ROWS - 2, ROWS + 2);
+      3: ev.release_delay = $urandom_range(ROWS + 2, 3 * ROWS);
+      default: ev.release_delay = $urandom_range(3 * ROWS);
+    endcase
+    ev.sweep_at = $urandom_range(99) < sweep_percent ? $urandom_range(1, ROWS) : -1;
+    ev.reset_at = -1;
+    if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
+    return ev;
+  endfunction
+
+  // ==========================================================================
+  // TESTS
+  // ==========================================================================
+  // Match, flags and masks, with reads of every mask before each release
+  task automatic test_match();
+    event_t ev;
+    load_bank(90);
+    write_pattern(0, 1'b1);
+    write_pattern(2 * PATTERNS + 5, 1'b1);
+    write_pattern(BANK_INDEX * PATTERNS + 7, 1'b1, TGT_MODULE_MAP);
+    write_done();
+
+    for (int event_index = 0; event_index < 60; event_index++) begin
+      ev = random_event(event_index, 6, 0, 0, 0);
+      ev.release_delay = -1;
+      end_event(ev);
+      if (event_index == 30) begin
+        // Reset clears the loaded bits only, so nothing flags until patterns are loaded again
+        apply_reset();
+        ev.slot = 0;
+        end_event(ev);
+        for (int index = 0; index < PATTERNS; index += 2) begin
+          write_pattern(BANK_INDEX * PATTERNS + index, 1'b1);
+        end
+        write_done();
+      end
+    end
+    read_all_counts();
+  endtask
+
+  // Random events with freeze, clear, sweeps and readback during the scans
+  task automatic test_count(input int events, input int majority_max, input int clear_percent);
+    read_percent = 20;
+    read_all_counts(0);
+    load_bank(90);
+    for (int event_index = 0; event_index < events; event_index++) begin
+      end_event(random_event(event_index, majority_max, 15, clear_percent, 15));
+      if (event_index % 20 == 10) read_all_counts();
+      if (event_index == events / 2) begin
+        // A sweep while no scan runs, with reads during it
+        broadcast_gap($urandom_range(1, 10), 30);
+        read_percent = 60;
+        sweep_request();
+        sweep_finish();
+        read_percent = 20;
+      end
+    end
+    read_all_counts();
+
+    check(freeze_events > 0 && clear_events > 0 && masked_events > 0, $sformatf(
+          "events: %0d frozen, %0d clearing, %0d outside the mask",
+          freeze_events,
+          clear_events,
+          masked_events
+          ));
+    check(early_releases > 0 && late_releases > 0, $sformatf(
+          "releases: %0d before the scan's end, %0d after", early_releases, late_releases));
+    check(reads_in_scan > 0 && reads_in_sweep > 0 && sweeps_in_scan > 0, $sformatf(
+          "%0d reads during scans, %0d during sweeps, %0d sweeps during scans",
+          reads_in_scan,
+          reads_in_sweep,
+          sweeps_in_scan
+          ));
+  endtask
+
+  // Reset at a random row of a scan, then zero counts and exact counts again
+  task automatic test_count_reset();
+    event_t ev;
+    read_percent = 20;
+    load_bank(90);
+    for (int round = 0; round < 4; round++) begin
+      for (int event_index = 0; event_index < 6; event_index++) begin
+        end_event(random_event(event_index, 3, 0, 0, 0));
+      end
+      ev = random_event(round, 3, 0, 0, 0);
+      ev.release_delay = 3 * ROWS;
+      ev.reset_at = $urandom_range(1, ROWS - 1);
+      end_event(ev);
+      read_all_counts();
+      load_bank(90);
+      for (int event_index = 0; event_index < 6; event_index++) begin
+        end_event(random_event(event_index, 3, 10, 5, 0));
+      end
+      read_all_counts();
+    end
+    check(reads_in_scan > 0, "no read during a scan");
   endtask
 
   // ==========================================================================
@@ -212,38 +615,28 @@ module tb_eam_am_bank;
   end
 
   initial begin
+    string test;
+    test = "match";
+    void'($value$plusargs("TEST=%s", test));
     mask_addr = '0;
     words = '0;
     apply_reset();
 
-    // Table writes: this bank, other banks and other targets
-    for (int index = 0; index < PATTERNS; index++) begin
-      write_pattern(BANK_INDEX * PATTERNS + index, $urandom_range(9) != 0);
-    end
-    write_pattern(0, 1'b1);
-    write_pattern(2 * PATTERNS + 5, 1'b1);
-    write_pattern(BANK_INDEX * PATTERNS + 7, 1'b1, TGT_MODULE_MAP);
-    write_done();
-
-    for (int event_index = 0; event_index < EVENTS; event_index++) begin
-      repeat ($urandom_range(
-          1, 20
-      )) begin
-        broadcast_cycle(60);
-        @(posedge clk);
+    case (test)
+      "match": test_match();
+      "count": test_count(120, 4, 5);
+      "count_saturate": begin
+        test_count(80, 1, 2);
+        check(saturations > 0, "no count saturated");
       end
-      end_event(event_index % SLOTS);
-      if (event_index == EVENTS / 2) begin
-        // Reset clears the loaded bits only, so nothing flags until patterns are loaded again
-        apply_reset();
-        end_event(0);
-        for (int index = 0; index < PATTERNS; index += 2) begin
-          write_pattern(BANK_INDEX * PATTERNS + index, 1'b1);
-        end
-        write_done();
-      end
-    end
+      "count_reset": test_count_reset();
+      default: check(1'b0, $sformatf("unknown test %s", test));
+    endcase
 
+    $display("%0d frozen, %0d clearing, %0d masked events, %0d sweeps, %0d saturating flags",
+             freeze_events, clear_events, masked_events, sweeps, saturations);
+    $display("%0d reads during scans, longest answer %0d cycles of %0d", reads_in_scan,
+             read_latency_max, READ_BOUND);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
