@@ -47,7 +47,7 @@ Pipeline
      - stub store and lists per slot, 8-per-superstrip cap, broadcast FIFOs, read ports for comb
    * - eam_am_bank
      - 16, 2
-     - 1,024 patterns, ternary compare, match latches, majority, flag buffer
+     - 1,024 patterns, ternary compare, match latches, majority, flag buffer, usage counts
    * - eam_road_enc
      - 1
      - zero-suppressed priority encoder, road-ID order, 256-road cap
@@ -264,8 +264,107 @@ pipeline, so the end is seen after the last superstrip. At the end the bank
 copies its latches into the flag buffer together with the road flag and clears
 the latches for the next event in the same cycle; a superstrip of the next
 event arriving in that cycle is kept. ``o_flag_full`` stays high until road_enc
-pulses ``i_release``. data_org issues no new end while the buffer is full or a
+pulses ``i_release``. The buffer is also read by the bank's usage-count scan,
+and ``o_copy_hold`` stays high until both road_enc and the scan are done with
+it. data_org issues no new end while bank 0's ``o_copy_hold`` is high or a
 previous end is still in the bank pipeline.
+
+Usage counts
+~~~~~~~~~~~~
+
+Each bank counts, per pattern, the events in which the pattern's road flag was
+set at the copy, whatever road_enc later does with the road. The counts live in
+``eam_am_bank_count``, in a one-read one-write RAM of ``PATTERNS``/8 rows of
+eight ``COUNT_W``-bit counts (128 rows of 8 x 16 bits at 1,024 patterns). Every
+bank scans every event, a bank outside the event's bank mask with no flags set,
+so all banks count the same events and keep the same timing.
+
+After each copy the scan reads one row of eight flags and one row of counts per
+cycle, and writes the row back with each flag added in the next cycle, beside
+the read of the next row. A scan takes ``PATTERNS``/8 cycles whatever the flags
+and always runs to its end. Flush, deadlines and the bank mask do not stop it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle after the copy
+     - RAM read
+     - RAM write
+     - flag row taken
+   * - 1
+     - row 0
+     -
+     - flags 0 to 7
+   * - k (2 to ``PATTERNS``/8)
+     - row k - 1
+     - row k - 2
+     - flags of row k - 1
+   * - ``PATTERNS``/8 + 1
+     -
+     - last row
+     -
+
+Each count saturates at its all-ones value. The match end carries two settings
+from the event's snapshot. With ``count_clear`` the scan writes each flag in
+place of the sum, so the counts restart with that event, counted once. With
+``count_freeze`` there is no scan, the counts stay as they are and
+``o_scan_frozen`` pulses with the copy. The flag row is a 128:1 mux of 8-bit
+rows at 1,024 patterns, and the sum is an increment, which is all the logic
+the scan adds to the most replicated unit.
+
+The flag buffer goes to the next copy once road_enc has released it and the
+scan has read its last row. ``o_copy_hold`` is the register of that condition,
+high while road_enc holds the buffer, while the scan runs and while a sweep is
+due or runs. At 1,024 patterns the scan holds the buffer for 128 cycles after
+the copy, less than road_enc holds it at one event per 144 cycles, so the
+event rate does not change.
+
+After reset the bank writes zeros to every row before its first copy, and
+``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for
+``PATTERNS``/8 cycles. It waits for a copy that is already in the bank pipeline
+and for the scan of that copy, so that it comes last and the counts read zero
+after it. ``o_sweep_busy`` is high from the request, or from reset, to the end
+of the sweep.
+
+A readback request (``i_count_read`` with the pattern in ``i_count_addr``) is
+held until a cycle in which the scan neither reads nor writes, then reads its
+row through the RAM's read port. The read waits for the scan's last write, so
+it returns the count after an update that was under way. The answer comes
+within ``PATTERNS``/8 + 4 cycles of the request (132 at 1,024 patterns), the
+worst case being a request that meets the first read of a scan. A request that
+finds a sweep due or running is answered with zero two cycles later without a
+read. Two orders are not defined, and cfg avoids both. A request sent while a
+match end is still in the two-cycle bank pipeline reads the count before that
+event. A sweep requested while a read waits for a scan makes that read return
+zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_count_sweep``
+     - in
+     - one cycle, write zeros to every count
+   * - ``o_sweep_busy``
+     - out, register
+     - a sweep is due or runs (after reset, or after ``i_count_sweep``)
+   * - ``o_copy_hold``
+     - out, register
+     - the next copy must wait
+   * - ``i_count_read``, ``i_count_addr``
+     - in
+     - one cycle, a count read by pattern within the bank
+   * - ``o_count_valid``, ``o_count_data``
+     - out, register
+     - one cycle, the count read
+   * - ``o_scan_frozen``
+     - out, register
+     - one cycle at each copy of an event with ``count_freeze`` set
+
+``COUNT_W`` defaults to ``USAGE_COUNT_W`` (16). The unit test runs with 3 bits
+as well, so that counts saturate within a short test.
 
 Roads
 -----
@@ -633,6 +732,11 @@ Memories
      - 256 x 128 bits
      - 1 write, 1 read
      - 1
+   * - usage counts
+     - am_bank
+     - 128 x 128 bits (8 counts of 16 bits per row)
+     - 1 read (scan or readback), 1 write (scan or sweep)
+     - 16 (large), 2 (small)
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
@@ -762,6 +866,13 @@ stay the same.
      - 1 x 15 of 32 x 46
      - default
      - 15
+   * - usage counts (am_bank)
+     - 1 x 2 of 128 x 64
+     - default
+     - 2
+
+The bank's count RAM is 4,096 bits at 256 patterns and 1,024 bits at 64, so the
+bank's layouts at those sizes keep it in flops.
 
 Budgets
 -------
