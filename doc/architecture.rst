@@ -697,8 +697,9 @@ by the settings of the event itself.
 
 A clear written while the run bit is clear starts cfg's sweep sequence:
 
-- wait until no slot is busy and bank 0 shows neither ``o_copy_hold`` nor
-  ``o_sweep_busy``, so the sweep never meets a scan;
+- wait until no slot is busy, no count read is in flight and bank 0 shows
+  neither ``o_copy_hold`` nor ``o_sweep_busy``, so the sweep never meets a
+  scan or a read;
 - pulse ``o_count_sweep`` to every bank from a register;
 - wait for bank 0's ``o_sweep_busy`` to rise and fall again.
 
@@ -714,7 +715,9 @@ answers within ``PATTERNS_PER_BANK / 8 + 8`` cycles of its request, which
 covers a whole scan or sweep ahead of the read. With the register of cfg's
 request, the top's two registers and cfg's data register, USAGE_DATA is ready
 at most 140 cycles after the write takes effect. An address beyond the build
-is answered in cfg with zero.
+is answered in cfg with zero, and so is every read written while the sweep
+sequence runs, because zero is the count after the sweep and a bank read could
+still see the counts before it.
 
 The not-scanned counter is event counter 21 in ``eam_cfg_counters``. It counts
 bank 0's ``o_scan_frozen`` through the same input register as the other

@@ -699,8 +699,9 @@ unchanged. Event counter 21 counts an event once its match is copied, which is
 before its trailer leaves.
 
 A write of USAGE_CTRL with the clear bit set while the run bit is clear sweeps
-zeros into every count instead. The sweep waits until no slot is busy and the
-last event's counts are updated, then takes 128 cycles. STATUS bit 6 is set in
+zeros into every count instead. The sweep waits until no slot is busy, the
+last event's counts are updated and no usage read is in flight, then takes 128
+cycles. STATUS bit 6 is set in
 the cycle the write takes effect and clears once the sweep is done. While it is
 set, headers are refused as with the run bit clear, and a run bit written
 meanwhile opens events only once bit 6 has cleared. The loader
@@ -727,8 +728,9 @@ held) until the first has its data. An address outside the build reads as zero.
 A read returns the count after every event whose trailer left before the write
 to USAGE_ADDR took effect, and it may include events that are still in the
 block. A read that arrives while the bank updates the counts of an event
-returns the count after that event, and one that arrives during a sweep
-returns zero. With no slot busy, a read is exact. A read issued right after
+returns the count after that event. A read written while STATUS bit 6 is set
+returns zero, the count after the sweep, and a sweep waits for a read in
+flight. With no slot busy, a read is exact. A read issued right after
 reset waits for the reset sweep and returns zero.
 
 Loading a pattern leaves its count as it is.
@@ -1032,7 +1034,7 @@ Requests that meet
      - the event keeps the old freeze and clear bits
    * - a usage read while the bank updates the counts of an event
      - the read returns the count after the event
-   * - a usage read during a sweep
+   * - a usage read while STATUS bit 6 is set
      - the read returns zero
    * - a clear written with the run bit clear, and a run bit written before the sweep is done
      - the run bit takes effect after the sweep

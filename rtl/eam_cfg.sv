@@ -282,9 +282,10 @@ module eam_cfg
   logic block_empty;
   logic sweep_pulse_r;
   logic run_out_r;
+  logic usage_pending_r;  // a count read is in flight
 
   assign sweep_request = wr_valid && hit(wr_word, REG_USAGE_CTRL) && wr_ones[USAGE_CLEAR] && !run_r;
-  assign block_empty = i_slot_busy == '0 && !i_copy_hold && !i_sweep_busy;
+  assign block_empty = i_slot_busy == '0 && !i_copy_hold && !i_sweep_busy && !usage_pending_r;
 
   always_comb begin
     sweep_state_nxt = sweep_state_r;
@@ -421,13 +422,14 @@ module eam_cfg
   // ==========================================================================
   // USAGE COUNT READBACK
   // ==========================================================================
-  // The request goes to every bank through the top's register, which picks the
-  // bank of the address. One read is in flight, as for the tables.
+  // The request goes to the bank of the address through the top's register. One
+  // read is in flight, as for the tables. While a sweep is waiting or running
+  // the read is answered here with zero, the count after the sweep, because a
+  // bank read could still see the counts before it.
   logic [ROAD_ID_W-1:0] usage_addr_r;
   logic [ROAD_ID_W-1:0] usage_addr_nxt;
   logic usage_start;
   logic usage_in_range;
-  logic usage_pending_r;
   logic usage_local_r;
   logic usage_done_r;
   logic [USAGE_COUNT_W-1:0] usage_count_r;
@@ -446,8 +448,8 @@ module eam_cfg
       usage_count_r <= '0;
       count_read_r <= 1'b0;
     end else begin
-      usage_local_r <= usage_start && !usage_in_range;
-      count_read_r  <= usage_start && usage_in_range;
+      usage_local_r <= usage_start && (!usage_in_range || sweep_state_r != SWEEP_IDLE);
+      count_read_r  <= usage_start && usage_in_range && sweep_state_r == SWEEP_IDLE;
       if (usage_start) begin
         usage_addr_r <= usage_addr_nxt;
         usage_pending_r <= 1'b1;
@@ -707,7 +709,8 @@ module eam_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |=> !o_count_sweep);
 
   a_sweep_on_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |-> i_slot_busy == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      o_count_sweep |-> i_slot_busy == '0 && !usage_pending_r);
 
   a_run_held_by_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)

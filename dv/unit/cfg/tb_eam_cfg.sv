@@ -387,6 +387,9 @@ module tb_eam_cfg;
   bit sweep_due = 0;
   bit block_empty_prev = 0;
   bit sweep_busy_prev = 0;
+  sweep_state_e sweep_state_write;  // state of the cycle before the write takes effect
+  bit usage_pending = 0;
+  bit usage_answered = 0;
   int count_reads_seen = 0;
   int count_answers_seen = 0;
   int sweeps_seen = 0;
@@ -424,7 +427,9 @@ module tb_eam_cfg;
       logic [31:0] merged = (32'(model_usage_addr) & ~mask) | (data & mask);
       model_usage_addr = ROAD_ID_W'(merged & rw_mask(word_addr));
       model_usage_done = 1'b0;
-      if (int'(model_usage_addr) < PATTERNS) begin
+      usage_pending = 1;
+      // While a sweep waits or runs, the count after it is zero
+      if (int'(model_usage_addr) < PATTERNS && sweep_state_write == SWEEP_IDLE) begin
         expect_count_read = 1'b1;
       end else begin
         usage_local_due = 1'b1;
@@ -477,11 +482,14 @@ module tb_eam_cfg;
       sweep_due = 0;
       block_empty_prev = 0;
       sweep_busy_prev = 0;
+      usage_pending = 0;
+      usage_answered = 0;
     end else begin
       flush_now = 1'b0;
       clear_now = 1'b0;
 
       // Sweep steps on the bank's state of the last cycle
+      sweep_state_write = model_sweep;
       sweep_due = 0;
       case (model_sweep)
         SWEEP_WAIT:
@@ -652,8 +660,9 @@ module tb_eam_cfg;
       expect_count_read = 0;
       if (count_valid || usage_local_due) begin
         if (count_valid) count_answers_seen++;
-        model_usage_done  = 1'b1;
+        model_usage_done = 1'b1;
         model_usage_count = count_valid ? count_data : '0;
+        usage_answered = 1;
       end
       usage_local_due = 0;
 
@@ -693,7 +702,9 @@ module tb_eam_cfg;
         model_last_id = slot_status[model_last_slot].event_id;
       end
       busy_prev = slot_busy;
-      block_empty_prev = slot_busy == '0 && !copy_hold && !sweep_busy;
+      block_empty_prev = slot_busy == '0 && !copy_hold && !sweep_busy && !usage_pending;
+      if (usage_answered) usage_pending = 0;
+      usage_answered  = 0;
       sweep_busy_prev = sweep_busy;
       if (scan_frozen) frozen_seen++;
     end
@@ -1544,10 +1555,22 @@ module tb_eam_cfg;
     read_check(REG_STATUS);
     check(sweeps_seen == sweeps_before + 1, "sweep count after repeated clears");
 
-    // Reads during a sweep still go to the bank
+    // A read during a sweep, waiting or running, reads zero without the bank
+    slot_busy = SLOTS'($urandom_range(255, 1));
     axi_write(REG_USAGE_CTRL, 32'h2);
     usage_read(32'($urandom_range(PATTERNS - 1, 0)));
+    slot_busy = '0;
+    usage_read(32'($urandom_range(PATTERNS - 1, 0)));
     wait_sweep_done();
+
+    // A read in flight holds the sweep back until its answer
+    sweeps_before = sweeps_seen;
+    count_latency = COUNT_LATENCY_MAX;
+    axi_write(REG_USAGE_ADDR, 32'($urandom_range(PATTERNS - 1, 0)));
+    axi_write(REG_USAGE_CTRL, 32'h2);
+    wait_sweep_done();
+    read_check(REG_USAGE_DATA);
+    check(sweeps_seen == sweeps_before + 1, "sweep after a read in flight did not run once");
 
     // Random mix of run, settings, busy slots and held copies
     for (int round = 0; round < 60; round++) begin
