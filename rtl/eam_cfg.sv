@@ -266,9 +266,9 @@ module eam_cfg
   // ==========================================================================
   // USAGE SWEEP
   // ==========================================================================
-  // A clear written while stopped waits until no slot is busy and bank 0 holds
-  // no copy, so the sweep never meets a scan. Openings stay held from the write
-  // until bank 0 has finished the sweep.
+  // A clear written while stopped waits until no slot is busy, bank 0 holds no
+  // copy and no count read is in flight, so the sweep never meets a scan or a
+  // read. Openings stay held from the write until bank 0 has finished it.
   typedef enum logic [1:0] {
     SWEEP_IDLE,
     SWEEP_WAIT,
@@ -711,6 +711,9 @@ module eam_cfg
   a_sweep_on_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
       o_count_sweep |-> i_slot_busy == '0 && !usage_pending_r);
+
+  a_sweep_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |=> i_sweep_busy);
 
   a_run_held_by_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
