@@ -1533,7 +1533,9 @@ module tb_eam_cfg;
     axi_write(REG_USAGE_CTRL, 32'h2);
     wait_cycles(30);
     read_check(REG_STATUS);
+    // The bank model raises the hold at the next edge, so the slots free a cycle later
     hold_request = 1;
+    wait_cycles(1);
     slot_busy = '0;
     wait_cycles(30);
     check(sweeps_seen == sweeps_before, "sweep started while the block was busy");
