@@ -701,13 +701,13 @@ before its trailer leaves.
 A write of USAGE_CTRL with the clear bit set while the run bit is clear sweeps
 zeros into every count instead. The sweep waits until no slot is busy, the
 last event's counts are updated and no usage read is in flight, then takes 128
-cycles. STATUS bit 6 is set in
-the cycle the write takes effect and clears once the sweep is done. While it is
-set, headers are refused as with the run bit clear, and a run bit written
-meanwhile opens events only once bit 6 has cleared. The loader
-follows the run bit alone. A clear written while bit 6 is set starts no second
-sweep. When no slot has been busy for the last 140 cycles, bit 6 clears at
-most 140 cycles after the write takes effect.
+cycles. STATUS bit 6 is set in the cycle the write takes effect and clears once
+the sweep is done. While it is set, headers are refused as with the run bit
+clear, and a run bit written meanwhile opens events only once bit 6 has
+cleared. The loader follows the run bit alone. A clear written while bit 6 is
+set starts no second sweep. When no slot has been busy for the last 140 cycles
+and no usage read is in flight, bit 6 clears at most 140 cycles after the write
+takes effect.
 
 Reset sets every count to zero. Each bank sweeps zeros into its counts in the
 first 130 cycles after reset, and the first match copy waits for the sweep,
