@@ -26,8 +26,8 @@ module tb_eam_am_bank;
   logic count_sweep;
   logic sweep_busy;
   logic copy_hold;
-  logic count_read;
-  logic [INDEX_W-1:0] count_addr;
+  logic count_read = 1'b0;
+  logic [INDEX_W-1:0] count_addr = '0;
   logic count_valid;
   logic [COUNT_W-1:0] count_data;
   logic scan_frozen;
@@ -76,7 +76,6 @@ module tb_eam_am_bank;
   int sweep_end = -1;  // first cycle without the last sweep
   bit sweep_seen = 1'b0;
   int reset_end = 0;  // first cycle out of reset
-  bit frozen_due = 1'b0;
 
   int errors = 0;
   int checks = 0;
@@ -140,22 +139,26 @@ module tb_eam_am_bank;
   endfunction
 
   // ==========================================================================
-  // READBACK AGENT
+  // MONITOR AND READBACK AGENT
   // ==========================================================================
+  // The monitor runs at the falling edge, once the sequence has acted on the rising edge and
+  // the outputs of the cycle have settled, and it sees cycle `now`.
   bit reads_allowed = 1'b1;
   int read_percent = 0;
+  int forced_pattern = -1;  // a read that the sequence asks for
   bit read_outstanding = 1'b0;
-  int read_wait = 0;
+  int read_cycle = 0;
   int read_expected = 0;
   int read_pattern = 0;
+  bit event_freeze = 1'b0;  // setting of the event on its way to the copy
+  bit full_seen = 1'b0;
 
   // One cycle: take an answer, or send a request while none is outstanding
-  task automatic readback_cycle(input bit force_request = 1'b0, input int pattern = 0);
+  task automatic readback_cycle();
     count_read <= 1'b0;
     if (read_outstanding) begin
-      read_wait++;
       if (count_valid) begin
-        int latency = read_wait - 1;
+        int latency = now - read_cycle;
         check(latency <= READ_BOUND, $sformatf(
               "count of pattern %0d answered after %0d cycles, bound %0d",
               read_pattern,
@@ -170,44 +173,55 @@ module tb_eam_am_bank;
       end
     end else begin
       check(!count_valid, "count answer without a request");
-      if (force_request || (reads_allowed && $urandom_range(99) < read_percent)) begin
-        read_pattern = force_request ? pattern : $urandom_range(PATTERNS - 1);
+      if (forced_pattern >= 0 || (reads_allowed && $urandom_range(99) < read_percent)) begin
+        read_pattern = forced_pattern >= 0 ? forced_pattern : $urandom_range(PATTERNS - 1);
+        forced_pattern = -1;
         read_expected = counts[read_pattern];
         read_outstanding = 1'b1;
-        read_wait = 0;
+        read_cycle = now;
         count_read <= 1'b1;
         count_addr <= INDEX_W'(read_pattern);
         if (in_scan(now)) reads_in_scan++;
-        if (sweep_pulse >= 0 && sweep_busy) reads_in_sweep++;
+        if (sweep_busy) reads_in_sweep++;
       end
     end
   endtask
 
-  // ==========================================================================
-  // STEP AND CHECKS OF EVERY CYCLE
-  // ==========================================================================
-  // The copy hold is the union of road_enc's hold, the scan and the sweep
-  task automatic step(input bit force_request = 1'b0, input int pattern = 0);
-    int cycle = now - 1;
-    if (rst_n && cycle > reset_end) begin
-      check(copy_hold == (flag_full || in_scan(cycle) || sweep_busy), $sformatf(
+  // The scan runs from the copy for ROWS cycles, and the copy hold is the union of road_enc's
+  // hold, the scan and the sweep
+  always @(negedge clk) begin
+    if (!rst_n || now <= reset_end) begin
+      count_read <= 1'b0;
+      full_seen = 1'b0;
+    end else begin
+      if (flag_full && !full_seen) begin
+        check(scan_frozen == event_freeze, $sformatf(
+              "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
+        if (!event_freeze) begin
+          scan_first = now;
+          scan_last  = now + ROWS - 1;
+        end
+      end else begin
+        check(!scan_frozen, "scan frozen without a copy");
+      end
+      full_seen = flag_full;
+      check(copy_hold == (flag_full || in_scan(now) || sweep_busy), $sformatf(
             "copy hold %b in cycle %0d, flag buffer full %b, sweep %b, scan %0d to %0d",
             copy_hold,
-            cycle,
+            now,
             flag_full,
             sweep_busy,
             scan_first,
             scan_last
             ));
-      check(scan_frozen == frozen_due, $sformatf(
-            "scan frozen %b, expected %b", scan_frozen, frozen_due));
-      if (cycle == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      readback_cycle();
     end
-    if (sweep_seen && !sweep_busy) sweep_end = cycle;
+    if (sweep_seen && !sweep_busy) sweep_end = now;
     sweep_seen = sweep_busy;
-    frozen_due = 1'b0;
-    if (rst_n && cycle > reset_end) readback_cycle(force_request, pattern);
-    else count_read <= 1'b0;
+  end
+
+  task automatic step();
     @(posedge clk);
     now++;
   endtask
@@ -221,8 +235,6 @@ module tb_eam_am_bank;
     table_write <= '0;
     release_pulse <= 1'b0;
     count_sweep <= 1'b0;
-    count_read <= 1'b0;
-    count_addr <= '0;
   endtask
 
   task automatic write_pattern(input int road, input bit load,
@@ -279,7 +291,7 @@ module tb_eam_am_bank;
 
   // A sweep request, after any readback in flight
   task automatic sweep_request();
-    while (read_outstanding) begin
+    while (read_outstanding || forced_pattern >= 0) begin
       broadcast_cycle(30);
       step();
     end
@@ -344,6 +356,7 @@ module tb_eam_am_bank;
           $countones(expected_masks[pattern] & enabled) >= majority;
     end
     seen = '0;
+    event_freeze = ev.freeze;
     match_end <= '{
         valid: 1'b1,
         slot: SLOT_W'(ev.slot),
@@ -371,14 +384,12 @@ module tb_eam_am_bank;
     check(flags == expected_flags, $sformatf("flags %h, expected %h", flags, expected_flags));
     check(flag_slot == SLOT_W'(ev.slot), "flag slot");
 
-    // Count model and scan window from the copy on
+    // Count model from the copy on
     if (ev.freeze) begin
       freeze_events++;
-      frozen_due = 1'b1;
     end else begin
       model_count(expected_flags, ev.clear);
-      scan_first = copy_cycle;
-      scan_last  = copy_cycle + ROWS - 1;
+      check(scan_first == copy_cycle, "scan window not taken at the copy");
       if (ev.clear) clear_events++;
     end
     if (!ev.bank_on) masked_events++;
@@ -465,7 +476,7 @@ module tb_eam_am_bank;
     scan_first = -1;
     scan_last = -1;
     read_outstanding = 1'b0;
-    frozen_due = 1'b0;
+    forced_pattern = -1;
     reset_end = now;
 
     // Every row is swept before the first copy
@@ -478,14 +489,15 @@ module tb_eam_am_bank;
   // Reads every count and compares it with the model
   task automatic read_all_counts(input int percent = 30);
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      while (read_outstanding) begin
+      while (read_outstanding || forced_pattern >= 0) begin
         broadcast_cycle(percent);
         step();
       end
+      forced_pattern = pattern;
       broadcast_cycle(percent);
-      step(1'b1, pattern);
+      step();
     end
-    while (read_outstanding) begin
+    while (read_outstanding || forced_pattern >= 0) begin
       broadcast_cycle(percent);
       step();
     end
