@@ -227,10 +227,26 @@ module tb_eam_am_bank;
   endtask
 
   // ==========================================================================
+  // BROADCAST
+  // ==========================================================================
+  // Random superstrips on every layer in every cycle, added to the model of the event under way.
+  // None go out while patterns are loaded, because the model compares with the new words at once.
+  int bcast_percent = 0;
+  bcast_t [LAYERS-1:0] buses;
+
+  always @(negedge clk) begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      buses[layer].valid = rst_n && $urandom_range(99) < bcast_percent;
+      buses[layer].ss = SS_W'($urandom_range(15));
+      if (buses[layer].valid) model_superstrip(layer, buses[layer].ss);
+    end
+    bcast <= buses;
+  end
+
+  // ==========================================================================
   // DRIVERS
   // ==========================================================================
   task automatic idle_inputs();
-    bcast <= '0;
     match_end <= '0;
     table_write <= '0;
     release_pulse <= 1'b0;
@@ -245,7 +261,7 @@ module tb_eam_am_bank;
         2'($urandom_range(9) < 6 ? 0 : $urandom_range(3)), SS_W'($urandom_range(15))
       };
     end
-    bcast <= '0;
+    bcast_percent = 0;
     table_write <= '{
         valid: 1'b1,
         target: target,
@@ -262,6 +278,7 @@ module tb_eam_am_bank;
   task automatic write_done();
     table_write <= '0;
     step();
+    bcast_percent = 50;
   endtask
 
   task automatic load_bank(input int percent_loaded);
@@ -271,28 +288,9 @@ module tb_eam_am_bank;
     write_done();
   endtask
 
-  // One cycle of random broadcast on every layer, added to the model
-  task automatic broadcast_cycle(input int percent);
-    bcast_t [LAYERS-1:0] buses;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      buses[layer].valid = $urandom_range(99) < percent;
-      buses[layer].ss = SS_W'($urandom_range(15));
-      if (buses[layer].valid) model_superstrip(layer, buses[layer].ss);
-    end
-    bcast <= buses;
-  endtask
-
-  task automatic broadcast_gap(input int cycles, input int percent);
-    repeat (cycles) begin
-      broadcast_cycle(percent);
-      step();
-    end
-  endtask
-
   // A sweep request, after any readback in flight
   task automatic sweep_request();
     while (read_outstanding || forced_pattern >= 0) begin
-      broadcast_cycle(30);
       step();
     end
     count_sweep <= 1'b1;
@@ -301,16 +299,14 @@ module tb_eam_am_bank;
     sweeps++;
     if (in_scan(now)) sweeps_in_scan++;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
-    broadcast_cycle(30);
     step();
     count_sweep <= 1'b0;
   endtask
 
   // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
-  task automatic sweep_finish(input int percent = 30);
+  task automatic sweep_finish();
     int start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
     while (sweep_end <= sweep_pulse && now <= start + ROWS + 8) begin
-      broadcast_cycle(percent);
       step();
     end
     check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
@@ -344,9 +340,8 @@ module tb_eam_am_bank;
     int copy_cycle;
     int release_cycle;
 
-    broadcast_gap(ev.gap, 60);
+    repeat (ev.gap) step();
     while (copy_hold) begin
-      broadcast_cycle(60);
       step();
     end
 
@@ -370,11 +365,9 @@ module tb_eam_am_bank;
     // No readback request while the end is on its way to the copy, where the order of the two
     // is not defined. The next event's superstrips keep arriving, also in the end cycle.
     reads_allowed = 1'b0;
-    broadcast_cycle(50);
     step();
     match_end <= '0;
     do begin
-      broadcast_cycle(50);
       step();
       latency++;
     end while (!flag_full && latency < 10);
@@ -406,7 +399,6 @@ module tb_eam_am_bank;
             mask_addr[port] <= INDEX_W'(pattern + ROADS_PER_CYCLE - 1 - port);
           end
         end
-        broadcast_cycle(30);
         step();
         if (pattern > 0) begin
           for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
@@ -423,7 +415,6 @@ module tb_eam_am_bank;
         if (now == copy_cycle + ev.sweep_at) sweep_request();
         else if (now == copy_cycle + ev.reset_at) break;
         else begin
-          broadcast_cycle(50);
           step();
         end
         check(flag_full && flags == expected_flags, "flag buffer changed before the release");
@@ -440,7 +431,6 @@ module tb_eam_am_bank;
     if (ev.freeze || release_cycle >= scan_last) late_releases++;
     else early_releases++;
     release_pulse <= 1'b1;
-    broadcast_cycle(50);
     step();
     release_pulse <= 1'b0;
 
@@ -449,7 +439,6 @@ module tb_eam_am_bank;
       if (now == copy_cycle + ev.sweep_at) begin
         sweep_request();
       end else begin
-        broadcast_cycle(50);
         step();
       end
       check(flags == expected_flags, "flag buffer changed before the next copy");
@@ -483,22 +472,19 @@ module tb_eam_am_bank;
     step();
     check(sweep_busy && copy_hold, "no sweep after reset");
     sweep_pulse = now - 2;
-    sweep_finish(0);
+    sweep_finish();
   endtask
 
   // Reads every count and compares it with the model
-  task automatic read_all_counts(input int percent = 30);
+  task automatic read_all_counts();
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
       while (read_outstanding || forced_pattern >= 0) begin
-        broadcast_cycle(percent);
         step();
       end
       forced_pattern = pattern;
-      broadcast_cycle(percent);
       step();
     end
     while (read_outstanding || forced_pattern >= 0) begin
-      broadcast_cycle(percent);
       step();
     end
   endtask
@@ -561,14 +547,14 @@ module tb_eam_am_bank;
   // Random events with freeze, clear, sweeps and readback during the scans
   task automatic test_count(input int events, input int majority_max, input int clear_percent);
     read_percent = 20;
-    read_all_counts(0);
+    read_all_counts();
     load_bank(90);
     for (int event_index = 0; event_index < events; event_index++) begin
       end_event(random_event(event_index, majority_max, 15, clear_percent, 15));
       if (event_index % 20 == 10) read_all_counts();
       if (event_index == events / 2) begin
         // A sweep while no scan runs, with reads during it
-        broadcast_gap($urandom_range(1, 10), 30);
+        repeat ($urandom_range(1, 10)) step();
         read_percent = 60;
         sweep_request();
         sweep_finish();
