@@ -546,11 +546,25 @@ module tb_eam_am_bank;
 
   // Random events with freeze, clear, sweeps and readback during the scans
   task automatic test_count(input int events, input int majority_max, input int clear_percent);
+    event_t ev;
     read_percent = 20;
     read_all_counts();
     load_bank(90);
     for (int event_index = 0; event_index < events; event_index++) begin
-      end_event(random_event(event_index, majority_max, 15, clear_percent, 15));
+      ev = random_event(event_index, majority_max, 15, clear_percent, 15);
+
+      // Each case at least once, whatever the seed
+      if (event_index == events / 8) begin
+        ev.freeze = 1'b0;
+        ev.sweep_at = 2;
+        ev.release_delay = ROWS + 2;
+      end
+      if (event_index == events / 4) ev.bank_on = 1'b0;
+      if (event_index == events * 3 / 4) begin
+        ev.freeze = 1'b0;
+        ev.clear  = 1'b1;
+      end
+      end_event(ev);
       if (event_index % 20 == 10) read_all_counts();
       if (event_index == events / 2) begin
         // A sweep while no scan runs, with reads during it
