@@ -225,10 +225,10 @@ EQUIV_WALL_S ?= 3600
 # Each layout is a unit at its large-build size where the flow completes on it, or else the unit
 # at fewer banks or patterns, or one of its parts. The road encoder takes the size of the small
 # build, because with 16 banks its flag inputs alone need more pins than a die of its area holds.
-# The bank is laid out at 64 and at 256 of its 1,024 patterns. The data organizer did not route
+# The bank is laid out at 64, 256 and all of its 1,024 patterns. The data organizer did not route
 # whole, so one of its six layer lanes is laid out, at the large build's four comb lanes. All layouts are synthesized at their own size and laid out from
 # the one config and SDC. A layout's name is its top unless PNR_TOP_<layout> says otherwise.
-PNR_LAYOUTS := eam_evt_mgr eam_cfg eam_am_bank_p64 eam_am_bank_p256 eam_road_enc_b2 eam_out \
+PNR_LAYOUTS := eam_evt_mgr eam_cfg eam_am_bank_p64 eam_am_bank_p256 eam_am_bank eam_road_enc_b2 eam_out \
   eam_link_rx eam_fit eam_fit_const eam_ssid_map eam_dup eam_data_org_lane eam_comb
 
 PNR_PARAMS_eam_cfg := $(SYNTH_PARAMS_eam_cfg)
@@ -236,6 +236,7 @@ PNR_TOP_eam_am_bank_p64 := eam_am_bank
 PNR_PARAMS_eam_am_bank_p64 := PATTERNS=64
 PNR_TOP_eam_am_bank_p256 := eam_am_bank
 PNR_PARAMS_eam_am_bank_p256 := PATTERNS=256
+PNR_PARAMS_eam_am_bank := $(SYNTH_PARAMS_eam_am_bank)
 PNR_TOP_eam_road_enc_b2 := eam_road_enc
 PNR_PARAMS_eam_road_enc_b2 := BANKS=2 PATTERNS_PER_BANK=1024
 PNR_PARAMS_eam_data_org_lane := LAYER=0 $(SYNTH_PARAMS_eam_data_org)
