@@ -18,6 +18,10 @@ module eam_ssid_map
   // ==========================================================================
   // TABLE DECODE
   // ==========================================================================
+  // Loader writes and readback requests are decoded and registered before they reach the
+  // lanes, so that no input port drives the map macros' enables through a lane's port
+  // arbitration. That path took about a nanosecond of hold buffers and missed setup after
+  // layout. Writes and readbacks both take one cycle more and keep their order.
   logic [LAYER_W-1:0] write_layer;
   logic [LAYER_W-1:0] read_layer;
   logic [ LAYERS-1:0] map_write;
@@ -42,6 +46,34 @@ module eam_ssid_map
     end
   end
 
+  logic [LAYERS-1:0] map_write_r;
+  logic [LAYERS-1:0] hot_write_r;
+  logic [LAYERS-1:0] map_read_r;
+  logic [LAYERS-1:0] hot_read_r;
+  logic [MODULE_W-1:0] write_addr_r;  // also holds the hot word's address
+  logic [HOT_WORD_W-1:0] write_data_r;  // also holds the map entry
+  logic [MODULE_W-1:0] read_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_write_r  <= '0;
+      hot_write_r  <= '0;
+      map_read_r   <= '0;
+      hot_read_r   <= '0;
+      write_addr_r <= '0;
+      write_data_r <= '0;
+      read_addr_r  <= '0;
+    end else begin
+      map_write_r  <= map_write;
+      hot_write_r  <= hot_write;
+      map_read_r   <= map_read;
+      hot_read_r   <= hot_read;
+      write_addr_r <= i_table_write.addr[MODULE_W-1:0];
+      write_data_r <= i_table_write.data[HOT_WORD_W-1:0];
+      read_addr_r  <= i_table_read.addr[MODULE_W-1:0];
+    end
+  end
+
   // ==========================================================================
   // LANES
   // ==========================================================================
@@ -54,16 +86,16 @@ module eam_ssid_map
         .i_rst_n(i_rst_n),
         .i_token(i_token[layer]),
         .o_token(o_token[layer]),
-        .i_map_write(map_write[layer]),
-        .i_map_write_addr(i_table_write.addr[MODULE_W-1:0]),
-        .i_map_write_data(i_table_write.data[MAP_ENTRY_W-1:0]),
-        .i_hot_write(hot_write[layer]),
-        .i_hot_write_addr(i_table_write.addr[HOT_ADDR_W-1:0]),
-        .i_hot_write_data(i_table_write.data[HOT_WORD_W-1:0]),
-        .i_map_read(map_read[layer]),
-        .i_map_read_addr(i_table_read.addr[MODULE_W-1:0]),
-        .i_hot_read(hot_read[layer]),
-        .i_hot_read_addr(i_table_read.addr[HOT_ADDR_W-1:0]),
+        .i_map_write(map_write_r[layer]),
+        .i_map_write_addr(write_addr_r),
+        .i_map_write_data(write_data_r[MAP_ENTRY_W-1:0]),
+        .i_hot_write(hot_write_r[layer]),
+        .i_hot_write_addr(write_addr_r[HOT_ADDR_W-1:0]),
+        .i_hot_write_data(write_data_r),
+        .i_map_read(map_read_r[layer]),
+        .i_map_read_addr(read_addr_r),
+        .i_hot_read(hot_read_r[layer]),
+        .i_hot_read_addr(read_addr_r[HOT_ADDR_W-1:0]),
         .o_read_valid(read_valid[layer]),
         .o_read_data(read_data[layer]),
         .o_strobe(o_strobe[layer])
