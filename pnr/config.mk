@@ -80,13 +80,6 @@ endif
 # short at the fast corner after routing.
 export HOLD_SLACK_MARGIN = 10
 
-# After its readback register moved behind the lanes' OR, the stub mapper's routed layout missed
-# hold at the fast corner by 7 ps on two ends that met it before routing, so its hold is repaired
-# with a wider margin.
-ifeq ($(DESIGN_NICKNAME),eam_ssid_map)
-export HOLD_SLACK_MARGIN = 30
-endif
-
 # ============================================================================
 # HOOKS
 # ============================================================================
