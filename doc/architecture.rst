@@ -719,6 +719,14 @@ takes the pattern words a cycle later. This moves comb's count pipeline and its
 pattern readback by one cycle. The output latency and every top-level figure
 stay the same.
 
+ssid_map registers the loader's writes and readback requests where they enter
+the unit, ahead of the lanes' choice of who uses the map port. Only a stub
+lookup reaches the map macros straight from an input port, so the token latency
+stays the same, while a loader write or a readback takes one cycle more. Taken
+from the ports, the loader's requests drove the macros' enables through that
+choice, and the hold buffers that the fast corner needed on those paths cost
+the setup at the slow corner after layout.
+
 .. list-table::
    :header-rows: 1
 
