@@ -68,14 +68,12 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- Two layouts on the RTL that ships miss setup at the slow corner, each after two attempts
-  (``make pnr``, ``doc/layout.rst``). comb, laid out whole at its large-build size (383,591
-  cells, 80 macros), misses by 57 ps (775 ps in total) on paths from its head-row input through
-  the count stage's superstrip mask and stub-count sum. Its first layout routed with 75
-  violations at the road buffers' register-file pins, which keeping M5 off the pin edges
-  cleared. The next step is a register for the head rows on entry to comb. The stub mapper
-  misses by 14 ps: its first layout on this RTL met setup (+88 ps) and missed hold at the fast
-  corner by 7 ps, and the second, with 30 ps of hold margin, met hold and lost the setup.
+- comb's layout on the RTL that ships misses setup at the slow corner after two attempts
+  (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591 cells,
+  80 macros), it misses by 57 ps (775 ps in total) on paths from its head-row input through the
+  count stage's superstrip mask and stub-count sum. Its first layout routed with 75 violations
+  at the road buffers' register-file pins, which keeping M5 off the pin edges cleared. The next
+  step is a register for the head rows on entry to comb.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because

@@ -86,10 +86,13 @@ the routed netlist equal to the RTL.
 Results
 -------
 
-Figures are from ``make pnr`` and ``make equiv``. Cells are the routed standard cells without
-taps and fill (synthesis gave fewer, before buffering, hold repair and the clock tree). Slack is
-worst and total, in ps, at the slow (WC) and fast (BC) corner. Run times are of the flow alone,
-on two or three threads, while other runs shared the machine.
+Figures are from ``make pnr`` and ``make equiv``, or from their targets for one layout
+(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``) where a layout was
+made again on its own. Cells are the routed standard cells without taps and fill (synthesis gave
+fewer, before buffering, hold repair and the clock tree). Slack is worst and total, in ps, at the
+slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
+other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
+its eight cores, at times above 100.
 
 The layouts below were made on the RTL that ships, from sources equal in every file that
 their top reads.
@@ -103,13 +106,14 @@ eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9
 eam_out            5,596    4       63 x 63    704 / 0     49 / 0    823 / 0   7 / 0     0    0         75     equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
-eam_ssid_map       227,425  24      416 x 416  -14 / -14   39 / 0    996 / 0   20 / 0    0    0         992    equal
+eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_comb           383,591  80      601 x 601  -57 / -775  31 / 0    504 / 0   1 / 0     0    0         2971   equal
+eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
-Six of these pass: all nets routed, no DRC violation, no negative slack at either corner, and
-the routed netlist proved equal to its RTL. The other two are routed without DRC violations and
-proved equal (comb's check took 826 s), but miss by setup slack at the slow corner:
+All but comb pass: all nets routed, no DRC violation, no negative slack at either corner, and
+the routed netlist proved equal to its RTL. comb is routed without DRC violations and proved
+equal (its check took 826 s), but misses by setup slack at the slow corner:
 
 - ``eam_comb`` misses by 57 ps (775 ps in total over its failing endpoints), on paths from its head-row input
   (``i_head_row``, with the constraints' 900 ps input delay) through the count stage's mask of
@@ -117,10 +121,29 @@ proved equal (comb's check took 826 s), but miss by setup slack at the slow corn
   routing pass. The first layout of the rebuilt comb had met setup after global routing but
   routed with 75 violations at the register files' pins. The next step is to register the head
   rows on entry to comb, which costs one cycle of the count stage.
-- ``eam_ssid_map`` misses by 14 ps (14 ps in total). Its first layout on this RTL met setup
-  (+88 ps) but missed hold at the fast corner by 7 ps on two endpoints, so the second was run
-  with 30 ps of hold margin, which cost the setup slack. The layout passed before the lanes'
-  readback moved behind one register at the unit's output.
+
+The stub mapper passes with the usual hold margin, after two layouts of the RTL before it had
+missed:
+
+- The first met setup (+88 ps) and missed hold at the fast corner by 7 ps on two endpoints. The
+  second, with 30 ps of hold margin, met hold and missed setup at the slow corner by 14 ps.
+- A run of that RTL with the wider margin, stopped after global routing, named the path. It ran
+  from the loader's ports (``i_table_write``, ``i_table_read``) through a lane's choice of who
+  uses the map port to the enables of the map macros, with +6 ps of setup slack after the clock
+  tree and +14 ps after global routing. Inputs arrive 50 ps after the clock edge, while at the
+  slow corner the clock tree reaches the macros about 400 ps and the flops about 650 ps after
+  it, so hold repair puts about 1 ns of buffers (at the slow corner) on every input path. On
+  these paths the buffers sat in series with the port decision.
+- The unit now registers the loader's writes and readback requests where they enter it. Only a
+  stub lookup reaches the macros from an input port, so the token latency is unchanged, while
+  a loader write and a readback take one cycle more. The layout has 44,372 fewer cells, most of
+  them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
+  token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
+
+fit_const was laid out again on the RTL that ships and gave the figures of its layout of the
+earlier RTL. Its first equivalence check ran out of its budget of 3,600 s undecided (exit 2) on
+the overloaded machine, and a second check of the same netlist proved it equal in 398 s. The
+stub mapper's check took 111 s.
 
 The layouts below were made on the RTL before the rebuild of comb and the registers between
 units. Of the files that their tops read, only ``rtl/eam_pkg.sv`` has changed since, by the data
@@ -133,13 +156,10 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 eam_am_bank_p64    26,330   0       92 x 92    1472 / 0    39 / 0    1658 / 0  9 / 0     0    0         265    equal
 eam_am_bank_p256   104,288  0       177 x 177  1133 / 0    42 / 0    1513 / 0  9 / 0     0    0         2270   equal
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1448   equal
-eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         2840   equal
 eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         1350   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
-These five passed. The synthesis of each layout is part of ``make pnr`` and is not listed. The
-equivalence checker took from a few seconds (``eam_out``) to 13 minutes (``eam_fit_const``) per
-layout.
+These passed. The synthesis of each layout is part of ``make pnr`` and is not listed.
 
 Notes
 -----
@@ -162,8 +182,7 @@ Notes
 - The stub mapper's 24 map macros spread it over a die of 480 um at the usual 45%
   utilization. Its clock tree was so deep there (about 380 ps at the fast corner) that hold
   repair ran out of buffers on paths from its inputs and left one endpoint 5 ps short at the
-  fast corner. The config lays it out at 60% utilization, on a die of 416 um, where it passed
-  until its readback register moved (see the results).
+  fast corner. The config lays it out at 60% utilization, on a die of 416 um.
 - The slack is read from ``reports/.../6_signoff.rpt``, which ``pnr/signoff.tcl`` writes for each
   corner after the final extraction, because the flow's own reports give the worst over all
   corners.
@@ -187,7 +206,7 @@ eam_road_enc    134,567    24,298     +133      1       +474           42
 eam_comb        276,262    64,519     +1        4       +7             85
 eam_cfg         23,475     5,012      +109      4       +523           10
 eam_data_org    118,272    24,988     +704      5       +649           81
-eam_ssid_map    143,076    34,301     +269      7       +970           24
+eam_ssid_map    142,959    34,413     +459      3       +1165          58
 eam_evt_mgr     23,158     2,919      +19       55      +22            41
 eam_fit         122,517    13,872     +171      45      +130           59
 eam_fit_const   79,141     21,241     +551      9       +352           26
@@ -195,6 +214,10 @@ eam_dup         249,396    40,523     +47       33      +402           104
 eam_link_rx     4,214      959        +356      2       +603           2
 eam_out         3,212      802        +667      4       +741           2
 ==============  =========  =========  ========  ======  =============  ======
+
+The ``eam_ssid_map`` row was taken again on the RTL that ships, by its own target
+(``make build/synth/eam_ssid_map/summary.json``), and the whole builds were not synthesized
+again after its change.
 
 Levels are those of the estimate's worst path. The whole large build's least slack is +60 ps,
 from a link receiver's registered header request through the event manager's header rules to

@@ -138,8 +138,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +1 ps, evt_mgr +19 ps, dup +47 ps) and in the netlist's own timing (least: comb +7 ps, evt_mgr +22 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank itself +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 11 of 13 layouts pass; comb misses WC setup by 57 ps and ssid_map by 14 ps, each after two attempts; every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; 0 DRC and 0 unrouted in all (table below) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 8 layouts of the shipped RTL proved equal, comb included (383,591 cells in 826 s); the 5 older ones proved equal to the RTL they were made from | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 of 13 layouts pass; comb misses WC setup by 57 ps after two attempts; every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; 0 DRC and 0 unrouted in all (table below) | `make pnr` |
+| routed netlists equal to their RTL | proved | the 9 layouts of the shipped RTL proved equal, comb included (383,591 cells in 826 s); the 4 older ones proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -154,7 +154,8 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 `make synth` at 2,777 ps at the slow corner, slack in ps. The estimate places the cells, adds
 the clock tree and buffers wide nets, and decides. The netlist's own timing takes an ideal clock
-and area wire loads. `doc/layout.rst` gives cells, levels and run times.
+and area wire loads. The ssid_map row is from its own target on the RTL that ships
+(`make build/synth/eam_ssid_map/summary.json`). `doc/layout.rst` gives cells, levels and run times.
 
 | run | estimate | netlist's own |
 |---|---|---|
@@ -165,7 +166,7 @@ and area wire loads. `doc/layout.rst` gives cells, levels and run times.
 | comb | +1 | +7 |
 | cfg | +109 | +523 |
 | data_org | +704 | +649 |
-| ssid_map | +269 | +970 |
+| ssid_map | +459 | +1,165 |
 | evt_mgr | +19 | +22 |
 | fit | +171 | +130 |
 | fit_const | +551 | +352 |
@@ -176,10 +177,12 @@ and area wire loads. `doc/layout.rst` gives cells, levels and run times.
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
-extracted layout. Every layout has every net routed and no router DRC violation. The first eight
-were made on the RTL that ships. The last five were made on the RTL before the rebuild of comb
-and the registers between units; of the files their tops read only `rtl/eam_pkg.sv` has changed
-since, by two constants that they do not use. Sizes and reasons are in `doc/layout.rst`.
+extracted layout. ssid_map and fit_const were made again on their own, by
+`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout has every
+net routed and no router DRC violation. The first nine were made on the RTL that ships. The last
+four were made on the RTL before the rebuild of comb and the registers between units; of the
+files their tops read only `rtl/eam_pkg.sv` has changed since, by two constants that they do not
+use. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -189,16 +192,17 @@ since, by two constants that they do not use. Sizes and reasons are in `doc/layo
 | out | 5,596 | 63 x 63 | 704 | 49 | 823 | 7 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
-| ssid_map | 227,425 | 416 x 416 | **-14** | 39 | 996 | 20 | 0 | equal |
+| ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | comb | 383,591 | 601 x 601 | **-57** | 31 | 504 | 1 | 0 | equal |
+| fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
 | am_bank, 64 patterns | 26,330 | 92 x 92 | 1,472 | 39 | 1,658 | 9 | 0 | equal |
 | am_bank, 256 patterns | 104,288 | 177 x 177 | 1,133 | 42 | 1,513 | 9 | 0 | equal |
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
-| fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
 | dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
 
 comb is laid out whole (80 macros). It misses by 57 ps on paths from its head-row input
-through the count stage, and ssid_map by 14 ps after its hold was repaired with a wider margin.
+through the count stage. ssid_map passes with the usual hold margin since it registers the
+loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
 25,359 violations at best). These are listed in `doc/known_issues.rst`.
