@@ -8,6 +8,19 @@ package eam_tb_env_pkg;
   localparam int MISMATCH_PRINT_LIMIT = 40;
   localparam int RESET_CYCLES = 8;
 
+  // Usage cover points: the scanned event, and how a count was read
+  localparam int USAGE_EVENT_FLAGS = 0;
+  localparam int USAGE_EVENT_NO_FLAGS = 1;
+  localparam int USAGE_EVENT_ROAD_CAP = 2;
+  localparam int USAGE_EVENT_INPUT_DEADLINE = 3;
+  localparam int USAGE_EVENT_MASKED = 4;
+  localparam int USAGE_EVENT_FLUSHED = 5;
+  localparam int USAGE_EVENT_ENC_DEADLINE = 6;
+  localparam int USAGE_READ_IDLE = 0;
+  localparam int USAGE_READ_BUSY = 1;
+  localparam int USAGE_READ_RESET = 2;
+  localparam int USAGE_READ_SWEEP = 3;
+
   // ==========================================================================
   // COVERAGE
   // ==========================================================================
@@ -20,6 +33,11 @@ package eam_tb_env_pkg;
     int combs;
     int tracks;
     int invalid_layers;
+    int usage_setting;  // freeze in bit 0, clear in bit 1
+    int usage_event;
+    int usage_read;
+    int usage_value;
+    int usage_cycles;
 
     covergroup status_cg;
       coverpoint status_bit {bins set[] = {[0 : STATUS_W - 1]};}
@@ -56,11 +74,37 @@ package eam_tb_env_pkg;
       }
     endgroup
 
+    covergroup usage_scan_cg;
+      coverpoint usage_setting {
+        bins counted = {0}; bins freeze = {1}; bins clear = {2}; bins both = {3};
+      }
+      coverpoint usage_event {bins kinds[] = {[USAGE_EVENT_FLAGS : USAGE_EVENT_ENC_DEADLINE]};}
+      setting_by_event: cross usage_setting, usage_event;
+    endgroup
+
+    covergroup usage_read_cg;
+      coverpoint usage_read {bins kinds[] = {[USAGE_READ_IDLE : USAGE_READ_SWEEP]};}
+      coverpoint usage_value {
+        bins zero = {0};
+        bins one = {1};
+        bins some = {[2 : USAGE_MAX - 1]};
+        bins saturated = {USAGE_MAX};
+      }
+      coverpoint usage_cycles {
+        bins quick = {[0 : 15]};
+        bins waited = {[16 : 63]};
+        bins long_wait = {[64 : USAGE_READ_BOUND]};
+      }
+      read_by_value: cross usage_read, usage_value;
+    endgroup
+
     function new();
       status_cg = new();
-      rule_cg   = new();
-      error_cg  = new();
-      size_cg   = new();
+      rule_cg = new();
+      error_cg = new();
+      size_cg = new();
+      usage_scan_cg = new();
+      usage_read_cg = new();
     endfunction
 
     function void sample_trailer(logic [63:0] trailer);
@@ -89,10 +133,30 @@ package eam_tb_env_pkg;
       error_cg.sample();
     endfunction
 
+    function void sample_usage_scan(ref_event ev, int banks);
+      usage_setting = {ev.snap.usage_clear, ev.snap.usage_freeze};
+      if (ev.flushed) usage_event = USAGE_EVENT_FLUSHED;
+      else if (ev.seen_trailer[48+ST_ENC_DEADLINE]) usage_event = USAGE_EVENT_ENC_DEADLINE;
+      else if (ev.status[ST_INPUT_DEADLINE]) usage_event = USAGE_EVENT_INPUT_DEADLINE;
+      else if (ev.flags_set > ROAD_CAP) usage_event = USAGE_EVENT_ROAD_CAP;
+      else if (ev.snap.bank_enable != 16'((32'd1 << banks) - 1)) usage_event = USAGE_EVENT_MASKED;
+      else if (ev.flags_set > 0) usage_event = USAGE_EVENT_FLAGS;
+      else usage_event = USAGE_EVENT_NO_FLAGS;
+      usage_scan_cg.sample();
+    endfunction
+
+    function void sample_usage_read(int kind, int value, int cycles);
+      usage_read   = kind;
+      usage_value  = value;
+      usage_cycles = cycles;
+      usage_read_cg.sample();
+    endfunction
+
     function void report();
-      $display("COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%%",
-               status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
-               size_cg.get_coverage());
+      $display(
+          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%%",
+          status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
+          size_cg.get_coverage(), usage_scan_cg.get_coverage(), usage_read_cg.get_coverage());
     endfunction
   endclass
 
@@ -1294,7 +1358,8 @@ package eam_tb_env_pkg;
         end
       end
       foreach (model.event_counter[c]) begin
-        if (model.event_uncertain[c] || c == EC_LATE || c >= 16) continue;
+        if (model.event_uncertain[c] || c == EC_LATE) continue;
+        if (c >= EC_HIGH_WATER && c != EC_NOT_SCANNED) continue;
         axil_read(REG_EVENT_COUNTERS + 12'(4 * c), value);
         compared++;
         if (longint'(value) != model.event_counter[c]) begin

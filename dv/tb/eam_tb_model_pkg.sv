@@ -88,6 +88,7 @@ package eam_tb_model_pkg;
     int wanted_count[$];
     logic [5:0] forced_invalid;  // layers made invalid by a broadcast overflow
     int flags_set;
+    int flagged[$];  // every road flag, past the road cap too
     int granted;
     int unfittable;
     int roads_at_cap;
@@ -188,6 +189,13 @@ package eam_tb_model_pkg;
     int rule_layer_log[$];
     string problems[$];
 
+    // Usage counts as a range per road ID, absent is zero
+    int usage_low[int];
+    int usage_high[int];
+    bit sweep_pending;
+    int usage_clears;  // clearing scans and sweeps so far
+    ref_event scanned[$];
+
     function new(tb_tables tables, int banks, int patterns_per_bank, int lanes, int comb_cap);
       this.tables = tables;
       this.banks = banks;
@@ -220,6 +228,10 @@ package eam_tb_model_pkg;
       foreach (slot_event[slot]) slot_event[slot] = null;
       clear_counters();
       tables.reset();
+      usage_low.delete();
+      usage_high.delete();
+      sweep_pending = 0;
+      usage_clears  = 0;
     endfunction
 
     function void clear_counters();
@@ -262,6 +274,14 @@ package eam_tb_model_pkg;
         REG_ENC_DEADLINE: regs.enc_deadline = data[9:0];
         REG_COMB_DEADLINE: regs.comb_deadline = data[9:0];
         REG_DUP_DEADLINE: regs.dup_deadline = data[9:0];
+        REG_USAGE_CTRL: begin
+          regs.usage_freeze = data[USAGE_FREEZE];
+          regs.usage_clear  = data[USAGE_CLEAR];
+          if (data[USAGE_CLEAR] && !regs.run) begin
+            sweep_pending = 1;
+            usage_sweep();
+          end
+        end
         default: ;
       endcase
     endfunction
@@ -361,6 +381,8 @@ package eam_tb_model_pkg;
       ref_event ev = busy.pop_front();
       pending_release.push_back(ev.slot);
       event_counter[EC_TRAILERS]++;
+      usage_scan(ev);
+      usage_sweep();
     endfunction
 
     function void begin_cycle();
@@ -930,6 +952,7 @@ package eam_tb_model_pkg;
 
       // Matching and roads
       ev.flags_set = 0;
+      ev.flagged.delete();
       foreach (tables.pattern[road]) begin
         logic [72:0] pattern = tables.pattern[road];
         logic [5:0] matched = '0;
@@ -951,6 +974,7 @@ package eam_tb_model_pkg;
         end
         if (hits < int'(ev.snap.majority)) continue;
         ev.flags_set++;
+        ev.flagged.push_back(road);
         if (ev.roads.size() < ROAD_CAP) begin
           stream_item item = new();
           item.slot = ev.slot;
@@ -1044,6 +1068,82 @@ package eam_tb_model_pkg;
       // Duplicate removal and records
       deduplicate(ev);
       if (ev.status[ST_TRACK_CAP]) event_counter[EC_TRACK_CAP]++;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // USAGE COUNTS
+    // ------------------------------------------------------------------------
+    // The flags of an event whose match may have been cut before the copy are not known, so
+    // every loaded pattern of an enabled bank may rise by one for it
+    function bit usage_cut(ref_event ev);
+      return ev.flushed || ev.seen_trailer[48+ST_FLUSHED] || ev.seen_trailer[48+ST_ENC_DEADLINE];
+    endfunction
+
+    function bit may_flag(ref_event ev, int road);
+      return tables.pattern.exists(road) && tables.pattern[road][72] &&
+          ev.snap.bank_enable[road/patterns_per_bank];
+    endfunction
+
+    local function void usage_raise(int road, bit low, bit high);
+      if (!usage_low.exists(road)) begin
+        usage_low[road]  = 0;
+        usage_high[road] = 0;
+      end
+      if (low && usage_low[road] < USAGE_MAX) usage_low[road]++;
+      if (high && usage_high[road] < USAGE_MAX) usage_high[road]++;
+    endfunction
+
+    // The bank's copy of one event, taken when its trailer leaves, which is in opening order
+    function void usage_scan(ref_event ev);
+      scanned.push_back(ev);
+      if (ev.snap.usage_freeze) begin
+        if (event_counter[EC_NOT_SCANNED] < 64'hFFFF_FFFF) event_counter[EC_NOT_SCANNED]++;
+        return;
+      end
+      if (ev.snap.usage_clear) begin
+        usage_low.delete();
+        usage_high.delete();
+        usage_clears++;
+      end
+      if (usage_cut(ev)) begin
+        foreach (tables.pattern[road]) if (may_flag(ev, road)) usage_raise(road, 0, 1);
+      end else begin
+        foreach (ev.flagged[i]) usage_raise(ev.flagged[i], 1, 1);
+      end
+    endfunction
+
+    // A clear written while stopped sweeps once the last busy event is counted
+    function void usage_sweep();
+      if (!sweep_pending || busy.size() > 0) return;
+      sweep_pending = 0;
+      usage_low.delete();
+      usage_high.delete();
+      usage_clears++;
+    endfunction
+
+    function void usage_range(int road, output int low, output int high);
+      low  = usage_low.exists(road) ? usage_low[road] : 0;
+      high = usage_high.exists(road) ? usage_high[road] : 0;
+    endfunction
+
+    // Range of a read while events are busy: each may already be counted, and a busy clear
+    // may already have restarted the counts
+    function void usage_busy_range(int road, output int low, output int high);
+      regs_t defaults = reset_regs(banks);
+      usage_range(road, low, high);
+      foreach (busy[i]) begin
+        ref_event ev = busy[i];
+        bit flag = 0;
+        if (ev.snap.usage_freeze) continue;
+        if (ev.snap.usage_clear) low = 0;
+        if (ev.computed && !ev.flushed && ev.snap.enc_deadline >= defaults.enc_deadline) begin
+          foreach (ev.flagged[k]) if (ev.flagged[k] == road) flag = 1;
+        end else begin
+          flag = may_flag(ev, road);
+        end
+        if (flag && high < USAGE_MAX) high++;
+      end
+      if (sweep_pending) low = 0;
     endfunction
   endclass
 

@@ -109,6 +109,9 @@ package eam_tb_pkg;
   localparam logic [11:0] REG_BUILD = 12'h048;
   localparam logic [11:0] REG_VERSION = 12'h04C;
   localparam logic [11:0] REG_LAST_EVENT_ID = 12'h050;
+  localparam logic [11:0] REG_USAGE_CTRL = 12'h054;
+  localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
+  localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;
   localparam logic [11:0] REG_LAYER_STRIDE = 12'h080;
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;
@@ -116,6 +119,10 @@ package eam_tb_pkg;
   localparam int CTRL_RUN = 0;
   localparam int CTRL_FLUSH = 1;
   localparam int CTRL_CLEAR = 2;
+  localparam int STATUS_SWEEP = 6;
+  localparam int USAGE_FREEZE = 0;
+  localparam int USAGE_CLEAR = 1;
+  localparam int USAGE_DONE = 31;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Layer counter classes
@@ -156,7 +163,15 @@ package eam_tb_pkg;
   localparam int EC_ID_JUMP = 13;
   localparam int EC_UNFITTABLE = 14;
   localparam int EC_LOADER_DISCARD = 15;
-  localparam int EVENT_CLASSES = 21;
+  localparam int EC_HIGH_WATER = 16;  // first of the high-water marks
+  localparam int EC_NOT_SCANNED = 21;
+  localparam int EVENT_CLASSES = 22;
+
+  // Usage counts
+  localparam int USAGE_MAX = 65535;
+  localparam int USAGE_READ_BOUND = 140;  // cycles from the USAGE_ADDR write to the done bit
+  localparam int SWEEP_BOUND = 140;  // cycles from a clear while stopped to STATUS bit 6 low
+  localparam int USAGE_ADDR_W = 14;
 
   // Loader targets
   localparam int TARGET_PATTERN = 0;
@@ -179,6 +194,8 @@ package eam_tb_pkg;
     logic [9:0]  enc_deadline;
     logic [9:0]  comb_deadline;
     logic [9:0]  dup_deadline;
+    logic        usage_freeze;
+    logic        usage_clear;
   } regs_t;
 
   function automatic regs_t reset_regs(int banks);
@@ -194,6 +211,8 @@ package eam_tb_pkg;
     regs.enc_deadline = 10'd420;
     regs.comb_deadline = 10'd436;
     regs.dup_deadline = 10'd446;
+    regs.usage_freeze = 1'b0;
+    regs.usage_clear = 1'b0;
     return regs;
   endfunction
 
