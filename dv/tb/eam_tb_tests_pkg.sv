@@ -1594,7 +1594,9 @@ package eam_tb_tests_pkg;
         env.fail({"cannot open ", path});
         return 0;
       end
-      while ($fgets(line, file) > 0) begin
+      while ($fgets(
+          line, file
+      ) > 0) begin
         if (line.len() < 2 || line.substr(0, 1) == "//") continue;
         lines.push_back(line);
       end
@@ -1661,8 +1663,9 @@ package eam_tb_tests_pkg;
         int last;
         logic [31:0] data;
         link_beat_t beat;
-        if ($sscanf(lines[i], "%d %d %d %d %h", number, layer, kind, last, data) != 5
-            || layer < 0 || layer >= LAYERS || number < events - 1) begin
+        if ($sscanf(
+                lines[i], "%d %d %d %d %h", number, layer, kind, last, data
+            ) != 5 || layer < 0 || layer >= LAYERS || number < events - 1) begin
           env.fail({"cannot read layer beat ", lines[i]});
           return;
         end
@@ -1852,15 +1855,16 @@ package eam_tb_tests_pkg;
         for (int group = 0; group < FIT_GROUPS; group++) begin
           logic [95:0] data = '0;
           if (group == FIT_GROUPS - 1) data[35:0] = 36'(offset);
-          else for (int i = 0; i < GROUP_COEFS; i++) data[18*i+:18] = 18'(coef[GROUP_COEFS*group+i]);
+          else
+            for (int i = 0; i < GROUP_COEFS; i++) data[18*i+:18] = 18'(coef[GROUP_COEFS*group+i]);
           beats.push_back(const_beat(0, row, group, data));
         end
       end
     endfunction
 
     task load_chain();
-      logic [127:0] beats[$];
-      logic [71:0] words;
+      logic [127:0] beats [$];
+      logic [ 71:0] words;
       chain_roads = (env.comb_cap - TRACK_CAP) / ROAD_COMB_CAP;
 
       // One module per layer whose superstrip is its strip
@@ -1878,18 +1882,23 @@ package eam_tb_tests_pkg;
       // Superstrips
       for (int layer = 0; layer < 2; layer++) begin
         int picked[$];
-        bit used[int];
+        bit used  [int];
         pick_superstrips(layer, TRACK_CAP, picked, used);
         foreach (picked[j]) fill_ss[layer][j] = picked[j];
       end
       for (int layer = 2; layer < LAYERS - 1; layer++) begin
         int picked[$];
-        bit used[int];
+        bit used  [int];
         pick_superstrips(layer, 1, picked, used);
         shared_ss[layer] = picked[0];
       end
-      do chain_base = 4 * (2 + $urandom % (SUPERSTRIPS / 4 - 4));
-      while (near_flood(LAYERS - 1, chain_base) || near_flood(LAYERS - 1, chain_base - 1));
+      do
+        chain_base = 4 * (2 + $urandom % (SUPERSTRIPS / 4 - 4));
+      while (near_flood(
+          LAYERS - 1, chain_base
+      ) || near_flood(
+          LAYERS - 1, chain_base - 1
+      ));
       shared_ss[LAYERS-1] = chain_base - 1;
 
       // Fill roads, then chain roads
@@ -1897,7 +1906,8 @@ package eam_tb_tests_pkg;
         int fill = j < TRACK_CAP ? j : j - TRACK_CAP;
         words[11:0]  = {2'd0, 10'(fill_ss[0][fill])};
         words[23:12] = {2'd0, 10'(fill_ss[1][fill])};
-        for (int layer = 2; layer < LAYERS; layer++) words[12*layer+:12] = {2'd0, 10'(shared_ss[layer])};
+        for (int layer = 2; layer < LAYERS; layer++)
+        words[12*layer+:12] = {2'd0, 10'(shared_ss[layer])};
         if (j >= TRACK_CAP) words[12*(LAYERS-1)+:12] = {2'd2, 10'(chain_base)};
         beats.push_back(pattern_beat(j, words, 1'b1));
       end
@@ -1911,19 +1921,21 @@ package eam_tb_tests_pkg;
         logic [31:0] stubs[$];
         if (layer < 2) begin
           for (int j = 0; j < TRACK_CAP; j++) begin
-            stubs.push_back(stub_word(flood_module[layer], fill_ss[layer][j], $urandom % 32,
-                                      $urandom % 32));
+            stubs.push_back(stub_word(
+                            flood_module[layer], fill_ss[layer][j], $urandom % 32, $urandom % 32));
           end
           stubs.push_back(flood_track.stub(layer));
           stubs.shuffle();
         end else if (layer < LAYERS - 1) begin
-          stubs = '{flood_track.stub(layer), stub_word(flood_module[layer], shared_ss[layer],
-                                                       $urandom % 32, $urandom % 32)};
+          stubs = '{
+              flood_track.stub(layer),
+              stub_word(flood_module[layer], shared_ss[layer], $urandom % 32, $urandom % 32)
+          };
           stubs.shuffle();
         end else begin
           // Newest first within a superstrip, so the z strips go down as they are sent
-          stubs.push_back(stub_word(flood_module[layer], chain_base - 1, $urandom % SS_CAP,
-                                    $urandom % 32));
+          stubs.push_back(stub_word(
+                          flood_module[layer], chain_base - 1, $urandom % SS_CAP, $urandom % 32));
           for (int ss = chain_base; ss < chain_base + 2; ss++) begin
             for (int z = SS_CAP - 1; z >= 0; z--) begin
               stubs.push_back(stub_word(flood_module[layer], ss, z, $urandom % 32));
@@ -1985,18 +1997,20 @@ package eam_tb_tests_pkg;
           check_value($sformatf("road cap of %s", ev.name()), ev.status[ST_ROAD_CAP], 1);
         end else if (!(ev.flags_set > ROAD_CAP && ev.status[ST_SS_CAP] && ev.status[ST_OVERLONG]
             && ev.status[ST_ROAD_COMB_CAP] && ev.status[ST_COMB_CAP])) begin
-          env.fail($sformatf(
-                   "%s: stimulus missed a cap (flags %0d status %b)", ev.name(), ev.flags_set,
-                   ev.status));
+          env.fail(
+              $sformatf(
+              "%s: stimulus missed a cap (flags %0d status %b)", ev.name(), ev.flags_set, ev.status
+              ));
         end
         if (timed) begin
           int cycles = int'(pass.end_out - pass.first_in + 1);
           if (index % 2 == 0) flood_cycles.push_back(cycles);
           else good_cycles.push_back(cycles);
-          $display("dup %0s event %0d: %0d tracks in over cycles %0d to %0d, %0d out, end at %0d, %0d cycles in the unit, ready low %0d",
-                   index % 2 == 0 ? "flood" : "capped", ev.serial, pass.tracks_in,
-                   pass.first_in - ev.t_open, pass.last_in - ev.t_open, pass.tracks_out,
-                   pass.end_out - ev.t_open, cycles, pass.ready_low);
+          $display(
+              "dup %0s event %0d: %0d tracks in over cycles %0d to %0d, %0d out, end at %0d, %0d cycles in the unit, ready low %0d",
+              index % 2 == 0 ? "flood" : "capped", ev.serial, pass.tracks_in,
+              pass.first_in - ev.t_open, pass.last_in - ev.t_open, pass.tracks_out,
+              pass.end_out - ev.t_open, cycles, pass.ready_low);
         end
       end
       if (flood_cycles.size() > 0 && good_cycles.size() > 0) begin
@@ -2063,8 +2077,8 @@ package eam_tb_tests_pkg;
       env.axil_write(REG_MAJORITY, 32'd6);
       env.set_run(1);
       env.loose_stages = 1;
-      $display("the forced ready %0s comb's own port", road_stall::force_reaches_comb ?
-               "reaches" : "does not reach");
+      $display("the forced ready %0s comb's own port",
+               road_stall::force_reaches_comb ? "reaches" : "does not reach");
 
       first = env.model.serial;
       open  = env.now + LEAD_IN;
@@ -2099,9 +2113,10 @@ package eam_tb_tests_pkg;
           if (form[i] == 2 && road_ids.size() < 2 * FLOOD_STALL_ROAD) begin
             env.fail({"stimulus: too few roads in the flood of ", ev.name()});
           end
-          road_stall::arm(ev.slot, mode, form[i] == 2 ? FLOOD_STALL_ROAD :
-                          road_ids.size() >= 4 ? road_ids.size() - 3 : 0,
-                          ev.t_open + deadline[i] + HOLD_PAST);
+          road_stall::arm(
+              ev.slot, mode,
+              form[i] == 2 ? FLOOD_STALL_ROAD : road_ids.size() >= 4 ? road_ids.size() - 3 : 0,
+              ev.t_open + deadline[i] + HOLD_PAST);
           write_midway(open + i * PERIOD, REG_ENC_DEADLINE, 32'(defaults.enc_deadline));
 
           // Both ends of the stream done with the event
@@ -2118,8 +2133,8 @@ package eam_tb_tests_pkg;
           held_from.push_back(road_stall::started);
           held_to.push_back(road_stall::ended);
           counts.push_back('{road_stall::sent_last_count, road_stall::taken_last_count,
-                             road_stall::enc_ready_high, road_stall::comb_took,
-                             road_stall::enc_valid_low, road_stall::roads_before});
+                           road_stall::enc_ready_high, road_stall::comb_took,
+                           road_stall::enc_valid_low, road_stall::roads_before});
           road_stall::recording = 0;
           road_stall::armed = 0;
         end
@@ -2133,14 +2148,20 @@ package eam_tb_tests_pkg;
         int reported = int'(ev.seen_trailer[31:23]);
         int next = 0;
         string name = ev.name();
-        $display("%s held %s from %0d to %0d after the opening: %0d of %0d roads crossed, %0d before the hold, encoder deadline bit %0d",
-                 name, held_mode[h].name(), held_from[h] - ev.t_open, held_to[h] - ev.t_open,
-                 taken[h].size(), full[h].size(), counts[h][5], cut);
+        $display(
+            "%s held %s from %0d to %0d after the opening: %0d of %0d roads crossed, %0d before the hold, encoder deadline bit %0d",
+            name, held_mode[h].name(), held_from[h] - ev.t_open, held_to[h] - ev.t_open,
+            taken[h].size(), full[h].size(), counts[h][5], cut);
 
         // The hold covered the deadline and both ends saw it
         if (held_from[h] < 0 || held_from[h] > due || held_to[h] < due) begin
-          env.fail($sformatf("stimulus: %s held from %0d to %0d, deadline at %0d", name,
-                             held_from[h], held_to[h], due));
+          env.fail($sformatf(
+                   "stimulus: %s held from %0d to %0d, deadline at %0d",
+                   name,
+                   held_from[h],
+                   held_to[h],
+                   due
+                   ));
         end
         check_value({"encoder ready high in the hold of ", name}, counts[h][2], 0);
         check_value({"beats taken by comb in the hold of ", name}, counts[h][3], 0);
@@ -2149,29 +2170,43 @@ package eam_tb_tests_pkg;
         // Every road that left the encoder reached comb once, in order, and the trailer counts it
         check_value({"event ends sent by the encoder for ", name}, counts[h][0], 1);
         check_value({"event ends taken by comb for ", name}, counts[h][1], 1);
-        check_value({"roads taken by comb against roads sent in ", name}, same_list(taken[h], sent[h]), 1);
+        check_value({"roads taken by comb against roads sent in ", name}, same_list(
+                    taken[h], sent[h]), 1);
         check_value({"roads at the top against roads taken by comb in ", name},
                     ev.seen_roads.size(), taken[h].size());
         foreach (ev.seen_roads[r]) begin
           if (r < taken[h].size() && ev.seen_roads[r].road != taken[h][r]) begin
-            env.fail($sformatf("%s: road %0d at the top is %0d, comb took %0d", name, r,
-                               ev.seen_roads[r].road, taken[h][r]));
+            env.fail($sformatf(
+                     "%s: road %0d at the top is %0d, comb took %0d",
+                     name,
+                     r,
+                     ev.seen_roads[r].road,
+                     taken[h][r]
+                     ));
             break;
           end
         end
         foreach (taken[h][r]) begin
           while (next < full[h].size() && full[h][next] != taken[h][r]) next++;
           if (next == full[h].size()) begin
-            env.fail($sformatf("%s: road %0d taken by comb (number %0d) is lost, repeated or out of order",
-                               name, taken[h][r], r));
+            env.fail($sformatf(
+                     "%s: road %0d taken by comb (number %0d) is lost, repeated or out of order",
+                     name,
+                     taken[h][r],
+                     r
+                     ));
             break;
           end
           next++;
         end
         check_value({"roads in the trailer of ", name}, reported, taken[h].size());
         if (taken[h].size() < full[h].size() && !cut) begin
-          env.fail($sformatf("%s: %0d of %0d roads reported without the encoder deadline bit",
-                             name, taken[h].size(), full[h].size()));
+          env.fail($sformatf(
+                   "%s: %0d of %0d roads reported without the encoder deadline bit",
+                   name,
+                   taken[h].size(),
+                   full[h].size()
+                   ));
         end
         if (held_mode[h] == STALL_AT_LAST) begin
           check_value({"roads crossed with only the end held in ", name}, taken[h].size(),
@@ -2221,12 +2256,13 @@ package eam_tb_tests_pkg;
           break;
         end
       end
-      if (env.vif.axil_bresp != 2'b00) env.fail($sformatf("write response %0d", env.vif.axil_bresp));
+      if (env.vif.axil_bresp != 2'b00)
+        env.fail($sformatf("write response %0d", env.vif.axil_bresp));
       env.model.reg_write(address, data, env.now);
       @(negedge env.vif.clk);
       env.vif.axil_awvalid = 1'b0;
-      env.vif.axil_wvalid  = 1'b0;
-      env.vif.axil_bready  = 1'b0;
+      env.vif.axil_wvalid = 1'b0;
+      env.vif.axil_bready = 1'b0;
       env.axil_busy = 0;
     endtask
 
@@ -2255,7 +2291,7 @@ package eam_tb_tests_pkg;
       if (env.vif.axil_rresp != 2'b00) env.fail($sformatf("read response %0d", env.vif.axil_rresp));
       @(negedge env.vif.clk);
       env.vif.axil_arvalid = 1'b0;
-      env.vif.axil_rready  = 1'b0;
+      env.vif.axil_rready = 1'b0;
       env.axil_busy = 0;
     endtask
 
@@ -2282,7 +2318,13 @@ package eam_tb_tests_pkg;
       if ({data[2], data[1], data[0]} !== expected) begin
         env.fail($sformatf(
                  "readback of target %0d address 0x%06h is 0x%024h, expected 0x%024h",
-                 target, address, {data[2], data[1], data[0]}, expected));
+                 target,
+                 address,
+                 {
+                   data[2], data[1], data[0]
+                 },
+                 expected
+                 ));
       end
     endtask
 
@@ -2312,8 +2354,10 @@ package eam_tb_tests_pkg;
         end
         for (int word = 0; word < HOT_WORDS; word++) begin
           int entry = (layer << 12) | word;
-          beats.push_back(loader_beat(TARGET_HOT, (($urandom % 512) << 15) | (($urandom % 256) << 4)
-                                      | entry, random_data()));
+          beats.push_back(
+              loader_beat(
+              TARGET_HOT, (($urandom % 512) << 15) | (($urandom % 256) << 4) | entry, random_data()
+              ));
           target.push_back(TARGET_HOT);
           address.push_back(entry);
         end
@@ -2322,8 +2366,8 @@ package eam_tb_tests_pkg;
         for (int row = 0; row < FIT_ROWS; row++) begin
           for (int group = 0; group < FIT_GROUPS; group++) begin
             int entry = (set << 6) | (row << 2) | group;
-            beats.push_back(loader_beat(TARGET_CONST, (($urandom % 32768) << 9) | entry,
-                                        random_data()));
+            beats.push_back(loader_beat(
+                            TARGET_CONST, (($urandom % 32768) << 9) | entry, random_data()));
             target.push_back(TARGET_CONST);
             address.push_back(entry);
           end
@@ -2337,7 +2381,8 @@ package eam_tb_tests_pkg;
       $display("%0d entries loaded in %0d cycles", beats.size(), env.now - started);
       check_value("loader beats written", env.tables.beats_written, beats.size());
       env.expect_read(REG_LOADER_STATUS, {16'(beats.size()), 16'd0}, "after the full load");
-      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD), 32'd0, "after the full load");
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD), 32'd0,
+                      "after the full load");
 
       // Outside the build: a road past the last, layers 6 and 7, set 7, rows 12 to 15
       target.push_back(TARGET_PATTERN);
@@ -3221,5 +3266,760 @@ package eam_tb_tests_pkg;
       env.check_counters();
     endtask
   endclass
+
+  // ==========================================================================
+  // PATTERN USAGE COUNTS
+  // ==========================================================================
+  class tb_count_tests extends tb_comb_tests;
+    localparam int UNLOADED_SAMPLE = 48;  // never-loaded patterns read at the end of a test
+    localparam int POLL_LIMIT = 400;
+    localparam int SCAN_FIRST = 140;  // the copy and the scan of an event, after its opening
+    localparam int SCAN_LAST = 265;
+    localparam int COUNT_RESET_LENGTH = 16;
+
+    int wildcards[$];  // one all-wildcard pattern per bank
+    int reads;
+    int read_cycles_max;
+    bit read_all;
+
+    function new(tb_env env);
+      super.new(env);
+      reads = 0;
+      read_cycles_max = 0;
+      read_all = 0;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_count_stream": count_stream(40, 0);
+        "top_count_errors": count_stream(40, 45);
+        "top_count_stream_large": count_stream(8, 0);
+        "top_count_full": begin
+          read_all = 1;
+          count_stream(16, 0);
+        end
+        "top_count_rate": count_rate(env.banks > 2 ? 4 : 10);
+        "top_count_wildcard": wildcard_counts();
+        "top_count_settings": settings();
+        "top_count_flush": flush_and_deadlines();
+        "top_count_reset": reset_in_scan();
+        "top_count_masked": masked_banks();
+        "top_count_busy_read": busy_reads();
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      foreach (env.model.scanned[i])
+        env.coverage.sample_usage_scan(env.model.scanned[i], env.banks);
+      $display("%0d usage reads, the longest done at most %0d cycles after its address write",
+               reads, read_cycles_max);
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // REGISTER ACCESS
+    // ------------------------------------------------------------------------
+    // The model takes the write at the negative edge after BVALID, so after the headers of
+    // that cycle, because an event that opens in the cycle a write takes effect keeps the old
+    // settings. Returns the cycle in which the write took effect.
+    task setting_write(logic [11:0] address, logic [31:0] data, output longint effect);
+      bit aw_done = 0;
+      bit w_done = 0;
+      int cycles = 0;
+      effect = -1;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = address;
+      env.vif.axil_awprot  = 3'($urandom);
+      env.vif.axil_wdata   = data;
+      env.vif.axil_wstrb   = 4'hF;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
+        if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
+        if (env.vif.axil_bvalid === 1'b1 && aw_done && w_done) break;
+        @(negedge env.vif.clk);
+        if (aw_done) env.vif.axil_awvalid = 1'b0;
+        if (w_done) env.vif.axil_wvalid = 1'b0;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail($sformatf("AXI write to 0x%03h not answered", address));
+          break;
+        end
+      end
+      if (env.vif.axil_bresp != 2'b00)
+        env.fail($sformatf("write response %0d", env.vif.axil_bresp));
+      @(negedge env.vif.clk);
+      effect = env.now;
+      env.model.reg_write(address, data, env.now);
+      env.vif.axil_awvalid = 1'b0;
+      env.vif.axil_wvalid = 1'b0;
+      env.vif.axil_bready = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    task usage_settings(bit freeze, bit clear);
+      longint effect;
+      setting_write(REG_USAGE_CTRL, (32'(clear) << USAGE_CLEAR) | (32'(freeze) << USAGE_FREEZE),
+                    effect);
+    endtask
+
+    // A read with every valid and ready high; taken is the cycle in which its address moved
+    task poll_read(logic [11:0] address, output logic [31:0] data, output longint taken);
+      bit ar_done = 0;
+      int cycles = 0;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      data = '0;
+      taken = -1;
+      @(negedge env.vif.clk);
+      env.vif.axil_araddr  = address;
+      env.vif.axil_arprot  = 3'($urandom);
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_rready  = 1'b1;
+      forever begin
+        bit moved;
+        bit r_done = 0;
+        @(posedge env.vif.clk);
+        moved = !ar_done && env.vif.axil_arvalid && env.vif.axil_arready;
+        if (moved) ar_done = 1;
+        if (env.vif.axil_rvalid === 1'b1 && ar_done) begin
+          data   = env.vif.axil_rdata;
+          r_done = 1;
+          if (env.vif.axil_rresp != 2'b00) begin
+            env.fail($sformatf("read response %0d", env.vif.axil_rresp));
+          end
+        end
+        @(negedge env.vif.clk);
+        if (moved) taken = env.now;
+        if (ar_done) env.vif.axil_arvalid = 1'b0;
+        if (r_done) break;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail($sformatf("AXI read of 0x%03h not answered", address));
+          break;
+        end
+      end
+      env.vif.axil_arvalid = 1'b0;
+      env.vif.axil_rready = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    // Polls USAGE_DATA until its done bit. A poll whose address moved more than the bound after
+    // the write and still reads not done proves the read late.
+    task wait_usage(int road, longint effect, output int value, output int cycles);
+      logic [31:0] data;
+      longint taken;
+      int polls = 0;
+      bit late = 0;
+      do begin
+        poll_read(REG_USAGE_DATA, data, taken);
+        if (!data[USAGE_DONE] && taken > effect + USAGE_READ_BOUND) late = 1;
+        polls++;
+      end while (!data[USAGE_DONE] && polls < POLL_LIMIT);
+      value  = int'(data[15:0]);
+      cycles = int'(taken - effect);
+      reads++;
+      if (cycles > read_cycles_max) read_cycles_max = cycles;
+      env.compared++;
+      if (!data[USAGE_DONE]) begin
+        env.fail($sformatf("usage read of pattern %0d never done", road));
+      end else if (late) begin
+        env.fail($sformatf(
+                 "usage read of pattern %0d done %0d cycles after its address write, bound %0d",
+                 road,
+                 cycles,
+                 USAGE_READ_BOUND
+                 ));
+      end
+      if (data[30:16] != '0) begin
+        env.fail($sformatf("USAGE_DATA of pattern %0d is 0x%08h, unused bits set", road, data));
+      end
+    endtask
+
+    // Reads one count and checks it against the model's range. Events still in the block may
+    // be counted or not, and every trailer taken before the read must be.
+    task check_usage(int road, string what, int kind = USAGE_READ_IDLE);
+      int low;
+      int high;
+      int low_after;
+      int high_after;
+      int clears;
+      int value;
+      int cycles;
+      bit busy;
+      longint effect;
+      env.model.usage_busy_range(road, low, high);
+      clears = env.model.usage_clears;
+      busy   = env.model.busy.size() > 0;
+      setting_write(REG_USAGE_ADDR, 32'(road), effect);
+      wait_usage(road, effect, value, cycles);
+      env.model.usage_busy_range(road, low_after, high_after);
+      busy |= env.model.busy.size() > 0;
+      if (env.model.usage_clears != clears) low = 0;
+      if (low_after < low) low = low_after;
+      if (high_after > high) high = high_after;
+      if (kind == USAGE_READ_IDLE && busy) kind = USAGE_READ_BUSY;
+      env.coverage.sample_usage_read(kind, value, cycles);
+      if (value < low || value > high) begin
+        env.fail($sformatf(
+                 "%s: usage count of pattern %0d (bank %0d) is %0d, expected %s",
+                 what,
+                 road,
+                 road / env.patterns_per_bank,
+                 value,
+                 low == high ? $sformatf(
+                     "%0d", low
+                 ) : $sformatf(
+                     "%0d to %0d", low, high
+                 )
+                 ));
+      end
+    endtask
+
+    task check_usage_list(int roads[$], string what);
+      foreach (roads[i]) check_usage(roads[i], what);
+    endtask
+
+    // Every pattern ever loaded, the wildcards, and unloaded patterns at random, or every
+    // pattern of the build. Addresses past the build read zero where the address field has room.
+    function void usage_sample(ref int roads[$]);
+      int patterns = env.banks * env.patterns_per_bank;
+      roads.delete();
+      if (read_all) begin
+        for (int road = 0; road < patterns; road++) roads.push_back(road);
+      end else begin
+        foreach (env.tables.pattern[road]) roads.push_back(road);
+        for (int i = 0; i < UNLOADED_SAMPLE; i++) roads.push_back(env.random_road());
+      end
+      if (patterns < (1 << USAGE_ADDR_W)) begin
+        roads.push_back(patterns);
+        roads.push_back(patterns + $urandom % ((1 << USAGE_ADDR_W) - patterns));
+      end
+      roads.shuffle();
+    endfunction
+
+    task check_all_usage(string what);
+      int roads[$];
+      longint started = env.now;
+      usage_sample(roads);
+      env.watchdog_limit = env.now + 200 * roads.size() + 200_000;
+      check_usage_list(roads, what);
+      $display("%0d: %s: %0d usage counts read in %0d cycles", env.now, what, roads.size(),
+               env.now - started);
+      check_not_scanned(what);
+    endtask
+
+    task check_not_scanned(string what);
+      logic [31:0] value;
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_NOT_SCANNED), value);
+      env.compared++;
+      if (longint'(value) != env.model.event_counter[EC_NOT_SCANNED]) begin
+        env.fail($sformatf(
+                 "%s: events not scanned %0d, expected %0d",
+                 what,
+                 value,
+                 env.model.event_counter[EC_NOT_SCANNED]
+                 ));
+      end
+    endtask
+
+    // A count whose value the test knows without the model
+    task expect_usage(int road, int expected, string what);
+      int low;
+      int high;
+      env.model.usage_range(road, low, high);
+      check_value({what, ": model count"}, low, expected);
+      check_value({what, ": model count range"}, high, expected);
+      check_usage(road, what);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // SETUP
+    // ------------------------------------------------------------------------
+    task load_wildcards();
+      logic [127:0] beats[$];
+      wildcards.delete();
+      for (int bank = 0; bank < env.banks; bank++) begin
+        logic [71:0] words;
+        int road;
+        for (int layer = 0; layer < LAYERS; layer++) words[12*layer+:12] = {2'd3, 10'($urandom)};
+        do
+        road = bank * env.patterns_per_bank + $urandom % env.patterns_per_bank;
+        while (env.road_taken.exists(
+            road
+        ));
+        env.road_taken[road] = 1;
+        wildcards.push_back(road);
+        beats.push_back(pattern_beat(road, words, 1'b1));
+      end
+      env.load(beats);
+    endtask
+
+    task count_setup(ref tb_track tracks[$], ref int roads[$]);
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 20);
+      load_wildcards();
+      env.set_run(1);
+    endtask
+
+    function int events_since(int first);
+      return env.model.serial - first;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // STREAMS
+    // ------------------------------------------------------------------------
+    // The random stream at one event per 144 cycles checks every trailer at its due cycle and
+    // every record, and the counts are read at the end
+    task count_stream(int events, int error_percent);
+      random_stream(events, error_percent, 0);
+      check_one_trailer_each(0);
+      check_all_usage("after the stream");
+    endtask
+
+    // Every event at every cap, so road_enc holds the flag buffer longest while the scan reads it
+    task count_rate(int events);
+      int first = env.model.serial;
+      caps_stream(events);
+      check_one_trailer_each(first);
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].flagged.size() <= ROAD_CAP) begin
+          env.fail({env.model.all_events[k].name(), ": stimulus set no more flags than the cap"});
+        end
+      end
+      check_all_usage("after the capped stream");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ALL-WILDCARD PATTERNS, CLEAR AND SWEEP
+    // ------------------------------------------------------------------------
+    task wildcard_counts();
+      localparam int FIRST_RUN = 7;
+      localparam int AFTER_CLEAR = 5;
+      localparam int AFTER_SWEEP = 4;
+      tb_track tracks[$];
+      int roads[$];
+      logic [31:0] status;
+      longint effect;
+      longint open;
+      longint taken;
+      int cycles;
+      bit late = 0;
+      count_setup(tracks, roads);
+
+      // N events, empty ones among them, read N
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < FIRST_RUN; i++) begin
+        env.send(i % 3 == 1 ? empty_event(4) : tracks_event(tracks, 4, 8, 4), open + i * PERIOD);
+      end
+      env.drain();
+      foreach (wildcards[b]) expect_usage(wildcards[b], FIRST_RUN, "after the first events");
+      check_all_usage("after the first events");
+
+      // Clear for one event, then N events in all, read N
+      usage_settings(0, 1);
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < AFTER_CLEAR; i++) begin
+        env.send(tracks_event(tracks, 4, 8, 4), open + i * PERIOD);
+        if (i == 0) begin
+          env.wait_until(open + MIDWAY);
+          usage_settings(0, 0);
+        end
+      end
+      env.drain();
+      foreach (wildcards[b]) expect_usage(wildcards[b], AFTER_CLEAR, "after a clearing event");
+      check_all_usage("after a clearing event");
+
+      // A pattern loaded again keeps its count
+      env.set_run(0);
+      env.load('{pattern_beat(roads[0], env.tables.pattern[roads[0]][71:0], 1'b1)});
+      env.load('{pattern_beat(wildcards[0], env.tables.pattern[wildcards[0]][71:0], 1'b1)});
+      expect_usage(wildcards[0], AFTER_CLEAR, "wildcard loaded again");
+      check_usage(roads[0], "pattern loaded again");
+
+      // Clear while stopped: the sweep shows in STATUS, a read meanwhile returns zero, and the
+      // run bit written during the sweep opens nothing before it ends
+      repeat (SWEEP_BOUND + 10) @(posedge env.vif.clk);
+      setting_write(REG_USAGE_CTRL, 32'd1 << USAGE_CLEAR, effect);
+      poll_read(REG_STATUS, status, taken);
+      check_value("STATUS sweep bit after the clear", status[STATUS_SWEEP], 1);
+      check_usage(wildcards[0], "read during the sweep", USAGE_READ_SWEEP);
+      usage_settings(0, 0);
+      env.set_run(1);
+      do begin
+        poll_read(REG_STATUS, status, taken);
+        if (status[STATUS_SWEEP] && taken > effect + SWEEP_BOUND) late = 1;
+      end while (status[STATUS_SWEEP] && taken < effect + 4 * SWEEP_BOUND);
+      cycles = int'(taken - effect);
+      $display("%0d: sweep bit low at most %0d cycles after the clear", env.now, cycles);
+      if (late) begin
+        env.fail(
+            $sformatf(
+            "sweep bit set more than %0d cycles after the clear, low after %0d", SWEEP_BOUND, cycles
+            ));
+      end
+      check_value("run bit after the sweep", status[4], 1);
+      foreach (wildcards[b]) expect_usage(wildcards[b], 0, "after the sweep");
+      check_all_usage("after the sweep");
+
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < AFTER_SWEEP; i++)
+        env.send(tracks_event(tracks, 4, 8, 4), open + i * PERIOD);
+      env.drain();
+      foreach (wildcards[b]) expect_usage(wildcards[b], AFTER_SWEEP, "after the sweep and events");
+      check_all_usage("after the sweep and events");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // FREEZE AND CLEAR AT RANDOM POINTS
+    // ------------------------------------------------------------------------
+    // Settings are written near openings, mid-event and between events. The snapshot at the
+    // opening decides, and the model follows the cycle in which each write took effect.
+    task settings();
+      localparam int EVENTS = 24;
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      longint at[$];
+      int first;
+      count_setup(tracks, roads);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        env.send(i % 5 == 2 ? empty_event(6) : tracks_event(tracks, 5, 8, 6), open + i * PERIOD);
+      end
+
+      // One to three writes per event, a third of them within three cycles of the first header
+      for (int i = 0; i < EVENTS; i++) begin
+        int writes = 1 + $urandom % 3;
+        for (int w = 0; w < writes; w++) begin
+          if ($urandom % 3 == 0) at.push_back(open + i * PERIOD + int'($urandom % 7) - 3);
+          else at.push_back(open + i * PERIOD + int'($urandom % PERIOD));
+        end
+      end
+      at.sort();
+      foreach (at[w]) begin
+        bit freeze = ($urandom % 100) < 35;
+        bit clear = ($urandom % 100) < 20;
+        if (at[w] < env.now) continue;
+        env.wait_until(at[w]);
+        usage_settings(freeze, clear);
+      end
+      usage_settings(0, 0);
+      env.drain();
+      check_one_trailer_each(first);
+      begin
+        int frozen = 0;
+        int cleared = 0;
+        foreach (env.model.all_events[k]) begin
+          ref_event ev = env.model.all_events[k];
+          if (ev.serial < first) continue;
+          frozen += ev.snap.usage_freeze;
+          cleared += ev.snap.usage_clear && !ev.snap.usage_freeze;
+        end
+        $display("%0d of %0d events frozen, %0d cleared", frozen, EVENTS, cleared);
+        if (frozen == 0 || cleared == 0) env.fail("stimulus: no frozen or no clearing event");
+        check_value("events not scanned", env.model.event_counter[EC_NOT_SCANNED], frozen);
+      end
+      check_all_usage("after the settings");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // FLUSH AND DEADLINES DURING A SCAN
+    // ------------------------------------------------------------------------
+    // Soft flushes while the banks scan an event and once before its copy, a frozen event
+    // among the flushed, and comb, dup and encoder deadlines lowered into the scan. A flushed
+    // event or one with the encoder deadline bit may count each flag or not, every other
+    // event exactly.
+    task flush_and_deadlines();
+      localparam int EVENTS = 18;
+      localparam int COMB_SCAN = 170;
+      localparam int DUP_SCAN = 230;
+      localparam int ENC_SCAN = 200;
+      regs_t defaults = reset_regs(env.banks);
+      tb_track tracks[$];
+      int roads[$];
+      int flush_at[int];
+      logic [11:0] lowered_address[int];
+      logic [31:0] lowered_value[int];
+      longint open;
+      int first;
+      int exact = 0;
+      int cut = 0;
+      start(16, 0, 0);
+      random_tracks(40, tracks);
+      env.load_patterns(tracks, roads, 15);
+      load_flood(env.banks > 2 ? 300 : 120);
+      load_wildcards();
+      env.axil_write(REG_DUP_THRESHOLD, 32'd6);
+      env.set_run(1);
+      env.loose_stages = 1;
+
+      flush_at[3] = SCAN_FIRST + $urandom % (SCAN_LAST - SCAN_FIRST);
+      flush_at[8] = 40 + $urandom % 60;
+      flush_at[13] = SCAN_FIRST + 20 + $urandom % 80;
+      lowered_address[5] = REG_COMB_DEADLINE;
+      lowered_value[5] = COMB_SCAN;
+      lowered_address[6] = REG_DUP_DEADLINE;
+      lowered_value[6] = DUP_SCAN;
+      lowered_address[10] = REG_ENC_DEADLINE;
+      lowered_value[10] = ENC_SCAN;
+
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        tb_event ev = busy_event(tracks);
+        env.send(ev, open + i * PERIOD);
+
+        // Settings for the next event go in mid-event, away from the openings
+        env.wait_until(open + i * PERIOD + MIDWAY);
+        if (lowered_address.exists(i + 1)) begin
+          env.axil_write(lowered_address[i+1], lowered_value[i+1]);
+        end else if (lowered_address.exists(i)) begin
+          case (lowered_address[i])
+            REG_COMB_DEADLINE: env.axil_write(REG_COMB_DEADLINE, 32'(defaults.comb_deadline));
+            REG_DUP_DEADLINE: env.axil_write(REG_DUP_DEADLINE, 32'(defaults.dup_deadline));
+            default: env.axil_write(REG_ENC_DEADLINE, 32'(defaults.enc_deadline));
+          endcase
+        end
+        if (i + 1 == 13) usage_settings(1, 0);
+        if (i == 13) usage_settings(0, 0);
+        if (flush_at.exists(i)) begin
+          env.wait_until(open + i * PERIOD + flush_at[i]);
+          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+          $display("%0d: flush %0d cycles after the opening of event %0d", env.now,
+                   env.now - open - i * PERIOD, i);
+        end
+      end
+      env.drain();
+      check_one_trailer_each(first);
+
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        if (env.model.usage_cut(ev)) cut++;
+        else exact++;
+      end
+      $display("%0d events counted exactly, %0d may count each flag or not", exact, cut);
+      if (cut == 0) env.fail("stimulus: no flushed event");
+      check_value("frozen events", env.model.event_counter[EC_NOT_SCANNED], 1);
+      check_all_usage("after flushes and deadlines");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RESET DURING A SCAN
+    // ------------------------------------------------------------------------
+    // USAGE_ADDR written and USAGE_DATA read in the first cycle after reset, with a loader beat
+    // that restores one wildcard's loaded bit
+    task first_cycle_read(int road, output longint effect);
+      bit aw_done;
+      bit w_done;
+      bit ar_done;
+      bit b_done = 0;
+      bit r_done = 0;
+      bit b_now = 0;
+      int cycles = 0;
+      effect = -1;
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = REG_USAGE_ADDR;
+      env.vif.axil_wdata   = 32'(road);
+      env.vif.axil_wstrb   = 4'hF;
+      env.vif.axil_araddr  = REG_USAGE_DATA;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      env.vif.axil_rready  = 1'b1;
+      @(posedge env.vif.clk);
+      aw_done = env.vif.axil_awready === 1'b1;
+      w_done  = env.vif.axil_wready === 1'b1;
+      ar_done = env.vif.axil_arready === 1'b1;
+      check_value("AWREADY in the first cycle after reset", aw_done, 1);
+      check_value("WREADY in the first cycle after reset", w_done, 1);
+      check_value("ARREADY in the first cycle after reset", ar_done, 1);
+      check_value("loader beat in the first cycle after reset",
+                  env.vif.ld_tvalid && env.vif.ld_tready === 1'b1, 1);
+      while (!(b_done && r_done)) begin
+        @(negedge env.vif.clk);
+        if (b_now) effect = env.now;
+        b_now = 0;
+        if (aw_done) env.vif.axil_awvalid = 1'b0;
+        if (w_done) env.vif.axil_wvalid = 1'b0;
+        if (ar_done) env.vif.axil_arvalid = 1'b0;
+        @(posedge env.vif.clk);
+        if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
+        if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
+        if (env.vif.axil_arvalid && env.vif.axil_arready) ar_done = 1;
+        if (env.vif.axil_bvalid === 1'b1 && !b_done) begin
+          b_done = 1;
+          b_now  = 1;
+        end
+        if (env.vif.axil_rvalid === 1'b1 && !r_done) r_done = 1;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail("usage read after reset not answered");
+          break;
+        end
+      end
+      @(negedge env.vif.clk);
+      if (b_now) effect = env.now;
+      env.vif.axil_awvalid = 1'b0;
+      env.vif.axil_wvalid = 1'b0;
+      env.vif.axil_arvalid = 1'b0;
+      env.vif.axil_bready = 1'b0;
+      env.vif.axil_rready = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    // Reset while the banks scan the last of four events. Counts read zero after it, events
+    // opened during the reset sweep count normally, and later counts are exact.
+    task reset_in_scan();
+      localparam int SWEEP_EVENTS = 2;
+      localparam int LATER_EVENTS = 6;
+      tb_track tracks[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      longint open;
+      longint effect;
+      int value;
+      int cycles;
+      int restored;
+      count_setup(tracks, roads);
+
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < 4; i++) env.send(tracks_event(tracks, 5, 8, 4), open + i * PERIOD);
+      env.wait_until(open + 3 * PERIOD + SCAN_FIRST + $urandom % (SCAN_LAST - SCAN_FIRST - 20));
+      if (env.model.busy.size() < 3) begin
+        env.fail($sformatf("stimulus: %0d events busy as reset starts", env.model.busy.size()));
+      end
+      $display("%0d: reset %0d cycles after the opening of the fourth event", env.now,
+               env.now - open - 3 * PERIOD);
+      env.reset_in_traffic(COUNT_RESET_LENGTH);
+      restored = wildcards[$urandom%wildcards.size()];
+      env.loader_queue.push_back(pattern_beat(restored, env.tables.pattern[restored][71:0], 1'b1));
+      first_cycle_read(restored, effect);
+
+      // Events opened while the reset sweep may still run
+      env.set_run(1);
+      open = env.now + 2;
+      for (int i = 0; i < SWEEP_EVENTS; i++)
+        env.send(tracks_event(tracks, 5, 8, 0), open + i * PERIOD);
+      wait_usage(restored, effect, value, cycles);
+      env.coverage.sample_usage_read(USAGE_READ_RESET, value, cycles);
+      $display("%0d: read issued in the first cycle after reset done at most %0d cycles later",
+               env.now, cycles);
+      check_value("usage count read in the first cycle after reset", value, 0);
+      env.drain();
+      expect_usage(restored, SWEEP_EVENTS, "wildcard after the events opened in the reset sweep");
+      check_all_usage("after reset");
+
+      // Loaded bits again, then a stream
+      env.set_run(0);
+      foreach (env.tables.pattern[road]) begin
+        if (road != restored)
+          beats.push_back(pattern_beat(road, env.tables.pattern[road][71:0], 1'b1));
+      end
+      env.load(beats);
+      env.set_run(1);
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < LATER_EVENTS; i++)
+        env.send(tracks_event(tracks, 5, 8, 4), open + i * PERIOD);
+      env.drain();
+      foreach (wildcards[b]) begin
+        expect_usage(wildcards[b],
+                     wildcards[b] == restored ? SWEEP_EVENTS + LATER_EVENTS : LATER_EVENTS,
+                     "wildcard after reset and the stream");
+      end
+      check_all_usage("after reset and the stream");
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // MASKED BANKS
+    // ------------------------------------------------------------------------
+    // The bank mask changes between events and at random points, and one event clears under
+    // a partial mask. Each wildcard counts the events since the last clear that enabled its bank.
+    task masked_banks();
+      localparam int EVENTS = 16;
+      localparam int CLEAR_EVENT = 9;
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      longint effect;
+      int first;
+      int all = (1 << env.banks) - 1;
+      count_setup(tracks, roads);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) env.send(tracks_event(tracks, 6, 8, 4), open + i * PERIOD);
+      for (int i = 0; i < EVENTS; i++) begin
+        int mask = $urandom % (all + 1);
+        if (i == 0) mask = 0;
+        if (i == CLEAR_EVENT - 1) mask = all & ~1;
+        if (i == CLEAR_EVENT - 1 || i == CLEAR_EVENT) begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+          setting_write(REG_BANK_ENABLE, 32'(mask), effect);
+          usage_settings(0, i == CLEAR_EVENT - 1);
+        end else begin
+          env.wait_until(open + i * PERIOD + $urandom % PERIOD);
+          setting_write(REG_BANK_ENABLE, 32'(mask), effect);
+        end
+      end
+      setting_write(REG_BANK_ENABLE, 32'(all), effect);
+      env.drain();
+      check_one_trailer_each(first);
+
+      // Expected counts of the wildcards from the event snapshots
+      foreach (wildcards[b]) begin
+        int expected = 0;
+        foreach (env.model.all_events[k]) begin
+          ref_event ev = env.model.all_events[k];
+          if (ev.serial < first) continue;
+          if (ev.snap.usage_clear) expected = 0;
+          if (ev.snap.bank_enable[b] && $countones(ev.valid_mask) >= int'(ev.snap.majority)) begin
+            expected++;
+          end
+        end
+        expect_usage(wildcards[b], expected, $sformatf("wildcard of bank %0d", b));
+      end
+      check_all_usage("after the masked events");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // READS DURING SCANS
+    // ------------------------------------------------------------------------
+    // Counts are read back to back through a stream at the event rate, each within the range
+    // of the events still in the block and within the read bound
+    task busy_reads();
+      localparam int EVENTS = 20;
+      tb_track tracks[$];
+      int roads[$];
+      int pool[$];
+      longint open;
+      int first;
+      int during = 0;
+      count_setup(tracks, roads);
+      pool = wildcards;
+      foreach (roads[i]) pool.push_back(roads[i]);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) env.send(tracks_event(tracks, 6, 8, 4), open + i * PERIOD);
+      while (!env.inputs_idle() || env.model.busy.size() > 0) begin
+        check_usage(pool[$urandom%pool.size()], "read during the stream");
+        during++;
+      end
+      env.drain();
+      $display("%0d usage reads during the stream", during);
+      check_one_trailer_each(first);
+      foreach (wildcards[b]) expect_usage(wildcards[b], EVENTS, "wildcard after the stream");
+      check_all_usage("after the stream");
+    endtask
+  endclass
+
 
 endpackage
