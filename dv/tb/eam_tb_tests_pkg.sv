@@ -3366,6 +3366,7 @@ package eam_tb_tests_pkg;
       longint effect;
       setting_write(REG_USAGE_CTRL, (32'(clear) << USAGE_CLEAR) | (32'(freeze) << USAGE_FREEZE),
                     effect);
+      $display("%0d: USAGE_CTRL freeze %0d clear %0d", effect, freeze, clear);
     endtask
 
     // A read with every valid and ready high; taken is the cycle in which its address moved
@@ -3682,6 +3683,7 @@ package eam_tb_tests_pkg;
     // opening decides, and the model follows the cycle in which each write took effect.
     task settings();
       localparam int EVENTS = 24;
+      localparam int CLEARED = 17;
       tb_track tracks[$];
       int roads[$];
       longint open;
@@ -3694,18 +3696,30 @@ package eam_tb_tests_pkg;
         env.send(i % 5 == 2 ? empty_event(6) : tracks_event(tracks, 5, 8, 6), open + i * PERIOD);
       end
 
-      // One to three writes per event, a third of them within three cycles of the first header
+      // One to three writes per event, a third of them within three cycles of the first header.
+      // Event CLEARED is cleared by a write in mid-event before it, and no other write comes
+      // near its opening.
       for (int i = 0; i < EVENTS; i++) begin
         int writes = 1 + $urandom % 3;
+        if (i == CLEARED - 1 || i == CLEARED) continue;
         for (int w = 0; w < writes; w++) begin
           if ($urandom % 3 == 0) at.push_back(open + i * PERIOD + int'($urandom % 7) - 3);
           else at.push_back(open + i * PERIOD + int'($urandom % PERIOD));
         end
       end
+      at.push_back(open + (CLEARED - 1) * PERIOD + MIDWAY);
+      at.push_back(open + CLEARED * PERIOD + MIDWAY);
       at.sort();
       foreach (at[w]) begin
         bit freeze = ($urandom % 100) < 35;
         bit clear = ($urandom % 100) < 20;
+        if (at[w] == open + (CLEARED - 1) * PERIOD + MIDWAY) begin
+          freeze = 0;
+          clear  = 1;
+        end else if (at[w] == open + CLEARED * PERIOD + MIDWAY) begin
+          freeze = 0;
+          clear  = 0;
+        end
         if (at[w] < env.now) continue;
         env.wait_until(at[w]);
         usage_settings(freeze, clear);
@@ -3719,6 +3733,8 @@ package eam_tb_tests_pkg;
         foreach (env.model.all_events[k]) begin
           ref_event ev = env.model.all_events[k];
           if (ev.serial < first) continue;
+          $display("%s: freeze %0d clear %0d, %0d flags", ev.name(), ev.snap.usage_freeze,
+                   ev.snap.usage_clear, ev.flagged.size());
           frozen += ev.snap.usage_freeze;
           cleared += ev.snap.usage_clear && !ev.snap.usage_freeze;
         end
