@@ -305,10 +305,12 @@ package eam_tb_model_pkg;
     // ------------------------------------------------------------------------
     // FLUSH, DEADLINES, RELEASE
     // ------------------------------------------------------------------------
-    function void flush(longint now);
+    // An event opened from cycle spared on is left alone
+    function void flush(longint now, longint spared = -1);
       foreach (busy[i]) begin
         ref_event ev = busy[i];
         if (ev.output_started || ev.flushed) continue;
+        if (spared >= 0 && ev.t_open >= spared) continue;
         ev.flushed = 1;
         event_counter[EC_FLUSHED]++;
         for (int layer = 0; layer < LAYERS; layer++) begin

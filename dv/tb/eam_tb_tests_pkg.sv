@@ -3323,7 +3323,8 @@ package eam_tb_tests_pkg;
     // The model takes the write at the negative edge after BVALID, so after the headers of
     // that cycle, because an event that opens in the cycle a write takes effect keeps the old
     // settings. Returns the cycle in which the write took effect.
-    task setting_write(logic [11:0] address, logic [31:0] data, output longint effect);
+    task setting_write(logic [11:0] address, logic [31:0] data, output longint effect,
+                       input bit flush = 0);
       bit aw_done = 0;
       bit w_done = 0;
       int cycles = 0;
@@ -3355,11 +3356,20 @@ package eam_tb_tests_pkg;
         env.fail($sformatf("write response %0d", env.vif.axil_bresp));
       @(negedge env.vif.clk);
       effect = env.now;
-      env.model.reg_write(address, data, env.now);
+      env.model.reg_write(address, flush ? data & ~(32'd1 << CTRL_FLUSH) : data, env.now);
+      if (flush) env.model.flush(env.now, env.now);
       env.vif.axil_awvalid = 1'b0;
       env.vif.axil_wvalid = 1'b0;
       env.vif.axil_bready = 1'b0;
       env.axil_busy = 0;
+    endtask
+
+    // A soft flush taken by the model after the trailers and output starts of its cycle, and
+    // sparing the event opened in it, as the order of requests that meet gives
+    task soft_flush_write();
+      longint effect;
+      setting_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH), effect, 1);
+      $display("%0d: soft flush", effect);
     endtask
 
     task usage_settings(bit freeze, bit clear);
@@ -3548,9 +3558,11 @@ package eam_tb_tests_pkg;
         logic [71:0] words;
         int road;
         for (int layer = 0; layer < LAYERS; layer++) words[12*layer+:12] = {2'd3, 10'($urandom)};
-        do
-        road = bank * env.patterns_per_bank + $urandom % env.patterns_per_bank;
-        while (env.road_taken.exists(
+        // Bank 0's sits in the last row of counts, which a sweep from row 0 reaches last
+        do begin
+          if (bank == 0) road = env.patterns_per_bank - 1 - $urandom % 8;
+          else road = bank * env.patterns_per_bank + $urandom % env.patterns_per_bank;
+        end while (env.road_taken.exists(
             road
         ));
         env.road_taken[road] = 1;
@@ -3794,20 +3806,21 @@ package eam_tb_tests_pkg;
 
         // Settings for the next event go in mid-event, away from the openings
         env.wait_until(open + i * PERIOD + MIDWAY);
-        if (lowered_address.exists(i + 1)) begin
-          env.axil_write(lowered_address[i+1], lowered_value[i+1]);
-        end else if (lowered_address.exists(i)) begin
+        if (lowered_address.exists(i)) begin
           case (lowered_address[i])
             REG_COMB_DEADLINE: env.axil_write(REG_COMB_DEADLINE, 32'(defaults.comb_deadline));
             REG_DUP_DEADLINE: env.axil_write(REG_DUP_DEADLINE, 32'(defaults.dup_deadline));
             default: env.axil_write(REG_ENC_DEADLINE, 32'(defaults.enc_deadline));
           endcase
         end
+        if (lowered_address.exists(i + 1)) begin
+          env.axil_write(lowered_address[i+1], lowered_value[i+1]);
+        end
         if (i + 1 == 13) usage_settings(1, 0);
         if (i == 13) usage_settings(0, 0);
         if (flush_at.exists(i)) begin
           env.wait_until(open + i * PERIOD + flush_at[i]);
-          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+          soft_flush_write();
           $display("%0d: flush %0d cycles after the opening of event %0d", env.now,
                    env.now - open - i * PERIOD, i);
         end
@@ -3916,7 +3929,7 @@ package eam_tb_tests_pkg;
       $display("%0d: reset %0d cycles after the opening of the fourth event", env.now,
                env.now - open - 3 * PERIOD);
       env.reset_in_traffic(COUNT_RESET_LENGTH);
-      restored = wildcards[$urandom%wildcards.size()];
+      restored = wildcards[0];
       env.loader_queue.push_back(pattern_beat(restored, env.tables.pattern[restored][71:0], 1'b1));
       first_cycle_read(restored, effect);
 
@@ -3930,6 +3943,7 @@ package eam_tb_tests_pkg;
       $display("%0d: read issued in the first cycle after reset done at most %0d cycles later",
                env.now, cycles);
       check_value("usage count read in the first cycle after reset", value, 0);
+      check_usage_list(roads, "right after reset");
       env.drain();
       expect_usage(restored, SWEEP_EVENTS, "wildcard after the events opened in the reset sweep");
       check_all_usage("after reset");
