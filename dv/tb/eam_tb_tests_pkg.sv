@@ -3767,8 +3767,8 @@ package eam_tb_tests_pkg;
     task flush_and_deadlines();
       localparam int EVENTS = 18;
       localparam int COMB_SCAN = 170;
-      localparam int DUP_SCAN = 230;
-      localparam int ENC_SCAN = 200;
+      localparam int DUP_SCAN = 150;
+      localparam int ENC_SCAN = 150;
       regs_t defaults = reset_regs(env.banks);
       tb_track tracks[$];
       int roads[$];
@@ -3779,6 +3779,7 @@ package eam_tb_tests_pkg;
       int first;
       int exact = 0;
       int cut = 0;
+      int late_cut = 0;
       start(16, 0, 0);
       random_tracks(40, tracks);
       env.load_patterns(tracks, roads, 15);
@@ -3793,10 +3794,10 @@ package eam_tb_tests_pkg;
       flush_at[13] = SCAN_FIRST + 20 + $urandom % 80;
       lowered_address[5] = REG_COMB_DEADLINE;
       lowered_value[5] = COMB_SCAN;
-      lowered_address[6] = REG_DUP_DEADLINE;
-      lowered_value[6] = DUP_SCAN;
-      lowered_address[10] = REG_ENC_DEADLINE;
-      lowered_value[10] = ENC_SCAN;
+      lowered_address[10] = REG_DUP_DEADLINE;
+      lowered_value[10] = DUP_SCAN;
+      lowered_address[16] = REG_ENC_DEADLINE;
+      lowered_value[16] = ENC_SCAN;
 
       first = env.model.serial;
       open = env.now + LEAD_IN;
@@ -3833,9 +3834,18 @@ package eam_tb_tests_pkg;
         if (ev.serial < first) continue;
         if (env.model.usage_cut(ev)) cut++;
         else exact++;
+        if (!env.model.usage_cut(
+                ev
+            ) &&
+                (ev.seen_trailer[48+ST_COMB_DEADLINE] || ev.seen_trailer[48+ST_DUP_DEADLINE])) begin
+          late_cut++;
+        end
       end
-      $display("%0d events counted exactly, %0d may count each flag or not", exact, cut);
+      $display(
+          "%0d events counted exactly, %0d of them cut by comb or dup, %0d may count each flag or not",
+          exact, late_cut, cut);
       if (cut == 0) env.fail("stimulus: no flushed event");
+      if (late_cut == 0) env.fail("stimulus: no event cut by the comb or dup deadline");
       check_value("frozen events", env.model.event_counter[EC_NOT_SCANNED], 1);
       check_all_usage("after flushes and deadlines");
     endtask
