@@ -40,6 +40,13 @@ Test                            Reason
                                 of heavy roads, because the flood events reach the combination
                                 cap and dup works through them until close to the output time.
                                 The small build's run passes.
+``top_count_settings``          A USAGE_CTRL write that takes effect in the cycle an event
+                                opens reaches that event's snapshot, where the specification
+                                keeps the old freeze and clear bits for it. In the simulator,
+                                small build, seed 2 froze the event opened at cycle 3882 by a
+                                write effective at 3882 (three patterns one count short), and
+                                seed 3 scanned the event opened at 3596 that the model keeps
+                                frozen (events not scanned 10, expected 11).
 ==============================  ================================================================
 
 Missed targets
@@ -99,6 +106,29 @@ Not built yet
 
 Weaknesses found by reasoning or in review
 ------------------------------------------
+
+- Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with a
+  narrower count. The specification gives no way to preset a count at the top, and 65,535
+  events take about 9.4 million cycles.
+- The specification leaves the flags of a flushed event, or of one with the encoder deadline
+  bit, open even when the flush or the deadline comes after the bank's copy. The usage tests
+  accept a rise of zero or one for every loaded pattern of an enabled bank in such an event,
+  so they cannot show that a flush during a scan leaves that event's counts whole. Events cut by
+  the comb or dup deadline are counted exactly.
+- Usage reads while events are in the block are checked against a range, from the counts of
+  every trailer taken before the read to those of every busy event as well. Only reads with no
+  slot busy are exact.
+- The read time is taken from polls of USAGE_DATA. A poll whose address moved more than 140
+  cycles after the USAGE_ADDR write and still reads not done fails the test. The longest times
+  reported are upper bounds, to within one poll of about three cycles.
+- No header is sent while the sweep of a clear written with the run bit clear runs, because
+  the model does not know the cycle in which STATUS bit 6 clears. The refusal of headers during
+  a sweep, a second clear during a sweep and loader beats during a sweep are not tested.
+- The older top-level tests apply a soft flush to the model in the cycle BVALID is seen, in no
+  fixed order with the output monitor of that cycle. A flush in the cycle of an event's first
+  record beat can then be modelled as flushing that event, which the specification does not.
+  Those tests place their flushes away from output starts. The usage tests apply a flush after
+  the cycle's output and trailers and spare the event opened in the same cycle.
 
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
 - The event manager was split into six modules, one of them per layer. The split is covered

@@ -3623,6 +3623,8 @@ package eam_tb_tests_pkg;
       longint taken;
       int cycles;
       bit late = 0;
+      longint loaded_at;
+      longint last_set = -1;
       count_setup(tracks, roads);
 
       // N events, empty ones among them, read N
@@ -3662,12 +3664,25 @@ package eam_tb_tests_pkg;
       poll_read(REG_STATUS, status, taken);
       check_value("STATUS sweep bit after the clear", status[STATUS_SWEEP], 1);
       check_usage(wildcards[0], "read during the sweep", USAGE_READ_SWEEP);
+
+      // A second clear starts no second sweep, and the loader follows the run bit alone
+      usage_settings(0, 1);
+      env.load('{pattern_beat(roads[1], env.tables.pattern[roads[1]][71:0], 1'b1)});
+      loaded_at = env.now - 4;
       usage_settings(0, 0);
       env.set_run(1);
       do begin
         poll_read(REG_STATUS, status, taken);
+        if (status[STATUS_SWEEP]) last_set = taken;
         if (status[STATUS_SWEEP] && taken > effect + SWEEP_BOUND) late = 1;
       end while (status[STATUS_SWEEP] && taken < effect + 4 * SWEEP_BOUND);
+      if (loaded_at > last_set) begin
+        env.fail($sformatf(
+                 "loader beat of the sweep taken by cycle %0d, the sweep bit last seen set at %0d",
+                 loaded_at,
+                 last_set
+                 ));
+      end
       cycles = int'(taken - effect);
       $display("%0d: sweep bit low at most %0d cycles after the clear", env.now, cycles);
       if (late) begin
@@ -4006,9 +4021,12 @@ package eam_tb_tests_pkg;
           setting_write(REG_BANK_ENABLE, 32'(mask), effect);
           usage_settings(0, i == CLEAR_EVENT - 1);
         end else begin
-          env.wait_until(open + i * PERIOD + $urandom % PERIOD);
+          // A third of the writes fall within three cycles of the next opening
+          if ($urandom % 3 == 0) env.wait_until(open + (i + 1) * PERIOD + int'($urandom % 7) - 3);
+          else env.wait_until(open + i * PERIOD + int'($urandom % PERIOD));
           setting_write(REG_BANK_ENABLE, 32'(mask), effect);
         end
+        $display("%0d: BANK_ENABLE %b", effect, 16'(mask));
       end
       setting_write(REG_BANK_ENABLE, 32'(all), effect);
       env.drain();
@@ -4020,6 +4038,7 @@ package eam_tb_tests_pkg;
         foreach (env.model.all_events[k]) begin
           ref_event ev = env.model.all_events[k];
           if (ev.serial < first) continue;
+          if (b == 0) $display("%s: bank enable %b", ev.name(), ev.snap.bank_enable);
           if (ev.snap.usage_clear) expected = 0;
           if (ev.snap.bank_enable[b] && $countones(ev.valid_mask) >= int'(ev.snap.majority)) begin
             expected++;
