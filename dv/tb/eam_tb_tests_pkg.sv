@@ -3273,7 +3273,9 @@ package eam_tb_tests_pkg;
   class tb_count_tests extends tb_comb_tests;
     localparam int UNLOADED_SAMPLE = 48;  // never-loaded patterns read at the end of a test
     localparam int POLL_LIMIT = 400;
-    localparam int SCAN_FIRST = 140;  // the copy and the scan of an event, after its opening
+    // Cycles after an opening in which the banks scan the event in a stream, by the
+    // microarchitecture's timing, for placing flushes and reset
+    localparam int SCAN_FIRST = 140;
     localparam int SCAN_LAST = 265;
     localparam int COUNT_RESET_LENGTH = 16;
 
