@@ -41,12 +41,22 @@ Test                            Reason
                                 cap and dup works through them until close to the output time.
                                 The small build's run passes.
 ``top_count_settings``          A USAGE_CTRL write that takes effect in the cycle an event
-                                opens reaches that event's snapshot, where the specification
-                                keeps the old freeze and clear bits for it. In the simulator,
-                                small build, seed 2 froze the event opened at cycle 3882 by a
-                                write effective at 3882 (three patterns one count short), and
-                                seed 3 scanned the event opened at 3596 that the model keeps
-                                frozen (events not scanned 10, expected 11).
+                                opens (the cycle in which BVALID rises) reaches that event's
+                                snapshot, where the specification keeps the old freeze and clear
+                                bits for it. In the simulator, seed 2 froze the event opened at
+                                cycle 3882 by a write effective at 3882, so its patterns read one
+                                count short, and seed 3 scanned the event opened at 3596 that a
+                                write effective at 3596 had unfrozen (events not scanned 10,
+                                expected 11). Every seed fails in Verilator.
+``top_count_settings_large``    The same in the large build (the event opened at 3465 took the
+                                freeze written at 3465).
+``top_count_masked``            The same holds for the threshold registers, which share the
+                                snapshot. In the simulator, seed 2, the event opened at cycle
+                                2586 took the bank mask written at 2586 and sent 8 roads where
+                                the old mask gives none, and in Verilator, seed 1, the event
+                                opened at 2156 took the mask written at 2156.
+``top_count_masked_large``      The same in the large build (the event opened at 1160 took the
+                                mask written at 1160).
 ==============================  ================================================================
 
 Missed targets
