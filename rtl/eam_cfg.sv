@@ -266,9 +266,9 @@ module eam_cfg
   // ==========================================================================
   // USAGE SWEEP
   // ==========================================================================
-  // A clear written while stopped waits until no slot is busy and bank 0 holds
-  // no copy, so the sweep never meets a scan. Openings stay held from the write
-  // until bank 0 has finished the sweep.
+  // A clear written while stopped waits until no slot is busy, bank 0 holds no
+  // copy and no count read is in flight, so the sweep never meets a scan or a
+  // read. Openings stay held from the write until bank 0 has finished it.
   typedef enum logic [1:0] {
     SWEEP_IDLE,
     SWEEP_WAIT,
@@ -282,9 +282,10 @@ module eam_cfg
   logic block_empty;
   logic sweep_pulse_r;
   logic run_out_r;
+  logic usage_pending_r;  // a count read is in flight
 
   assign sweep_request = wr_valid && hit(wr_word, REG_USAGE_CTRL) && wr_ones[USAGE_CLEAR] && !run_r;
-  assign block_empty = i_slot_busy == '0 && !i_copy_hold && !i_sweep_busy;
+  assign block_empty = i_slot_busy == '0 && !i_copy_hold && !i_sweep_busy && !usage_pending_r;
 
   always_comb begin
     sweep_state_nxt = sweep_state_r;
@@ -292,7 +293,7 @@ module eam_cfg
       SWEEP_IDLE:  if (sweep_request) sweep_state_nxt = SWEEP_WAIT;
       SWEEP_WAIT:  if (block_empty) sweep_state_nxt = SWEEP_START;
       SWEEP_START: if (i_sweep_busy) sweep_state_nxt = SWEEP_RUN;
-      SWEEP_RUN:   if (!i_sweep_busy) sweep_state_nxt = SWEEP_IDLE;
+      SWEEP_RUN:   if (!i_sweep_busy) sweep_state_nxt = sweep_request ? SWEEP_WAIT : SWEEP_IDLE;
       default:     sweep_state_nxt = SWEEP_IDLE;
     endcase
   end
@@ -421,13 +422,14 @@ module eam_cfg
   // ==========================================================================
   // USAGE COUNT READBACK
   // ==========================================================================
-  // The request goes to every bank through the top's register, which picks the
-  // bank of the address. One read is in flight, as for the tables.
+  // The request goes to the bank of the address through the top's register. One
+  // read is in flight, as for the tables. While a sweep is waiting or running
+  // the read is answered here with zero, the count after the sweep, because a
+  // bank read could still see the counts before it.
   logic [ROAD_ID_W-1:0] usage_addr_r;
   logic [ROAD_ID_W-1:0] usage_addr_nxt;
   logic usage_start;
   logic usage_in_range;
-  logic usage_pending_r;
   logic usage_local_r;
   logic usage_done_r;
   logic [USAGE_COUNT_W-1:0] usage_count_r;
@@ -446,8 +448,8 @@ module eam_cfg
       usage_count_r <= '0;
       count_read_r <= 1'b0;
     end else begin
-      usage_local_r <= usage_start && !usage_in_range;
-      count_read_r  <= usage_start && usage_in_range;
+      usage_local_r <= usage_start && (!usage_in_range || sweep_state_r != SWEEP_IDLE);
+      count_read_r  <= usage_start && usage_in_range && sweep_state_r == SWEEP_IDLE;
       if (usage_start) begin
         usage_addr_r <= usage_addr_nxt;
         usage_pending_r <= 1'b1;
@@ -707,7 +709,11 @@ module eam_cfg
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |=> !o_count_sweep);
 
   a_sweep_on_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |-> i_slot_busy == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      o_count_sweep |-> i_slot_busy == '0 && !usage_pending_r);
+
+  a_sweep_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_count_sweep |=> i_sweep_busy);
 
   a_run_held_by_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)

@@ -26,8 +26,8 @@ module tb_eam_am_bank;
   logic count_sweep;
   logic sweep_busy;
   logic copy_hold;
-  logic count_read;
-  logic [INDEX_W-1:0] count_addr;
+  logic count_read = 1'b0;
+  logic [INDEX_W-1:0] count_addr = '0;
   logic count_valid;
   logic [COUNT_W-1:0] count_data;
   logic scan_frozen;
@@ -76,7 +76,6 @@ module tb_eam_am_bank;
   int sweep_end = -1;  // first cycle without the last sweep
   bit sweep_seen = 1'b0;
   int reset_end = 0;  // first cycle out of reset
-  bit frozen_due = 1'b0;
 
   int errors = 0;
   int checks = 0;
@@ -140,22 +139,26 @@ module tb_eam_am_bank;
   endfunction
 
   // ==========================================================================
-  // READBACK AGENT
+  // MONITOR AND READBACK AGENT
   // ==========================================================================
+  // The monitor runs at the falling edge, once the sequence has acted on the rising edge and
+  // the outputs of the cycle have settled, and it sees cycle `now`.
   bit reads_allowed = 1'b1;
   int read_percent = 0;
+  int forced_pattern = -1;  // a read that the sequence asks for
   bit read_outstanding = 1'b0;
-  int read_wait = 0;
+  int read_cycle = 0;
   int read_expected = 0;
   int read_pattern = 0;
+  bit event_freeze = 1'b0;  // setting of the event on its way to the copy
+  bit full_seen = 1'b0;
 
   // One cycle: take an answer, or send a request while none is outstanding
-  task automatic readback_cycle(input bit force_request = 1'b0, input int pattern = 0);
+  task automatic readback_cycle();
     count_read <= 1'b0;
     if (read_outstanding) begin
-      read_wait++;
       if (count_valid) begin
-        int latency = read_wait - 1;
+        int latency = now - read_cycle;
         check(latency <= READ_BOUND, $sformatf(
               "count of pattern %0d answered after %0d cycles, bound %0d",
               read_pattern,
@@ -170,59 +173,84 @@ module tb_eam_am_bank;
       end
     end else begin
       check(!count_valid, "count answer without a request");
-      if (force_request || (reads_allowed && $urandom_range(99) < read_percent)) begin
-        read_pattern = force_request ? pattern : $urandom_range(PATTERNS - 1);
+      if (forced_pattern >= 0 || (reads_allowed && $urandom_range(99) < read_percent)) begin
+        read_pattern = forced_pattern >= 0 ? forced_pattern : $urandom_range(PATTERNS - 1);
+        forced_pattern = -1;
         read_expected = counts[read_pattern];
         read_outstanding = 1'b1;
-        read_wait = 0;
+        read_cycle = now;
         count_read <= 1'b1;
         count_addr <= INDEX_W'(read_pattern);
         if (in_scan(now)) reads_in_scan++;
-        if (sweep_pulse >= 0 && sweep_busy) reads_in_sweep++;
+        if (sweep_busy) reads_in_sweep++;
       end
     end
   endtask
 
-  // ==========================================================================
-  // STEP AND CHECKS OF EVERY CYCLE
-  // ==========================================================================
-  // The copy hold is the union of road_enc's hold, the scan and the sweep
-  task automatic step(input bit force_request = 1'b0, input int pattern = 0);
-    int cycle = now - 1;
-    if (rst_n && cycle > reset_end) begin
-      check(copy_hold == (flag_full || in_scan(cycle) || sweep_busy), $sformatf(
+  // The scan runs from the copy for ROWS cycles, and the copy hold is the union of road_enc's
+  // hold, the scan and the sweep
+  always @(negedge clk) begin
+    if (!rst_n || now <= reset_end) begin
+      count_read <= 1'b0;
+      full_seen = 1'b0;
+    end else begin
+      if (flag_full && !full_seen) begin
+        check(scan_frozen == event_freeze, $sformatf(
+              "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
+        if (!event_freeze) begin
+          scan_first = now;
+          scan_last  = now + ROWS - 1;
+        end
+      end else begin
+        check(!scan_frozen, "scan frozen without a copy");
+      end
+      full_seen = flag_full;
+      check(copy_hold == (flag_full || in_scan(now) || sweep_busy), $sformatf(
             "copy hold %b in cycle %0d, flag buffer full %b, sweep %b, scan %0d to %0d",
             copy_hold,
-            cycle,
+            now,
             flag_full,
             sweep_busy,
             scan_first,
             scan_last
             ));
-      check(scan_frozen == frozen_due, $sformatf(
-            "scan frozen %b, expected %b", scan_frozen, frozen_due));
-      if (cycle == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      readback_cycle();
     end
-    if (sweep_seen && !sweep_busy) sweep_end = cycle;
+    if (sweep_seen && !sweep_busy) sweep_end = now;
     sweep_seen = sweep_busy;
-    frozen_due = 1'b0;
-    if (rst_n && cycle > reset_end) readback_cycle(force_request, pattern);
-    else count_read <= 1'b0;
+  end
+
+  task automatic step();
     @(posedge clk);
     now++;
   endtask
 
   // ==========================================================================
+  // BROADCAST
+  // ==========================================================================
+  // Random superstrips on every layer in every cycle, added to the model of the event under way.
+  // None go out while patterns are loaded, because the model compares with the new words at once.
+  int bcast_percent = 0;
+  bcast_t [LAYERS-1:0] buses;
+
+  always @(negedge clk) begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      buses[layer].valid = rst_n && $urandom_range(99) < bcast_percent;
+      buses[layer].ss = SS_W'($urandom_range(15));
+      if (buses[layer].valid) model_superstrip(layer, buses[layer].ss);
+    end
+    bcast <= buses;
+  end
+
+  // ==========================================================================
   // DRIVERS
   // ==========================================================================
   task automatic idle_inputs();
-    bcast <= '0;
     match_end <= '0;
     table_write <= '0;
     release_pulse <= 1'b0;
     count_sweep <= 1'b0;
-    count_read <= 1'b0;
-    count_addr <= '0;
   endtask
 
   task automatic write_pattern(input int road, input bit load,
@@ -233,7 +261,7 @@ module tb_eam_am_bank;
         2'($urandom_range(9) < 6 ? 0 : $urandom_range(3)), SS_W'($urandom_range(15))
       };
     end
-    bcast <= '0;
+    bcast_percent = 0;
     table_write <= '{
         valid: 1'b1,
         target: target,
@@ -250,6 +278,7 @@ module tb_eam_am_bank;
   task automatic write_done();
     table_write <= '0;
     step();
+    bcast_percent = 50;
   endtask
 
   task automatic load_bank(input int percent_loaded);
@@ -259,28 +288,9 @@ module tb_eam_am_bank;
     write_done();
   endtask
 
-  // One cycle of random broadcast on every layer, added to the model
-  task automatic broadcast_cycle(input int percent);
-    bcast_t [LAYERS-1:0] buses;
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      buses[layer].valid = $urandom_range(99) < percent;
-      buses[layer].ss = SS_W'($urandom_range(15));
-      if (buses[layer].valid) model_superstrip(layer, buses[layer].ss);
-    end
-    bcast <= buses;
-  endtask
-
-  task automatic broadcast_gap(input int cycles, input int percent);
-    repeat (cycles) begin
-      broadcast_cycle(percent);
-      step();
-    end
-  endtask
-
   // A sweep request, after any readback in flight
   task automatic sweep_request();
-    while (read_outstanding) begin
-      broadcast_cycle(30);
+    while (read_outstanding || forced_pattern >= 0) begin
       step();
     end
     count_sweep <= 1'b1;
@@ -289,16 +299,14 @@ module tb_eam_am_bank;
     sweeps++;
     if (in_scan(now)) sweeps_in_scan++;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
-    broadcast_cycle(30);
     step();
     count_sweep <= 1'b0;
   endtask
 
   // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
-  task automatic sweep_finish(input int percent = 30);
+  task automatic sweep_finish();
     int start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
     while (sweep_end <= sweep_pulse && now <= start + ROWS + 8) begin
-      broadcast_cycle(percent);
       step();
     end
     check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
@@ -332,9 +340,8 @@ module tb_eam_am_bank;
     int copy_cycle;
     int release_cycle;
 
-    broadcast_gap(ev.gap, 60);
+    repeat (ev.gap) step();
     while (copy_hold) begin
-      broadcast_cycle(60);
       step();
     end
 
@@ -344,6 +351,7 @@ module tb_eam_am_bank;
           $countones(expected_masks[pattern] & enabled) >= majority;
     end
     seen = '0;
+    event_freeze = ev.freeze;
     match_end <= '{
         valid: 1'b1,
         slot: SLOT_W'(ev.slot),
@@ -357,11 +365,9 @@ module tb_eam_am_bank;
     // No readback request while the end is on its way to the copy, where the order of the two
     // is not defined. The next event's superstrips keep arriving, also in the end cycle.
     reads_allowed = 1'b0;
-    broadcast_cycle(50);
     step();
     match_end <= '0;
     do begin
-      broadcast_cycle(50);
       step();
       latency++;
     end while (!flag_full && latency < 10);
@@ -371,14 +377,12 @@ module tb_eam_am_bank;
     check(flags == expected_flags, $sformatf("flags %h, expected %h", flags, expected_flags));
     check(flag_slot == SLOT_W'(ev.slot), "flag slot");
 
-    // Count model and scan window from the copy on
+    // Count model from the copy on
     if (ev.freeze) begin
       freeze_events++;
-      frozen_due = 1'b1;
     end else begin
       model_count(expected_flags, ev.clear);
-      scan_first = copy_cycle;
-      scan_last  = copy_cycle + ROWS - 1;
+      check(scan_first == copy_cycle, "scan window not taken at the copy");
       if (ev.clear) clear_events++;
     end
     if (!ev.bank_on) masked_events++;
@@ -395,7 +399,6 @@ module tb_eam_am_bank;
             mask_addr[port] <= INDEX_W'(pattern + ROADS_PER_CYCLE - 1 - port);
           end
         end
-        broadcast_cycle(30);
         step();
         if (pattern > 0) begin
           for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
@@ -412,7 +415,6 @@ module tb_eam_am_bank;
         if (now == copy_cycle + ev.sweep_at) sweep_request();
         else if (now == copy_cycle + ev.reset_at) break;
         else begin
-          broadcast_cycle(50);
           step();
         end
         check(flag_full && flags == expected_flags, "flag buffer changed before the release");
@@ -429,7 +431,6 @@ module tb_eam_am_bank;
     if (ev.freeze || release_cycle >= scan_last) late_releases++;
     else early_releases++;
     release_pulse <= 1'b1;
-    broadcast_cycle(50);
     step();
     release_pulse <= 1'b0;
 
@@ -438,7 +439,6 @@ module tb_eam_am_bank;
       if (now == copy_cycle + ev.sweep_at) begin
         sweep_request();
       end else begin
-        broadcast_cycle(50);
         step();
       end
       check(flags == expected_flags, "flag buffer changed before the next copy");
@@ -465,28 +465,26 @@ module tb_eam_am_bank;
     scan_first = -1;
     scan_last = -1;
     read_outstanding = 1'b0;
-    frozen_due = 1'b0;
+    forced_pattern = -1;
     reset_end = now;
 
     // Every row is swept before the first copy
     step();
     check(sweep_busy && copy_hold, "no sweep after reset");
     sweep_pulse = now - 2;
-    sweep_finish(0);
+    sweep_finish();
   endtask
 
   // Reads every count and compares it with the model
-  task automatic read_all_counts(input int percent = 30);
+  task automatic read_all_counts();
     for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      while (read_outstanding) begin
-        broadcast_cycle(percent);
+      while (read_outstanding || forced_pattern >= 0) begin
         step();
       end
-      broadcast_cycle(percent);
-      step(1'b1, pattern);
+      forced_pattern = pattern;
+      step();
     end
-    while (read_outstanding) begin
-      broadcast_cycle(percent);
+    while (read_outstanding || forced_pattern >= 0) begin
       step();
     end
   endtask
@@ -548,15 +546,29 @@ module tb_eam_am_bank;
 
   // Random events with freeze, clear, sweeps and readback during the scans
   task automatic test_count(input int events, input int majority_max, input int clear_percent);
+    event_t ev;
     read_percent = 20;
-    read_all_counts(0);
+    read_all_counts();
     load_bank(90);
     for (int event_index = 0; event_index < events; event_index++) begin
-      end_event(random_event(event_index, majority_max, 15, clear_percent, 15));
+      ev = random_event(event_index, majority_max, 15, clear_percent, 15);
+
+      // Each case at least once, whatever the seed
+      if (event_index == events / 8) begin
+        ev.freeze = 1'b0;
+        ev.sweep_at = 2;
+        ev.release_delay = ROWS + 2;
+      end
+      if (event_index == events / 4) ev.bank_on = 1'b0;
+      if (event_index == events * 3 / 4) begin
+        ev.freeze = 1'b0;
+        ev.clear  = 1'b1;
+      end
+      end_event(ev);
       if (event_index % 20 == 10) read_all_counts();
       if (event_index == events / 2) begin
         // A sweep while no scan runs, with reads during it
-        broadcast_gap($urandom_range(1, 10), 30);
+        repeat ($urandom_range(1, 10)) step();
         read_percent = 60;
         sweep_request();
         sweep_finish();
