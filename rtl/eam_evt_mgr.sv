@@ -44,6 +44,11 @@ module eam_evt_mgr
   // in that cycle (s1), decided in the next (s2) and answered from a register.
   localparam int RSP_LATENCY = HDR_LATENCY - 1;
 
+  // The settings reach the decision one cycle later than the header, so that an event opened by
+  // a beat takes them as they stood in the cycle before the beat. A write that takes effect in
+  // the opening cycle then applies from the next opening on.
+  localparam int ACTIVE_DELAY = RSP_LATENCY + 1;
+
   if (HDR_LATENCY != 3) begin : g_latency_check
     $error("eam_evt_mgr decides headers with a fixed latency of 3 cycles");
   end
@@ -55,7 +60,8 @@ module eam_evt_mgr
 
   // Input pipeline. Headers, closes and the output start arrive in s1 from their senders'
   // registers.
-  snapshot_t active_s1_r;
+  snapshot_t [ACTIVE_DELAY-1:0] active_r;  // oldest in the top entry
+  snapshot_t active_open;
   logic run_s1_r;
   logic flush_s1_r;
   stage_report_t [REPORTERS-1:0] report_r;
@@ -65,7 +71,6 @@ module eam_evt_mgr
 
   hdr_req_t [LAYERS-1:0] req_s2_r;
   layer_close_t [LAYERS-1:0] close_s2_r;
-  snapshot_t active_s2_r;
   logic run_s2_r;
   logic flush_s2_r;
   logic out_start_s2_r;
@@ -182,7 +187,7 @@ module eam_evt_mgr
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_s1_r <= '0;
+      active_r <= '0;
       run_s1_r <= 1'b0;
       flush_s1_r <= 1'b0;
       report_r <= '0;
@@ -191,13 +196,12 @@ module eam_evt_mgr
       release_hot_r <= '0;
       req_s2_r <= '0;
       close_s2_r <= '0;
-      active_s2_r <= '0;
       run_s2_r <= 1'b0;
       flush_s2_r <= 1'b0;
       out_start_s2_r <= 1'b0;
       out_start_slot_s2_r <= '0;
     end else begin
-      active_s1_r <= i_active;
+      active_r <= {active_r[ACTIVE_DELAY-2:0], i_active};
       run_s1_r <= i_run;
       flush_s1_r <= i_flush;
       report_r <= i_report;
@@ -206,13 +210,14 @@ module eam_evt_mgr
       release_hot_r <= i_release_valid ? SLOTS'(1) << i_release_slot : '0;
       req_s2_r <= i_hdr_req;
       close_s2_r <= i_close;
-      active_s2_r <= active_s1_r;
       run_s2_r <= run_s1_r;
       flush_s2_r <= flush_s1_r;
       out_start_s2_r <= i_out_start_valid;
       out_start_slot_s2_r <= i_out_start_slot;
     end
   end
+
+  assign active_open = active_r[ACTIVE_DELAY-1];
 
   // ==========================================================================
   // EARLY COMPARES
@@ -314,7 +319,7 @@ module eam_evt_mgr
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_req               (req_s2_r),
-      .i_active_dead       (active_s2_r.dead_layers),
+      .i_active_dead       (active_open.dead_layers),
       .i_run               (run_s2_r),
       .i_pair_same         (pair_same),
       .i_pair_next         (pair_next),
@@ -393,7 +398,7 @@ module eam_evt_mgr
   eam_evt_mgr_table u_table (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_active          (active_s2_r),
+      .i_active          (active_open),
       .i_released        (released),
       .i_in_event        (in_event),
       .i_layer_slot      (layer_slot),
@@ -459,7 +464,7 @@ module eam_evt_mgr
       .i_enc_done_pre  (enc_done_pre),
       .i_comb_done_pre (comb_done_pre),
       .i_dup_done_pre  (dup_done_pre),
-      .i_active        (active_s2_r),
+      .i_active        (active_open),
       .i_opened        (opened),
       .o_released      (released),
       .o_oldest_slot   (oldest_slot),

@@ -4,9 +4,12 @@ class evt_model;
   localparam int DEADLINE_MASK = (1 << ST_ENC_DEADLINE) | (1 << ST_COMB_DEADLINE)
       | (1 << ST_DUP_DEADLINE);
   // Headers, closes and the output start come from their senders' registers and are decided a
-  // cycle after they reach the unit. The configuration and the flush pass two input stages.
+  // cycle after they reach the unit. The run bit and the flush pass two input stages. An
+  // opening takes the settings of the cycle before its beat at the port, a cycle before the
+  // header reaches the unit, so they pass three.
   localparam int DECIDE_DELAY = HDR_LATENCY - 2;
   localparam int CONFIG_DELAY = 2;
+  localparam int ACTIVE_DELAY = 3;
 
   typedef struct {
     hdr_req_t [LAYERS-1:0] req;
@@ -61,6 +64,7 @@ class evt_model;
   longint now;
   batch_t pipe[$];
   batch_t config_pipe[$];
+  snapshot_t active_pipe[$];
   stage_report_t [LAYERS+2:0] report_delayed;
   bit release_delayed;
   int release_slot_delayed;
@@ -105,6 +109,7 @@ class evt_model;
     now = 0;
     pipe.delete();
     config_pipe.delete();
+    active_pipe.delete();
     report_delayed = '0;
     release_delayed = 0;
     release_slot_delayed = 0;
@@ -440,9 +445,10 @@ class evt_model;
     c = b;
     pipe.push_back(now_inputs);
     config_pipe.push_back(now_inputs);
+    active_pipe.push_back(now_inputs.active);
     if (pipe.size() > DECIDE_DELAY) b = pipe.pop_front();
     if (config_pipe.size() > CONFIG_DELAY) c = config_pipe.pop_front();
-    b.active = c.active;
+    b.active = active_pipe.size() > ACTIVE_DELAY ? active_pipe.pop_front() : '0;
     b.run = c.run;
     b.flush = c.flush;
     foreach (freed_now[s]) freed_now[s] = 0;
