@@ -187,7 +187,6 @@ module eam_evt_mgr
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= '0;
       run_s1_r <= 1'b0;
       flush_s1_r <= 1'b0;
       report_r <= '0;
@@ -201,7 +200,6 @@ module eam_evt_mgr
       out_start_s2_r <= 1'b0;
       out_start_slot_s2_r <= '0;
     end else begin
-      active_r <= {active_r[ACTIVE_DELAY-2:0], i_active};
       run_s1_r <= i_run;
       flush_s1_r <= i_flush;
       report_r <= i_report;
@@ -214,6 +212,16 @@ module eam_evt_mgr
       flush_s2_r <= flush_s1_r;
       out_start_s2_r <= i_out_start_valid;
       out_start_slot_s2_r <= i_out_start_slot;
+    end
+  end
+
+  // Reset fills the line with cfg's reset values, so that an event opened right after reset
+  // takes them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= {ACTIVE_DELAY{i_active}};
+    end else begin
+      active_r <= {active_r[ACTIVE_DELAY-2:0], i_active};
     end
   end
 

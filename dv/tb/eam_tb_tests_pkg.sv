@@ -3307,6 +3307,7 @@ package eam_tb_tests_pkg;
         "top_count_reset": reset_in_scan();
         "top_count_masked": masked_banks();
         "top_count_busy_read": busy_reads();
+        "top_snapshot_edge": snapshot_edge();
         default: begin
           super.run(name);
           return;
@@ -4049,6 +4050,118 @@ package eam_tb_tests_pkg;
         expect_usage(wildcards[b], expected, $sformatf("wildcard of bank %0d", b));
       end
       check_all_usage("after the masked events");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // WRITES AT THE OPENING EDGE
+    // ------------------------------------------------------------------------
+    // Bank enable, output latency and USAGE_CTRL are written with effect one cycle before, in
+    // and one cycle after the opening of an event, each write changing the value. Only the write
+    // before the opening reaches the event. The mask switches bank 1 alone, so that the wildcard
+    // of bank 0 counts every event. Each event runs alone, and its records, trailer time,
+    // wildcard counts and events not scanned are checked against the model before the next.
+    task snapshot_edge();
+      localparam int KINDS = 3;
+      localparam int ROUNDS = 2;
+      localparam logic [31:0] LATENCY_LOW = 32'd560;
+      localparam logic [31:0] LATENCY_HIGH = 32'd576;
+      tb_track tracks[$];
+      int roads[$];
+      int plan[$];
+      int all = (1 << env.banks) - 1;
+      int usage_step = 0;
+      logic [31:0] value[KINDS];
+      logic [31:0] usage_values[$] = '{
+          32'(1 << USAGE_FREEZE),
+          32'd0,
+          32'(1 << USAGE_CLEAR),
+          32'd0,
+          32'((1 << USAGE_FREEZE) | (1 << USAGE_CLEAR)),
+          32'd0
+      };
+      logic [11:0] address[KINDS] = '{REG_BANK_ENABLE, REG_OUT_LATENCY, REG_USAGE_CTRL};
+      longint start;
+      longint effect;
+      longint open_lead;
+      longint write_lead;
+      int first;
+      ref_event ev;
+      count_setup(tracks, roads);
+      first = env.model.serial;
+      value[0] = 32'(all);
+      value[1] = LATENCY_HIGH;
+      value[2] = 32'd0;
+
+      // Lead of the opening over the send and of the effect over the write, from a first event
+      start = env.now + LEAD_IN;
+      env.send(tracks_event(tracks, 6, 0, 0), start);
+      env.wait_until(start + MIDWAY);
+      ev = env.model.all_events[$];
+      open_lead = ev.t_open - start;
+      setting_write(REG_USAGE_CTRL, 32'd0, effect);
+      write_lead = effect - (start + MIDWAY);
+      $display("opening %0d cycles after the send, write effect %0d cycles after its start",
+               open_lead, write_lead);
+      env.drain();
+
+      // Every kind at every offset, in random order
+      for (int round = 0; round < ROUNDS; round++) begin
+        for (int kind = 0; kind < KINDS; kind++) begin
+          for (int offset = -1; offset <= 1; offset++) plan.push_back(kind * 3 + offset + 1);
+        end
+      end
+      plan.shuffle();
+
+      foreach (plan[p]) begin
+        int kind = plan[p] / 3;
+        int offset = plan[p] % 3 - 1;
+        logic [31:0] old_value = value[kind];
+        logic [31:0] new_value;
+        logic [31:0] taken;
+        longint target;
+        case (kind)
+          0: new_value = old_value == 32'(all) ? 32'd1 : 32'(all);
+          1: new_value = old_value == LATENCY_HIGH ? LATENCY_LOW : LATENCY_HIGH;
+          default: begin
+            new_value = usage_values[usage_step % usage_values.size()];
+            usage_step++;
+          end
+        endcase
+
+        start = env.now + LEAD_IN;
+        target = start + open_lead + offset;
+        env.send(tracks_event(tracks, 6, 0, 0), start);
+        env.wait_until(target - write_lead);
+        setting_write(address[kind], new_value, effect);
+        value[kind] = new_value;
+        env.drain();
+
+        ev = env.model.all_events[$];
+        $display("%s: 0x%03h written with effect at %0d (%0d from the opening), 0x%0h to 0x%0h",
+                 ev.name(), address[kind], effect, effect - ev.t_open, old_value, new_value);
+        if (effect - ev.t_open != longint'(offset)) begin
+          env.fail($sformatf("stimulus: %s: write took effect at %0d, planned %0d", ev.name(),
+                             effect, ev.t_open + offset));
+        end
+        case (kind)
+          0: taken = 32'(ev.snap.bank_enable);
+          1: taken = 32'(ev.snap.out_latency);
+          default:
+          taken = 32'((int'(ev.snap.usage_freeze) << USAGE_FREEZE)
+                      | (int'(ev.snap.usage_clear) << USAGE_CLEAR));
+        endcase
+        check_value($sformatf("%s: model snapshot of 0x%03h", ev.name(), address[kind]), taken,
+                    offset < 0 ? new_value : old_value);
+        if (kind == 0 && (wildcards[1] inside {ev.flagged}) != taken[1]) begin
+          env.fail($sformatf("stimulus: %s: wildcard of bank 1 flagged %0d under bank enable %b",
+                             ev.name(), wildcards[1] inside {ev.flagged}, taken));
+        end
+        foreach (wildcards[b]) check_usage(wildcards[b], $sformatf("%s: wildcard of bank %0d",
+                                                                  ev.name(), b));
+        check_not_scanned(ev.name());
+      end
+      check_one_trailer_each(first);
+      check_all_usage("after the edge writes");
     endtask
 
     // ------------------------------------------------------------------------

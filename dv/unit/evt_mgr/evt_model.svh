@@ -81,10 +81,11 @@ class evt_model;
   int opened_id[$];
 
   function new();
-    reset();
+    reset('0);
   endfunction
 
-  function void reset();
+  // Takes the settings that the unit sees in the reset cycle
+  function void reset(snapshot_t active);
     foreach (busy[s]) begin
       busy[s] = 0;
       flushed[s] = 0;
@@ -110,6 +111,7 @@ class evt_model;
     pipe.delete();
     config_pipe.delete();
     active_pipe.delete();
+    repeat (ACTIVE_DELAY) active_pipe.push_back(active);
     report_delayed = '0;
     release_delayed = 0;
     release_slot_delayed = 0;
@@ -448,7 +450,7 @@ class evt_model;
     active_pipe.push_back(now_inputs.active);
     if (pipe.size() > DECIDE_DELAY) b = pipe.pop_front();
     if (config_pipe.size() > CONFIG_DELAY) c = config_pipe.pop_front();
-    b.active = active_pipe.size() > ACTIVE_DELAY ? active_pipe.pop_front() : '0;
+    b.active = active_pipe.pop_front();
     b.run = c.run;
     b.flush = c.flush;
     foreach (freed_now[s]) freed_now[s] = 0;

@@ -115,7 +115,7 @@ module tb_eam_evt_mgr;
     evt_model::batch_t b;
     cycle++;
     if (!rst_n) begin
-      model.reset();
+      model.reset(active);
     end else begin
       b.req = hdr_req;
       b.close = close;
@@ -920,9 +920,9 @@ module tb_eam_evt_mgr;
     clear_seen();
     all_hdr(500, 6'b001111);
     tick(6);
-    // The configuration passes a stage more than the header
+    // The settings pass two stages more than the header
     active.dead_layers = '0;
-    tick();
+    tick(2);
     hdr(5, 500);  // dead when the event opened: not live for it
     tick(6);
     all_trailer(6'b000111);
