@@ -916,7 +916,7 @@ module tb_eam_evt_mgr;
     do_reset();
     active.dead_layers = 6'b100000;
     active.input_deadline = 10'd200;
-    tick();
+    tick(2);
     clear_seen();
     all_hdr(500, 6'b001111);
     tick(6);
