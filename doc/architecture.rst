@@ -142,16 +142,19 @@ An event's input closes when every layer that is live in its snapshot has left
 it or was skipped by the input deadline. At the deadline evt_mgr aborts every
 layer still in the event and marks the layers that never joined as skipped.
 A layer is valid for an event when it joined, left by a good trailer, and no
-later stage marked it invalid (broadcast FIFO overflow). The snapshot is taken
-from the active registers in the opening cycle.
+later stage marked it invalid (broadcast FIFO overflow). The snapshot holds
+the active registers as they stood in the cycle before the opening, so a write
+that takes effect in the opening cycle applies from the next opening on.
 
 Event manager structure
 -----------------------
 
 Headers, closes and the output start reach ``eam_evt_mgr`` from registers in
 their senders, which serve as its first input stage (s1). It registers them
-once more (s2). The configuration, the flush pulse and the release pass two
-stages of its own, and the stage reports one. It also holds the registers of
+once more (s2). The run bit, the flush pulse and the release pass two stages
+of its own, and the stage reports one. The active settings pass three, one more
+than the header, so that an opening and the dead-layer rule see them as they
+stood in the cycle before the header beat. Reset fills this line from cfg. It also holds the registers of
 the counter strobes and of the busy-slot count, which lags the slots by a
 cycle. The work is done by five modules below it.
 
