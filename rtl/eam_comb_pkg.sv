@@ -31,6 +31,11 @@ package eam_comb_pkg;
 
   localparam int ORDER_DEPTH = 64;  // road-order queue entries
 
+  // Combinations are numbered on across events, and each event starts at the group after the
+  // previous event's last, so that window rows never alias between events
+  localparam int INDEX_W = 12;
+  localparam int WINDOW_DEPTH = 16;  // groups held in each lane's window
+
   // ==========================================================================
   // ROAD DESCRIPTORS
   // ==========================================================================
@@ -79,7 +84,7 @@ package eam_comb_pkg;
     logic [SLOT_W-1:0] slot;
     logic [ROAD_ID_W-1:0] road;
     logic [GRANT_W-1:0] combs;  // 1 to 16
-    logic [COMB_COUNT_W-1:0] first;
+    logic [INDEX_W-1:0] first;  // running index of the road's first combination
     layer_desc_t [LAYERS-1:0] layer;
   } lane_road_t;
 
