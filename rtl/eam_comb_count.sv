@@ -21,7 +21,7 @@ module eam_comb_count
 
   localparam int ADDR_W = $clog2(PATTERNS);
   localparam int WORD_W = PATTERN_W + 1;  // six layer words and the loaded bit
-  localparam int HEAD_DELAY = HEAD_READ_LATENCY;
+  localparam int HEAD_DELAY = HEAD_READ_LATENCY + 1;  // the head rows are registered on entry
   localparam logic [SAT_W-1:0] SAT_MAX = SAT_W'(ROAD_COMB_CAP + 1);
 
   typedef struct packed {
@@ -170,6 +170,7 @@ module eam_comb_count
   beat_meta_t [HEAD_DELAY:0] head_meta_r;
   word_t [HEAD_DELAY:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] head_word_r;
   head_read_t [LAYERS-1:0][1:0] head_read_r;
+  head_row_t [LAYERS-1:0][1:0] head_row_r;
 
   always_comb begin
     fetch_nxt = '0;
@@ -218,6 +219,11 @@ module eam_comb_count
 
   assign o_head_read = head_read_r;
 
+  // Input register, because the row read and the stub sums did not fit one cycle
+  always_ff @(posedge i_clk) begin
+    head_row_r <= i_head_row;
+  end
+
   // ==========================================================================
   // USABLE STUBS PER LAYER
   // ==========================================================================
@@ -245,9 +251,9 @@ module eam_comb_count
         covered = usable[layer] ? covered_entries(word_head[k][layer]) : '0;
         sum_nxt[k][layer] = '0;
         for (int entry = 0; entry < SS_PER_ROW; entry++) begin
-          sum_row_nxt[k][layer][entry].head = i_head_row[layer][k][entry].head;
+          sum_row_nxt[k][layer][entry].head = head_row_r[layer][k][entry].head;
           sum_row_nxt[k][layer][entry].count =
-              covered[entry] ? i_head_row[layer][k][entry].count : '0;
+              covered[entry] ? head_row_r[layer][k][entry].count : '0;
           sum_nxt[k][layer] += SUM_W'(sum_row_nxt[k][layer][entry].count);
         end
       end
