@@ -36,7 +36,7 @@ eam_comb_count.sv
 eam_comb_grant.sv
 eam_comb_queue.sv
 eam_comb_deal.sv
-eam_comb_order.sv
+eam_comb_ends.sv
 eam_comb_lane.sv
 eam_comb_merge.sv
 eam_comb_walk.sv

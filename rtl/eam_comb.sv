@@ -30,8 +30,7 @@ module eam_comb
 );
 
   localparam int INFLIGHT_W = 5;
-  localparam int WINDOW = LANES + 1;  // road-order entries seen by the merge
-  localparam int ORDER_COUNT_W = $clog2(LANES + 2);
+  localparam int INFLIGHT_MAX = 14;  // beats between the road port and the queue write
 
   // ==========================================================================
   // ROAD INPUT
@@ -80,6 +79,7 @@ module eam_comb
   );
 
   eam_comb_grant #(
+      .LANES(LANES),
       .COMB_CAP(COMB_CAP)
   ) u_grant (
       .i_clk(i_clk),
@@ -117,9 +117,9 @@ module eam_comb
   logic [LANES-1:0][PENDING_W-1:0] lane_pending;
   logic [LANES-1:0] lane_push;
   lane_road_t [LANES-1:0] lane_road;
-  logic [$clog2(ORDER_DEPTH):0] order_free;
-  logic [ORDER_COUNT_W-1:0] order_write_count;
-  order_entry_t [WINDOW-1:0] order_write;
+  logic [$clog2(END_DEPTH):0] end_free;
+  logic end_write;
+  end_entry_t end_write_entry;
   logic [SLOTS-1:0] deal_abort_r;
 
   // The deal sees the abort a cycle late, to keep the port off its take. A road dealt in that
@@ -145,38 +145,37 @@ module eam_comb
       .i_lane_pending(lane_pending),
       .o_lane_push(lane_push),
       .o_lane_road(lane_road),
-      .i_order_free(order_free),
-      .o_order_count(order_write_count),
-      .o_order_entry(order_write)
+      .i_end_free(end_free),
+      .o_end_write(end_write),
+      .o_end_entry(end_write_entry)
   );
 
   // ==========================================================================
-  // ROAD ORDER
+  // EVENT ENDS
   // ==========================================================================
-  logic [WINDOW-1:0] order_valid;
-  order_entry_t [WINDOW-1:0] order_window;
-  logic [ORDER_COUNT_W-1:0] order_pop;
+  logic end_valid;
+  end_entry_t end_head;
+  logic end_pop;
 
-  eam_comb_order #(
-      .LANES(LANES)
-  ) u_order (
+  eam_comb_ends u_ends (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_write_count(order_write_count),
-      .i_write(order_write),
-      .o_free(order_free),
-      .o_valid(order_valid),
-      .o_window(order_window),
-      .i_pop_count(order_pop)
+      .i_write(end_write),
+      .i_write_entry(end_write_entry),
+      .o_free(end_free),
+      .o_valid(end_valid),
+      .o_head(end_head),
+      .i_pop(end_pop)
   );
 
   // ==========================================================================
   // LANES
   // ==========================================================================
-  logic  [LANES-1:0][LANES-1:0] fifo_valid;
-  comb_t [LANES-1:0][LANES-1:0] fifo_comb;
-  logic  [LANES-1:0][LANES-1:0] fifo_pop;
-  logic  [LANES-1:0][SLOTS-1:0] lane_busy;
+  logic [INDEX_W-$clog2(LANES)-1:0] group;
+  logic [LANES-1:0][LANES-1:0] row_valid;  // by lane and position
+  comb_t [LANES-1:0][LANES-1:0] row_comb;
+  logic row_take;
+  logic [LANES-1:0][SLOTS-1:0] lane_busy;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     stub_read_t  [LAYERS-1:0] lane_read;
@@ -199,9 +198,10 @@ module eam_comb
         .i_abort(i_abort),
         .o_stub_read(lane_read),
         .i_stub(lane_stub),
-        .o_head_valid(fifo_valid[lane]),
-        .o_head_comb(fifo_comb[lane]),
-        .i_head_pop(fifo_pop[lane]),
+        .i_group(group),
+        .o_row_valid(row_valid[lane]),
+        .o_row_comb(row_comb[lane]),
+        .i_row_take(row_take),
         .o_busy(lane_busy[lane])
     );
   end
@@ -215,13 +215,14 @@ module eam_comb
   ) u_merge (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_order_valid(order_valid),
-      .i_order(order_window),
-      .o_order_pop(order_pop),
+      .i_end_valid(end_valid),
+      .i_end(end_head),
+      .o_end_pop(end_pop),
       .i_abort(i_abort),
-      .i_head_valid(fifo_valid),
-      .i_head_comb(fifo_comb),
-      .o_head_pop(fifo_pop),
+      .o_group(group),
+      .i_row_valid(row_valid),
+      .i_row_comb(row_comb),
+      .o_row_take(row_take),
       .i_busy(lane_busy),
       .o_comb(o_comb),
       .i_comb_ready(i_comb_ready),
@@ -245,7 +246,7 @@ module eam_comb
   else $error("road beat changed while waiting");
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(12))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
   else $error("count pipeline holds more beats than it has stages");
 
   a_beat_done_inflight :

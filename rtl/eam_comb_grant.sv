@@ -3,6 +3,7 @@ module eam_comb_grant
   import eam_pkg::*;
   import eam_comb_pkg::*;
 #(
+    parameter int LANES = 4,
     parameter int COMB_CAP = 512
 ) (
     input  logic                                i_clk,
@@ -26,7 +27,8 @@ module eam_comb_grant
   logic comb_cap_nxt;
   logic aborted;
   logic [ROADS_PER_CYCLE-1:0][GRANT_W-1:0] grant;
-  logic [ROADS_PER_CYCLE-1:0][COMB_COUNT_W-1:0] first;
+  logic [ROADS_PER_CYCLE-1:0][COMB_COUNT_W-1:0] first;  // within the event
+  logic [COMB_COUNT_W-1:0] stop;
   logic [ROADS_PER_CYCLE-1:0] cut;
   logic [ROADS_PER_CYCLE-1:0] truncated;
   logic [ROADS_PER_CYCLE-1:0] unfittable;
@@ -52,9 +54,10 @@ module eam_comb_grant
       truncated[k]  = i_counted.valid && i_counted.road[k].valid && i_counted.road[k].truncated;
       unfittable[k] = i_counted.valid && i_counted.road[k].valid && i_counted.road[k].unfittable;
     end
+    stop = COMB_COUNT_W'(COMB_CAP) - left;
     remaining_nxt = remaining_r;
-    road_cap_nxt  = road_cap_r;
-    comb_cap_nxt  = comb_cap_r;
+    road_cap_nxt = road_cap_r;
+    comb_cap_nxt = comb_cap_r;
     if (i_counted.valid) begin
       remaining_nxt = left;
       road_cap_nxt  = road_cap_r || (|truncated);
@@ -70,10 +73,14 @@ module eam_comb_grant
   // ==========================================================================
   // QUEUE ENTRIES
   // ==========================================================================
+  // The entries carry the index within the event here, and the running index from the next
+  // register on
   logic [ROADS_PER_CYCLE-1:0] push_nxt;
   road_desc_t [ROADS_PER_CYCLE-1:0] desc_nxt;
   logic [ROADS_PER_CYCLE-1:0] push_r;
   road_desc_t [ROADS_PER_CYCLE-1:0] desc_r;
+  logic last_r;
+  logic [COMB_COUNT_W-1:0] stop_r;
   logic beat_done_r;
 
   always_comb begin
@@ -88,7 +95,7 @@ module eam_comb_grant
         desc_nxt[entry].slot = i_counted.slot;
         desc_nxt[entry].road = i_counted.road[k].road;
         desc_nxt[entry].combs = grant[k];
-        desc_nxt[entry].first = first[k];
+        desc_nxt[entry].first = INDEX_W'(first[k]);
         desc_nxt[entry].layer = i_counted.road[k].layer;
         entry++;
       end
@@ -97,6 +104,7 @@ module eam_comb_grant
       if (entry == 0) begin
         push_nxt[0] = 1'b1;
         desc_nxt[0].slot = i_counted.slot;
+        desc_nxt[0].first = INDEX_W'(stop);
         entry = 1;
       end
       desc_nxt[entry-1].last = 1'b1;
@@ -111,23 +119,66 @@ module eam_comb_grant
       road_cap_r <= 1'b0;
       comb_cap_r <= 1'b0;
       push_r <= '0;
+      last_r <= 1'b0;
       beat_done_r <= 1'b0;
     end else begin
       remaining_r <= remaining_nxt;
       road_cap_r <= road_cap_nxt;
       comb_cap_r <= comb_cap_nxt;
       push_r <= push_nxt;
+      last_r <= i_counted.valid && i_counted.last;
       beat_done_r <= i_counted.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     desc_r <= desc_nxt;
+    stop_r <= stop;
   end
 
-  assign o_push = push_r;
-  assign o_push_desc = desc_r;
-  assign o_beat_done = beat_done_r;
+  // ==========================================================================
+  // RUNNING INDEX
+  // ==========================================================================
+  // Combinations are numbered on across events, and each event starts at the group after the
+  // previous event's last, so an event without combinations takes no group. The event's base is
+  // added a register after the grants, to keep the adds off the cap chain.
+  logic [INDEX_W-1:0] base_r;
+  logic [INDEX_W-1:0] base_stop;
+  logic [ROADS_PER_CYCLE-1:0] push_out_r;
+  road_desc_t [ROADS_PER_CYCLE-1:0] desc_out_r;
+  road_desc_t [ROADS_PER_CYCLE-1:0] desc_out_nxt;
+  logic beat_done_out_r;
+
+  assign base_stop = base_r + INDEX_W'(stop_r);
+
+  always_comb begin
+    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
+      desc_out_nxt[k] = desc_r[k];
+      desc_out_nxt[k].first = base_r + desc_r[k].first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_r <= '0;
+      push_out_r <= '0;
+      beat_done_out_r <= 1'b0;
+    end else begin
+      if (last_r) begin
+        base_r <= (base_stop + INDEX_W'(LANES - 1)) & ~INDEX_W'(LANES - 1);
+      end
+      push_out_r <= push_r;
+      beat_done_out_r <= beat_done_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    desc_out_r <= desc_out_nxt;
+  end
+
+  assign o_push = push_out_r;
+  assign o_push_desc = desc_out_r;
+  assign o_beat_done = beat_done_out_r;
 
   // ==========================================================================
   // EVENT STROBES
@@ -173,6 +224,22 @@ module eam_comb_grant
   a_grant_within_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) remaining_r <= COMB_COUNT_W'(COMB_CAP))
   else $error("remaining combinations above the cap");
+
+  a_base_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (base_r & INDEX_W'(LANES - 1)) == '0)
+  else $error("event does not start at a group");
+
+  a_end_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      last_r |=> o_push[0] && o_push_desc[o_push[1]].last
+      && o_push_desc[o_push[1]].first + INDEX_W'(o_push_desc[o_push[1]].combs) == $past(
+      base_stop
+  ))
+  else $error("event end entry missing or not at the event's stop index");
+
+  a_end_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push[1] |-> !o_push_desc[0].last)
+  else $error("event end ahead of a road of its beat");
 
   a_grant_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

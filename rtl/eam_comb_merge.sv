@@ -1,4 +1,4 @@
-// Ordered merge of the lanes' FIFO heads into groups of combinations for the fitters.
+// Merge of the lanes' windows into groups of combinations for the fitters, in event order.
 module eam_comb_merge
   import eam_pkg::*;
   import eam_comb_pkg::*;
@@ -6,111 +6,66 @@ module eam_comb_merge
     parameter int LANES = 4,
     parameter int COMB_CAP = 512
 ) (
-    input  logic                                           i_clk,
-    input  logic                                           i_rst_n,
-    // Road-order queue window
-    input  logic          [            LANES:0]            i_order_valid,
-    input  order_entry_t  [            LANES:0]            i_order,
-    output logic          [$clog2(LANES+2)-1:0]            o_order_pop,
-    input  logic          [          SLOTS-1:0]            i_abort,
-    // FIFO heads of the lanes, by lane and position
-    input  logic          [          LANES-1:0][LANES-1:0] i_head_valid,
-    input  comb_t         [          LANES-1:0][LANES-1:0] i_head_comb,
-    output logic          [          LANES-1:0][LANES-1:0] o_head_pop,
-    input  logic          [          LANES-1:0][SLOTS-1:0] i_busy,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    // Event end queue
+    input  logic                                                 i_end_valid,
+    input  end_entry_t                                           i_end,
+    output logic                                                 o_end_pop,
+    input  logic          [                SLOTS-1:0]            i_abort,
+    // Lane windows, by lane and position
+    output logic          [INDEX_W-$clog2(LANES)-1:0]            o_group,
+    input  logic          [                LANES-1:0][LANES-1:0] i_row_valid,
+    input  comb_t         [                LANES-1:0][LANES-1:0] i_row_comb,
+    output logic                                                 o_row_take,
+    input  logic          [                LANES-1:0][SLOTS-1:0] i_busy,
     // Fitters and the event manager
-    output comb_beat_t    [          LANES-1:0]            o_comb,
-    input  logic                                           i_comb_ready,
-    output stage_report_t                                  o_report,
-    output logic          [               15:0]            o_hwm_combs
+    output comb_beat_t    [                LANES-1:0]            o_comb,
+    input  logic                                                 i_comb_ready,
+    output stage_report_t                                        o_report,
+    output logic          [                     15:0]            o_hwm_combs
 );
 
-  localparam int WINDOW = LANES + 1;
-  localparam int POP_W = $clog2(LANES + 2);
+  localparam int GROUP_BITS = $clog2(LANES);
+  localparam int GROUP_W = INDEX_W - GROUP_BITS;
   localparam int SENT_W = $clog2(LANES + 1);
+
+  if (LANES < 2 || (LANES & (LANES - 1)) != 0) begin : g_lanes_check
+    $error("eam_comb_merge: LANES must be a power of two");
+  end
 
   // ==========================================================================
   // CURRENT GROUP
   // ==========================================================================
-  // Group k holds combinations k * LANES to k * LANES + LANES - 1 of the event, combination g
-  // at position g mod LANES. The indices are kept in registers to keep adders off the compares.
-  logic [LANES-1:0][COMB_COUNT_W-1:0] index_r;  // event index of each position
-  logic [COMB_COUNT_W-1:0] group_last;
+  // Group k holds the combinations of running index k * LANES to k * LANES + LANES - 1, and
+  // combination g goes to fitter g mod LANES. The group after the current one is kept in a
+  // register of its own, to keep the adder off the compare with the event end.
+  logic [GROUP_W-1:0] group_r;
+  logic [GROUP_W-1:0] group_after_r;
   logic [COMB_COUNT_W-1:0] count_r;  // combinations sent of the event
 
-  assign group_last = index_r[LANES-1];
+  assign o_group = group_r;
 
   // ==========================================================================
-  // WINDOW
+  // ROW AT THE CURRENT GROUP
   // ==========================================================================
-  // The window's head always belongs to the event being merged, because the event end is
-  // popped with the last marker. Roads of the event are ordered and follow each other without
-  // a gap, so the roads that overlap the group are consecutive from the head.
-  logic [SLOT_W-1:0] slot;
-  logic aborted;
-  logic [WINDOW-1:0] in_event;
-  logic [WINDOW-1:0] overlap;
-  logic [WINDOW-1:0] closes;
-  logic [WINDOW-1:0][LANES-1:0] covers;  // the road holds the position's combination
-  logic complete;
-  logic [POP_W-1:0] close_count;
-  logic [POP_W-1:0] road_count;
-
-  assign slot = i_order[0].slot;
-  assign aborted = i_order_valid[0] && i_abort[slot];
+  logic  [LANES-1:0] shown;
+  comb_t [LANES-1:0] shown_comb;
+  logic  [SLOTS-1:0] shown_slots;
 
   always_comb begin
-    logic ended;
-    ended = 1'b0;
-    complete = 1'b0;
-    for (int k = 0; k < WINDOW; k++) begin
-      in_event[k] = i_order_valid[k] && !i_order[k].is_end && !ended;
-      overlap[k]  = in_event[k] && i_order[k].first <= group_last;
-      closes[k]   = in_event[k] && i_order[k].last <= group_last;
-      for (int position = 0; position < LANES; position++) begin
-        covers[k][position] = in_event[k] && i_order[k].first <= index_r[position]
-            && i_order[k].last >= index_r[position];
-      end
-      // Complete once a road covers the group's last combination or an entry lies past it
-      if (overlap[k] && i_order[k].last >= group_last) begin
-        complete = 1'b1;
-      end
-      if (i_order_valid[k] && (i_order[k].is_end || i_order[k].first > group_last)) begin
-        complete = 1'b1;
-      end
-      ended = ended || (i_order_valid[k] && i_order[k].is_end);
-    end
-  end
-
-  always_comb begin
-    close_count = '0;
-    road_count  = '0;
-    for (int k = 0; k < WINDOW; k++) begin
-      close_count += POP_W'(closes[k]);
-      road_count += POP_W'(in_event[k]);
-    end
-  end
-
-  // ==========================================================================
-  // OWNERS
-  // ==========================================================================
-  // The lane that holds each position's combination, from the road that covers it
-  logic [LANES-1:0] covered;
-  logic [LANES-1:0][LANES-1:0] need;  // by lane and position
-
-  always_comb begin
-    covered = '0;
-    need = '0;
-    for (int k = 0; k < WINDOW; k++) begin
-      for (int position = 0; position < LANES; position++) begin
-        if (covers[k][position]) begin
-          covered[position] = 1'b1;
+    shown = '0;
+    shown_comb = '0;
+    shown_slots = '0;
+    for (int position = 0; position < LANES; position++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (i_row_valid[lane][position]) begin
+          shown[position] = 1'b1;
+          shown_comb[position] |= i_row_comb[lane][position];
         end
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (covers[k][position] && i_order[k].lane == LANE_W'(lane)) begin
-            need[lane][position] = 1'b1;
-          end
-        end
+      end
+      if (shown[position]) begin
+        shown_slots[shown_comb[position].slot] = 1'b1;
       end
     end
   end
@@ -118,89 +73,67 @@ module eam_comb_merge
   // ==========================================================================
   // DECISION
   // ==========================================================================
-  // A group goes once the lane of every position shows that position's head. An aborted
-  // event sends nothing: its roads and FIFO entries are popped as they come, and its marker
-  // waits until no lane holds any of its work.
-  logic heads_ready;
-  logic group_send;
-  logic [LANES-1:0][LANES-1:0] discard;
+  // Without the event's end at the head every position of the group is due. With it, the group
+  // before the next event's first holds the positions below the stop index, and the next
+  // event's first group means that the event is done. An aborted event sends nothing, and its
+  // marker waits until no lane holds any of its work.
+  logic end_here;
+  logic end_last_group;
+  logic end_aborted;
+  logic [GROUP_BITS-1:0] stop_position;
+  logic [LANES-1:0] due;
+  logic complete;
+  logic shown_aborted;
   logic slot_idle;
+  logic group_send;
   logic end_send;
 
+  assign stop_position = i_end.stop[GROUP_BITS-1:0];
+  assign end_here = i_end_valid && group_r == i_end.next[INDEX_W-1:GROUP_BITS];
+  assign end_last_group = i_end_valid && group_after_r == i_end.next[INDEX_W-1:GROUP_BITS]
+      && stop_position != '0;
+  assign end_aborted = i_end_valid && i_abort[i_end.slot];
+  assign shown_aborted = (shown_slots & i_abort) != '0;
+
   always_comb begin
-    heads_ready = 1'b1;
-    slot_idle   = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) begin
+    due = '1;
+    if (end_last_group) begin
       for (int position = 0; position < LANES; position++) begin
-        discard[lane][position] = i_head_valid[lane][position]
-            && i_head_comb[lane][position].slot == slot;
-        if (need[lane][position] && !i_head_valid[lane][position]) begin
-          heads_ready = 1'b0;
-        end
-        if (discard[lane][position]) begin
-          slot_idle = 1'b0;
-        end
+        due[position] = GROUP_BITS'(position) < stop_position;
       end
-      if (i_busy[lane][slot]) begin
+    end
+  end
+
+  assign complete = (shown & due) == due;
+
+  always_comb begin
+    slot_idle = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_busy[lane][i_end.slot]) begin
         slot_idle = 1'b0;
       end
     end
   end
 
-  assign group_send = i_comb_ready && !aborted && overlap[0] && complete && heads_ready;
-  assign end_send = i_comb_ready && i_order_valid[0] && i_order[0].is_end
-      && (!aborted || slot_idle);
+  assign group_send = i_comb_ready && complete && !end_here && !end_aborted && !shown_aborted;
+  assign end_send   = i_comb_ready && (end_aborted ? slot_idle : end_here);
 
-  always_comb begin
-    o_head_pop  = '0;
-    o_order_pop = '0;
-    if (group_send) begin
-      o_head_pop  = need;
-      o_order_pop = close_count;
-    end else if (aborted) begin
-      o_head_pop  = discard;
-      o_order_pop = road_count;
-    end
-    if (end_send) begin
-      o_order_pop = POP_W'(1);
-    end
-  end
-
-  // ==========================================================================
-  // BEAT
-  // ==========================================================================
-  comb_t [ LANES-1:0] position_comb;
-  logic  [SENT_W-1:0] sent;
-
-  always_comb begin
-    position_comb = '0;
-    sent = '0;
-    for (int position = 0; position < LANES; position++) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (need[lane][position]) begin
-          position_comb[position] |= i_head_comb[lane][position];
-        end
-      end
-      sent += SENT_W'(covered[position]);
-    end
-  end
+  assign o_row_take = group_send;
+  assign o_end_pop  = end_send;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int position = 0; position < LANES; position++) begin
-        index_r[position] <= COMB_COUNT_W'(position);
-      end
+      group_r <= '0;
+      group_after_r <= GROUP_W'(1);
       count_r <= '0;
     end else if (end_send) begin
-      for (int position = 0; position < LANES; position++) begin
-        index_r[position] <= COMB_COUNT_W'(position);
-      end
+      group_r <= i_end.next[INDEX_W-1:GROUP_BITS];
+      group_after_r <= i_end.next[INDEX_W-1:GROUP_BITS] + 1'b1;
       count_r <= '0;
     end else if (group_send) begin
-      for (int position = 0; position < LANES; position++) begin
-        index_r[position] <= index_r[position] + COMB_COUNT_W'(LANES);
-      end
-      count_r <= count_r + COMB_COUNT_W'(sent);
+      group_r <= group_after_r;
+      group_after_r <= group_after_r + 1'b1;
+      count_r <= count_r + COMB_COUNT_W'($countones(due));
     end
   end
 
@@ -224,7 +157,7 @@ module eam_comb_merge
       report_valid_r <= 1'b0;
       hwm_r <= '0;
     end else begin
-      beat_valid_r <= group_send ? covered : '0;
+      beat_valid_r <= group_send ? due : '0;
       beat_last_r <= end_send;
       report_valid_r <= end_send;
       if (report_valid_r) begin
@@ -235,18 +168,18 @@ module eam_comb_merge
 
   always_ff @(posedge i_clk) begin
     if (group_send) begin
-      beat_comb_r <= position_comb;
+      beat_comb_r <= shown_comb;
     end else if (end_send) begin
       beat_comb_r <= '0;
-      beat_comb_r[0].slot <= slot;
+      beat_comb_r[0].slot <= i_end.slot;
     end
     if (end_send) begin
-      report_slot_r <= slot;
+      report_slot_r <= i_end.slot;
       report_count_r <= count_r;
       report_status_r <= '0;
-      report_status_r[ST_ROAD_COMB_CAP] <= i_order[0].road_comb_cap;
-      report_status_r[ST_COMB_CAP] <= i_order[0].comb_cap;
-      report_status_r[ST_COMB_DEADLINE] <= aborted;
+      report_status_r[ST_ROAD_COMB_CAP] <= i_end.road_comb_cap;
+      report_status_r[ST_COMB_CAP] <= i_end.comb_cap;
+      report_status_r[ST_COMB_DEADLINE] <= end_aborted;
     end
   end
 
@@ -269,155 +202,166 @@ module eam_comb_merge
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  // Combination due at each position, from the road that covers it
-  logic [LANES-1:0] owner_unique;
-  logic [LANES-1:0][COMB_IDX_W-1:0] due_index;
-  logic [LANES-1:0][LANES-1:0] head_wrong;  // by lane and position
+  logic [SENT_W-1:0] beat_count;
+  logic [LANES-1:0][LANES-1:0] position_lanes;  // by position and lane
+  logic [SLOTS-1:0] abort_r;  // at the decision of the beat on o_comb
+  logic [LANES-1:0] sent_aborted;
+
+  always_ff @(posedge i_clk) begin
+    abort_r <= i_abort;
+  end
 
   always_comb begin
-    owner_unique = '1;
-    due_index = '0;
     for (int position = 0; position < LANES; position++) begin
-      logic seen;
-      seen = 1'b0;
-      for (int k = 0; k < WINDOW; k++) begin
-        if (covers[k][position]) begin
-          if (seen) begin
-            owner_unique[position] = 1'b0;
-          end
-          seen = 1'b1;
-          due_index[position] = COMB_IDX_W'(index_r[position] - i_order[k].first);
-        end
-      end
+      sent_aborted[position] = o_comb[position].valid && abort_r[o_comb[position].comb.slot];
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int position = 0; position < LANES; position++) begin
-        head_wrong[lane][position] = need[lane][position]
-            && (i_head_comb[lane][position].slot != slot
-            || i_head_comb[lane][position].index != due_index[position]);
+  end
+
+  always_comb begin
+    for (int position = 0; position < LANES; position++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        position_lanes[position][lane] = i_row_valid[lane][position];
       end
     end
   end
 
-  a_owner_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) owner_unique == '1)
-  else $error("two roads of the window hold one position of group at %0d", index_r[0]);
+  always_comb begin
+    beat_count = '0;
+    for (int position = 0; position < LANES; position++) begin
+      beat_count += SENT_W'(o_comb[position].valid);
+    end
+  end
 
-  a_heads_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_send |-> head_wrong == '0)
-  else
-    $error(
-        "FIFO heads %b are not the combinations due at %0d of slot %0d",
-        head_wrong,
-        index_r[0],
-        slot
-    );
+  for (genvar position = 0; position < LANES; position++) begin : g_assert_position
+    a_one_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(position_lanes[position]))
+    else $error("two lanes show position %0d of group %0d", position, group_r);
 
-  a_covered_from_zero :
+    a_not_aborted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !sent_aborted[position])
+    else $error("combination of aborted slot %0d sent", o_comb[position].comb.slot);
+
+    if (position > 0) begin : g_not_zero
+      a_last_lane_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_comb[position].last)
+      else $error("event end on position %0d", position);
+    end
+  end
+
+  a_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_send |=> group_r == $past(
+      group_r
+  ) + 1'b1)
+  else $error("group number did not step by one after a group");
+
+  a_group_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_after_r == group_r + 1'b1)
+  else $error("group after the current one out of step");
+
+  a_taken_all_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_send |-> (shown & ~due) == '0)
+  else $error("group %0d passed with positions %b written and not sent", group_r, shown & ~due);
+
+  // A jump over the rest of an aborted event leaves no entry behind in the current row
+  a_end_row_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && !end_here |-> shown == '0)
+  else $error("event end passed group %0d with positions %b written", group_r, shown);
+
+  a_end_not_behind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_send |-> covered[0] && (covered & (covered + 1'b1)) == '0)
-  else $error("group at %0d sends positions %b", index_r[0], covered);
+      i_end_valid && !end_aborted |-> i_end.next[INDEX_W-1:GROUP_BITS] - group_r
+      < GROUP_W'(1 << (GROUP_W - 1)))
+  else $error("group %0d passed the end of the event at the head", group_r);
 
-  a_head_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_head_pop & ~i_head_valid) == '0)
-  else $error("FIFO head popped from a position with none");
-
-  a_group_contiguous :
+  a_event_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      overlap[0] && !aborted |-> i_order[0].first <= index_r[0]
-      && i_order[0].last >= index_r[0])
-  else $error("road at the window head misses the first combination of group at %0d", index_r[0]);
-
-  a_end_clean :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && !aborted |-> (discard == '0))
-  else $error("event ended with combinations of its slot still in a lane");
+      group_send && i_end_valid |-> shown_slots == SLOTS'(1) << i_end.slot)
+  else $error("group %0d holds combinations of another event", group_r);
 
   a_end_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_send && group_send))
   else $error("event end and a group decided in one cycle");
+
+  a_marker_per_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comb[0].last == $past(
+      o_end_pop && i_end_valid
+  ))
+  else $error("event marker without its end entry, or an end entry without its marker");
 
   a_report_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_report.valid |-> o_report.count <= COMB_COUNT_W'(COMB_CAP))
   else $error("event sent more combinations than the cap");
 
-  // Order of the combinations sent
-  logic [LANE_W-1:0] next_position_r;
+  a_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_count != '0 |-> (beat_valid_r & (beat_valid_r + 1'b1)) == '0)
+  else $error("group sent with positions %b", beat_valid_r);
+
+  // Order of the combinations sent: within a road by index, roads ascending, and a partial
+  // group only as the event's last
   logic [ROAD_ID_W-1:0] prev_road_r;
   logic [COMB_IDX_W-1:0] prev_index_r;
   logic prev_valid_r;
-  logic rotation_ok;
-  logic index_ok;
-  logic [SENT_W-1:0] beat_count;
+  logic partial_r;
+  logic order_ok;
 
   always_comb begin
-    logic gap;
     logic [ROAD_ID_W-1:0] road;
     logic [COMB_IDX_W-1:0] index;
     logic known;
-    rotation_ok = 1'b1;
-    index_ok = 1'b1;
-    beat_count = '0;
-    gap = 1'b0;
+    order_ok = 1'b1;
     road = prev_road_r;
     index = prev_index_r;
     known = prev_valid_r;
-    for (int i = 0; i < LANES; i++) begin
-      int position;
-      position = (int'(next_position_r) + i) % LANES;
+    for (int position = 0; position < LANES; position++) begin
       if (o_comb[position].valid) begin
-        beat_count += 1'b1;
-        if (gap) begin
-          rotation_ok = 1'b0;
-        end
-        if (o_comb[position].comb.index != '0 && !(known && road == o_comb[position].comb.road
-            && index + 1'b1 == o_comb[position].comb.index)) begin
-          index_ok = 1'b0;
-        end
-        if (known && road == o_comb[position].comb.road && o_comb[position].comb.index == '0) begin
-          index_ok = 1'b0;
+        if (known && road == o_comb[position].comb.road) begin
+          if (index + 1'b1 != o_comb[position].comb.index) begin
+            order_ok = 1'b0;
+          end
+        end else if (o_comb[position].comb.index != '0 || (known
+            && o_comb[position].comb.road < road)) begin
+          order_ok = 1'b0;
         end
         road  = o_comb[position].comb.road;
         index = o_comb[position].comb.index;
         known = 1'b1;
-      end else begin
-        gap = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      next_position_r <= '0;
       prev_valid_r <= 1'b0;
       prev_road_r <= '0;
       prev_index_r <= '0;
+      partial_r <= 1'b0;
     end else begin
-      for (int i = 0; i < LANES; i++) begin
-        int position;
-        position = (int'(next_position_r) + i) % LANES;
+      for (int position = 0; position < LANES; position++) begin
         if (o_comb[position].valid) begin
           prev_valid_r <= 1'b1;
           prev_road_r  <= o_comb[position].comb.road;
           prev_index_r <= o_comb[position].comb.index;
         end
       end
-      if (o_report.valid) begin
-        next_position_r <= '0;
+      if (beat_count != '0) begin
+        partial_r <= beat_count != SENT_W'(LANES);
+      end
+      if (o_comb[0].last) begin
         prev_valid_r <= 1'b0;
-      end else begin
-        next_position_r <= LANE_W'((int'(next_position_r) + int'(beat_count)) % LANES);
+        partial_r <= 1'b0;
       end
     end
   end
 
-  a_lane_rotation :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rotation_ok)
-  else $error("combinations left the lane rotation");
+  a_combination_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok)
+  else $error("combinations sent out of road and index order");
 
-  a_index_consecutive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) index_ok)
-  else $error("combination indices of a road not consecutive");
+  a_partial_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_r |-> beat_count == '0)
+  else $error("group sent after a partial group of the same event");
 
   a_last_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -434,19 +378,6 @@ module eam_comb_merge
       i_comb_ready
   ))
   else $error("combination sent without the fitters' ready of the cycle before");
-
-  for (genvar k = 0; k < WINDOW; k++) begin : g_assert_pop
-    a_order_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_order_pop > POP_W'(k) |-> i_order_valid[k])
-    else $error("road-order queue popped past its window");
-  end
-
-  for (genvar position = 1; position < LANES; position++) begin : g_assert_position
-    a_last_lane_zero :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_comb[position].last)
-    else $error("event end on position %0d", position);
-  end
 `endif
 
 endmodule

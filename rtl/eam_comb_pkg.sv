@@ -19,7 +19,6 @@ package eam_comb_pkg;
   localparam int DISPATCH_W = 3;
 
   localparam int MAX_LANES = 4;
-  localparam int LANE_W = 2;  // lane number, for up to MAX_LANES lanes
   localparam int LANE_BUFFERS = 8;  // road buffers per lane
   localparam int LANE_BUFFER_W = 3;
   localparam int LANE_ROWS = 8;  // FIFO entries per lane and position
@@ -29,7 +28,7 @@ package eam_comb_pkg;
   // a lane interleaves that many walks to keep its read port busy
   localparam int CONTEXTS = STUB_READ_LATENCY + 1;
 
-  localparam int ORDER_DEPTH = 64;  // road-order queue entries
+  localparam int END_DEPTH = SLOTS;  // event ends between the deal and the merge, one per slot
 
   // Combinations are numbered on across events, and each event starts at the group after the
   // previous event's last, so that window rows never alias between events
@@ -52,7 +51,7 @@ package eam_comb_pkg;
     logic [SLOT_W-1:0] slot;
     logic [ROAD_ID_W-1:0] road;
     logic [GRANT_W-1:0] combs;
-    logic [COMB_COUNT_W-1:0] first;  // event index of the road's first combination
+    logic [INDEX_W-1:0] first;  // running index of the road's first combination
     logic road_comb_cap;  // event status, valid with last
     logic comb_cap;
     layer_desc_t [LAYERS-1:0] layer;
@@ -88,15 +87,16 @@ package eam_comb_pkg;
     layer_desc_t [LAYERS-1:0] layer;
   } lane_road_t;
 
-  // One entry of the road-order queue, written by the deal in road order
+  // ==========================================================================
+  // MERGE
+  // ==========================================================================
+  // An event end, written by the deal behind the event's last dealt road
   typedef struct packed {
-    logic is_end;
     logic [SLOT_W-1:0] slot;
-    logic [LANE_W-1:0] lane;
-    logic [COMB_COUNT_W-1:0] first;  // road: its first and last combination
-    logic [COMB_COUNT_W-1:0] last;
-    logic road_comb_cap;  // end: event status
+    logic [INDEX_W-1:0] stop;  // running index after the event's last combination
+    logic [INDEX_W-1:0] next;  // next event's first index, stop rounded up to a group
+    logic road_comb_cap;
     logic comb_cap;
-  } order_entry_t;
+  } end_entry_t;
 
 endpackage

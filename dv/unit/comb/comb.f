@@ -7,7 +7,7 @@
 ../../../rtl/eam_comb_grant.sv
 ../../../rtl/eam_comb_queue.sv
 ../../../rtl/eam_comb_deal.sv
-../../../rtl/eam_comb_order.sv
+../../../rtl/eam_comb_ends.sv
 ../../../rtl/eam_comb_lane.sv
 ../../../rtl/eam_comb_merge.sv
 ../../../rtl/eam_comb_walk.sv
