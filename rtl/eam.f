@@ -40,7 +40,7 @@ eam_comb_order.sv
 eam_comb_lane.sv
 eam_comb_merge.sv
 eam_comb_walk.sv
-eam_comb_rows.sv
+eam_comb_window.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv

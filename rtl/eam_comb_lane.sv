@@ -1,31 +1,34 @@
-// One combination lane: road buffers, their list walkers, the enumerator and its FIFOs.
+// One combination lane: road buffers, their list walkers, the issue of ready combinations and the window.
 module eam_comb_lane
   import eam_pkg::*;
   import eam_comb_pkg::*;
 #(
     parameter int LANES = 4
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_push,
-    input  lane_road_t                  i_road,
-    output logic                        o_ready,
-    output logic        [PENDING_W-1:0] o_pending,
-    input  logic        [    SLOTS-1:0] i_abort,
-    output stub_read_t  [   LAYERS-1:0] o_stub_read,
-    input  stub_entry_t [   LAYERS-1:0] i_stub,
-    output logic        [    LANES-1:0] o_head_valid,  // per position of a group
-    output comb_t       [    LANES-1:0] o_head_comb,
-    input  logic        [    LANES-1:0] i_head_pop,
-    output logic        [    SLOTS-1:0] o_busy
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_push,
+    input  lane_road_t                              i_road,
+    output logic                                    o_ready,
+    output logic        [            PENDING_W-1:0] o_pending,
+    input  logic        [                SLOTS-1:0] i_abort,
+    output stub_read_t  [               LAYERS-1:0] o_stub_read,
+    input  stub_entry_t [               LAYERS-1:0] i_stub,
+    input  logic        [INDEX_W-$clog2(LANES)-1:0] i_group,
+    output logic        [                LANES-1:0] o_row_valid,
+    output comb_t       [                LANES-1:0] o_row_comb,
+    input  logic                                    i_row_take,
+    output logic        [                SLOTS-1:0] o_busy
 );
 
   localparam int LANE_BITS = $clog2(LANES);
+  localparam int GROUP_W = INDEX_W - LANE_BITS;
   localparam int PTR_W = LANE_BUFFER_W + 1;
-  localparam int PHASE_W = $clog2(CONTEXTS);
+  localparam int SPOT_W = LANE_CANDIDATE_W + 1;
   localparam int BLOCK_W = 3;  // 0 for full combinations, 1 + L when layer L is left out
   localparam int RAM_DEPTH = LANE_BUFFERS * FETCH_CAP;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int SUM_PENDING_W = PENDING_W + 1;
 
   typedef struct packed {
     logic [STUB_IDX_W-1:0] index;
@@ -36,23 +39,30 @@ module eam_comb_lane
     $error("eam_comb_lane: LANES must be a power of two from 2 to %0d", MAX_LANES);
   end
 
+  if (LANE_CANDIDATES != 2 ** LANE_CANDIDATE_W || LANE_BUFFERS != 2 ** LANE_BUFFER_W)
+  begin : g_size_check
+    $error("eam_comb_lane: candidates and buffers must be powers of two of their widths");
+  end
+
   // ==========================================================================
   // ROAD BUFFERS
   // ==========================================================================
-  // Buffers are taken at tail_r, enumerated at head_r and freed at free_r, in road order. A
-  // layer can fetch stubs that no granted combination uses, so a buffer is freed only once its
-  // walks have ended, which can be after its last combination.
+  // Buffers are taken at tail_r, enumerated at enum_r and freed at free_r, in road order. A
+  // buffer is freed once every combination of its road has been read from it and its walks
+  // have ended, which can be after its last combination because a layer cut at the grant can
+  // fetch stubs that no combination uses.
   logic [PTR_W-1:0] tail_r;
-  logic [PTR_W-1:0] head_r;
-  logic [PTR_W-1:0] head_nxt;
+  logic [PTR_W-1:0] enum_r;
+  logic [PTR_W-1:0] enum_nxt;
   logic [PTR_W-1:0] free_r;
   logic [PTR_W-1:0] free_nxt;
   logic [LANE_BUFFER_W-1:0] tail_buffer;
-  logic [LANE_BUFFER_W-1:0] head_buffer;
   logic [LANE_BUFFER_W-1:0] free_buffer;
   lane_road_t [LANE_BUFFERS-1:0] road_r;
   logic [LANE_BUFFERS-1:0][LAYERS-1:0][FETCH_CAP-1:0] written_r;  // positions filled
+  logic [LANE_BUFFERS-1:0][GRANT_W-1:0] remaining_r;  // combinations not yet read
   logic [LANE_BUFFERS-1:0] held;
+  logic [LANE_BUFFERS-1:0] buffer_aborted;
   logic [LAYERS-1:0][PTR_W-1:0] walk_pointer;
   logic [LAYERS-1:0] free_held;  // a walk or staged list of the oldest buffer
 
@@ -61,8 +71,10 @@ module eam_comb_lane
   logic [LAYERS-1:0][POS_W-1:0] write_pos;
   buffer_stub_t [LAYERS-1:0] write_stub;
 
+  logic read_valid_r;
+  logic [LANE_BUFFER_W-1:0] read_buffer_r;
+
   assign tail_buffer = tail_r[LANE_BUFFER_W-1:0];
-  assign head_buffer = head_r[LANE_BUFFER_W-1:0];
   assign free_buffer = free_r[LANE_BUFFER_W-1:0];
 
   always_comb begin
@@ -72,6 +84,7 @@ module eam_comb_lane
       logic [LANE_BUFFER_W-1:0] offset;
       offset = LANE_BUFFER_W'(buffer) - free_buffer;
       held[buffer] = PTR_W'(offset) < count;
+      buffer_aborted[buffer] = i_abort[road_r[buffer].slot];
     end
   end
 
@@ -86,6 +99,7 @@ module eam_comb_lane
       tail_r <= '0;
       free_r <= '0;
       written_r <= '0;
+      remaining_r <= '0;
     end else begin
       tail_r <= tail_r + PTR_W'(i_push);
       free_r <= free_nxt;
@@ -97,26 +111,32 @@ module eam_comb_lane
             written_r[buffer][layer][write_pos[layer]] <= 1'b1;
           end
         end
+        if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
+          remaining_r[buffer] <= i_road.combs;
+        end else if (read_valid_r && read_buffer_r == LANE_BUFFER_W'(buffer)) begin
+          remaining_r[buffer] <= remaining_r[buffer] - 1'b1;
+        end
       end
     end
   end
 
-  // Oldest buffer, once the enumerator has left it and no walk or staged list of it is left
+  // Oldest buffer, once the enumerator has left it, its combinations are read and no walk or
+  // staged list of it is left
   always_comb begin
     logic quiet;
-    quiet = 1'b1;
+    quiet = free_r != enum_r && (remaining_r[free_buffer] == '0 || buffer_aborted[free_buffer]);
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (walk_pointer[layer] == free_r || free_held[layer]) begin
         quiet = 1'b0;
       end
     end
-    free_nxt = free_r + PTR_W'(free_r != head_r && quiet);
+    free_nxt = free_r + PTR_W'(quiet);
   end
 
   // ==========================================================================
   // LIST WALKERS
   // ==========================================================================
-  logic [PHASE_W-1:0] phase_r;
+  logic [$clog2(CONTEXTS)-1:0] phase_r;
   logic [LANE_BUFFERS-1:0][SLOT_W-1:0] buffer_slot;
   logic [LANE_BUFFERS-1:0][GRANT_W-1:0] buffer_combs;
   logic [LAYERS-1:0][LANE_BUFFERS-1:0] buffer_present;
@@ -125,7 +145,7 @@ module eam_comb_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= '0;
-    end else if (phase_r == PHASE_W'(CONTEXTS - 1)) begin
+    end else if (phase_r == $clog2(CONTEXTS)'(CONTEXTS - 1)) begin
       phase_r <= '0;
     end else begin
       phase_r <= phase_r + 1'b1;
@@ -170,52 +190,64 @@ module eam_comb_lane
   // ==========================================================================
   // ENUMERATOR
   // ==========================================================================
-  // The active road is the one in the head buffer. It starts before its stubs are in, and each
-  // combination waits for the stubs it uses. The next buffer can start in the cycle in which
-  // the active road issues its last combination, so roads follow without a gap.
+  // The enumerator turns the held roads into candidates, one combination per cycle in road
+  // order and odometer order, ahead of their stubs. It waits while the candidates are full or
+  // its next combination lies past the window. Combinations are numbered in increasing order
+  // along the lane, so every later one lies past the window as well.
   logic act_valid_r;
-  logic act_ready_r;  // every stub of this combination is in the buffer
   logic [LANE_BUFFER_W-1:0] act_buffer_r;
   logic [SLOT_W-1:0] act_slot_r;
-  logic [ROAD_ID_W-1:0] act_road_r;
   logic [COMB_IDX_W-1:0] act_index_r;
-  logic [GRANT_W-1:0] act_left_r;  // combinations still to issue, this one included
-  logic [COMB_COUNT_W-1:0] act_event_r;  // event index of this combination
+  logic [GRANT_W-1:0] act_left_r;  // combinations still to enumerate, this one included
+  logic [INDEX_W-1:0] act_event_r;  // running index of this combination
   logic [LAYERS-1:0] act_present_r;
   logic [LAYERS-1:0][RADIX_W-1:0] act_radix_r;
   logic [LAYERS-1:0][POS_W-1:0] act_digit_r;
   logic [BLOCK_W-1:0] act_block_r;
 
-  logic [PTR_W-1:0] candidate_pointer;
-  logic [LANE_BUFFER_W-1:0] candidate_buffer;
-  lane_road_t candidate;
-  logic candidate_held;
+  logic [PTR_W-1:0] next_pointer;
+  logic [LANE_BUFFER_W-1:0] next_buffer;
+  logic [SLOT_W-1:0] next_slot;
+  logic [GRANT_W-1:0] next_combs;
+  logic [INDEX_W-1:0] next_first;
+  logic [LAYERS-1:0] next_present;
+  logic [LAYERS-1:0][RADIX_W-1:0] next_radix;
+  logic next_held;
   logic act_aborted;
-  logic issue_room;
-  logic issue;
+  logic [GROUP_W-1:0] act_ahead;
+  logic act_in_window;
+  logic candidate_room;
+  logic enumerate;
   logic finish;
   logic load;
   logic skip;
   logic [LAYERS-1:0][POS_W-1:0] advance_digit;
   logic advance_carry;
-  logic load_ready;
-  logic hold_ready;
-  logic advance_ready;
   logic [LAYERS-1:0] left_mask;
   logic [LAYERS-1:0] comb_present;
-  logic [SET_W-1:0] comb_set;
 
-  assign candidate_pointer = act_valid_r ? head_r + 1'b1 : head_r;
-  assign candidate_buffer = candidate_pointer[LANE_BUFFER_W-1:0];
-  assign candidate = road_r[candidate_buffer];
-  assign candidate_held = candidate_pointer != tail_r;
+  assign next_pointer = act_valid_r ? enum_r + 1'b1 : enum_r;
+  assign next_buffer = next_pointer[LANE_BUFFER_W-1:0];
+  assign next_slot = road_r[next_buffer].slot;
+  assign next_combs = road_r[next_buffer].combs;
+  assign next_first = road_r[next_buffer].first;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      next_present[layer] = road_r[next_buffer].layer[layer].present;
+      next_radix[layer]   = road_r[next_buffer].layer[layer].radix;
+    end
+  end
+  assign next_held = next_pointer != tail_r;
 
   assign act_aborted = i_abort[act_slot_r];
-  assign issue = act_valid_r && act_ready_r && !act_aborted && issue_room;
-  assign finish = act_valid_r && (act_aborted || (issue && act_left_r == GRANT_W'(1)));
-  assign load = (!act_valid_r || finish) && candidate_held && !i_abort[candidate.slot];
-  assign skip = !act_valid_r && candidate_held && i_abort[candidate.slot];
-  assign head_nxt = head_r + PTR_W'(finish || skip);
+  assign act_ahead = act_event_r[INDEX_W-1:LANE_BITS] - i_group;
+  assign act_in_window = act_ahead < GROUP_W'(WINDOW_DEPTH);
+  assign enumerate = act_valid_r && !act_aborted && candidate_room && act_in_window;
+  assign finish = act_valid_r && (act_aborted || (enumerate && act_left_r == GRANT_W'(1)));
+  assign load = (!act_valid_r || finish) && next_held && !i_abort[next_slot];
+  assign skip = !act_valid_r && next_held && i_abort[next_slot];
+  assign enum_nxt = enum_r + PTR_W'(finish || skip);
 
   // Odometer with the highest layer fastest. A missing layer has radix one and the left-out
   // layer of a block stays at position zero.
@@ -234,74 +266,44 @@ module eam_comb_lane
     end
   end
 
-  // Stubs of the next combination, checked for each outcome of this cycle so that the check
-  // ends at act_ready_r and not in front of the issue. A write of this cycle counts, because
-  // the RAM holds it by the read a cycle later.
   always_comb begin
-    load_ready = 1'b1;
-    hold_ready = 1'b1;
-    advance_ready = 1'b1;
+    left_mask = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      logic [FETCH_CAP-1:0] act_filled;
-      logic candidate_first;
-      act_filled = written_r[act_buffer_r][layer];
-      candidate_first = written_r[candidate_buffer][layer][0];
-      if (write[layer] && write_buffer[layer] == act_buffer_r) begin
-        act_filled[write_pos[layer]] = 1'b1;
-      end
-      if (write[layer] && write_buffer[layer] == candidate_buffer && write_pos[layer] == '0) begin
-        candidate_first = 1'b1;
-      end
-      if (candidate.layer[layer].present && !candidate_first) begin
-        load_ready = 1'b0;
-      end
-      if (act_present_r[layer] && !act_filled[act_digit_r[layer]]) begin
-        hold_ready = 1'b0;
-      end
-      if (act_present_r[layer] && !act_filled[advance_digit[layer]]) begin
-        advance_ready = 1'b0;
+      if (act_block_r == BLOCK_W'(layer + 1)) begin
+        left_mask[layer] = 1'b1;
       end
     end
+    comb_present = act_present_r & ~left_mask;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= '0;
+      enum_r <= '0;
       act_valid_r <= 1'b0;
-      act_ready_r <= 1'b0;
     end else begin
-      head_r <= head_nxt;
+      enum_r <= enum_nxt;
       if (load) begin
         act_valid_r <= 1'b1;
       end else if (finish) begin
         act_valid_r <= 1'b0;
-      end
-      if (load) begin
-        act_ready_r <= load_ready;
-      end else if (issue) begin
-        act_ready_r <= advance_ready;
-      end else begin
-        act_ready_r <= hold_ready;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      act_buffer_r <= candidate_buffer;
-      act_slot_r   <= candidate.slot;
-      act_road_r   <= candidate.road;
+      act_buffer_r <= next_buffer;
+      act_slot_r   <= next_slot;
       act_index_r  <= '0;
-      act_left_r   <= candidate.combs;
-      act_event_r  <= candidate.first;
+      act_left_r   <= next_combs;
+      act_event_r  <= next_first;
       act_digit_r  <= '0;
       act_block_r  <= '0;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        act_present_r[layer] <= candidate.layer[layer].present;
-        act_radix_r[layer] <= candidate.layer[layer].present ? candidate.layer[layer].radix
-            : RADIX_W'(1);
+        act_present_r[layer] <= next_present[layer];
+        act_radix_r[layer]   <= next_present[layer] ? next_radix[layer] : RADIX_W'(1);
       end
-    end else if (issue) begin
+    end else if (enumerate) begin
       act_index_r <= act_index_r + 1'b1;
       act_left_r  <= act_left_r - 1'b1;
       act_event_r <= act_event_r + 1'b1;
@@ -312,20 +314,144 @@ module eam_comb_lane
     end
   end
 
-  // Layers of the combination and its constant set
+  // ==========================================================================
+  // CANDIDATES
+  // ==========================================================================
+  // Candidates sit in enumeration order between spot_head_r and spot_tail_r, with holes where
+  // one has issued. Each keeps a bit per layer for its stub, set from the written bits when it
+  // is enumerated and by the walker's writes after that, so its ready bit is a register.
+  lane_candidate_t [LANE_CANDIDATES-1:0] spot_r;
+  logic [LANE_CANDIDATES-1:0] spot_valid_r;
+  logic [LANE_CANDIDATES-1:0][LAYERS-1:0] spot_have_r;
+  logic [SPOT_W-1:0] spot_head_r;
+  logic [SPOT_W-1:0] spot_head_nxt;
+  logic [SPOT_W-1:0] spot_tail_r;
+  logic [LANE_CANDIDATE_W-1:0] spot_tail;
+  logic [LANE_CANDIDATES-1:0] spot_ready;
+  logic [LANE_CANDIDATES-1:0] spot_kill;
+  logic [LAYERS-1:0] enum_have;
+  logic issue;
+  logic [LANE_CANDIDATE_W-1:0] issue_spot;
+
+  assign spot_tail = spot_tail_r[LANE_CANDIDATE_W-1:0];
+  assign candidate_room = spot_tail_r - spot_head_r != SPOT_W'(LANE_CANDIDATES);
+
+  // Stubs of the combination being enumerated. A write of this cycle counts, because it
+  // reaches the RAM before the earliest read of the candidate.
   always_comb begin
-    left_mask = '0;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      if (act_block_r == BLOCK_W'(layer + 1)) begin
-        left_mask[layer] = 1'b1;
+      enum_have[layer] = !comb_present[layer]
+          || written_r[act_buffer_r][layer][act_digit_r[layer]]
+          || (write[layer] && write_buffer[layer] == act_buffer_r
+          && write_pos[layer] == act_digit_r[layer]);
+    end
+  end
+
+  always_comb begin
+    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+      spot_kill[spot]  = i_abort[spot_r[spot].slot];
+      spot_ready[spot] = spot_valid_r[spot] && spot_have_r[spot] == '1 && !spot_kill[spot];
+    end
+  end
+
+  // Oldest ready candidate: the first from the head, wrapping once
+  always_comb begin
+    logic [LANE_CANDIDATES-1:0] upper;
+    logic found_upper;
+    logic [LANE_CANDIDATE_W-1:0] first_upper;
+    logic [LANE_CANDIDATE_W-1:0] first_any;
+    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+      upper[spot] = spot_ready[spot]
+          && LANE_CANDIDATE_W'(spot) >= spot_head_r[LANE_CANDIDATE_W-1:0];
+    end
+    found_upper = 1'b0;
+    first_upper = '0;
+    first_any   = '0;
+    for (int spot = LANE_CANDIDATES - 1; spot >= 0; spot--) begin
+      if (upper[spot]) begin
+        found_upper = 1'b1;
+        first_upper = LANE_CANDIDATE_W'(spot);
+      end
+      if (spot_ready[spot]) begin
+        first_any = LANE_CANDIDATE_W'(spot);
       end
     end
-    comb_present = act_present_r & ~left_mask;
-    comb_set = '0;
-    for (int layer = LAYERS - 1; layer >= 0; layer--) begin
-      if (!comb_present[layer]) begin
-        comb_set = SET_W'(layer + 1);
+    issue = spot_ready != '0;
+    issue_spot = found_upper ? first_upper : first_any;
+  end
+
+  // The head skips to the oldest valid candidate of this cycle's state, so a candidate that
+  // issues now is passed a cycle later. This keeps the pick out of the head's path.
+  always_comb begin
+    logic [LANE_CANDIDATES-1:0] upper;
+    logic found_upper;
+    logic found_any;
+    logic [LANE_CANDIDATE_W-1:0] first_upper;
+    logic [LANE_CANDIDATE_W-1:0] first_any;
+    logic [LANE_CANDIDATE_W-1:0] head;
+    head = spot_head_r[LANE_CANDIDATE_W-1:0];
+    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+      upper[spot] = spot_valid_r[spot] && LANE_CANDIDATE_W'(spot) >= head;
+    end
+    found_upper = 1'b0;
+    found_any   = 1'b0;
+    first_upper = '0;
+    first_any   = '0;
+    for (int spot = LANE_CANDIDATES - 1; spot >= 0; spot--) begin
+      if (upper[spot]) begin
+        found_upper = 1'b1;
+        first_upper = LANE_CANDIDATE_W'(spot);
       end
+      if (spot_valid_r[spot]) begin
+        found_any = 1'b1;
+        first_any = LANE_CANDIDATE_W'(spot);
+      end
+    end
+    if (found_upper) begin
+      spot_head_nxt = spot_head_r + SPOT_W'(first_upper - head);
+    end else if (found_any) begin
+      spot_head_nxt = spot_head_r + SPOT_W'(first_any - head);
+    end else begin
+      spot_head_nxt = spot_tail_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spot_head_r  <= '0;
+      spot_tail_r  <= '0;
+      spot_valid_r <= '0;
+      spot_have_r  <= '0;
+    end else begin
+      spot_head_r <= spot_head_nxt;
+      spot_tail_r <= spot_tail_r + SPOT_W'(enumerate);
+      for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+        if (enumerate && spot_tail == LANE_CANDIDATE_W'(spot)) begin
+          spot_valid_r[spot] <= 1'b1;
+          spot_have_r[spot]  <= enum_have;
+        end else begin
+          if (spot_kill[spot] || (issue && issue_spot == LANE_CANDIDATE_W'(spot))) begin
+            spot_valid_r[spot] <= 1'b0;
+          end
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            if (write[layer] && write_buffer[layer] == spot_r[spot].buffer
+                && write_pos[layer] == spot_r[spot].position[layer]) begin
+              spot_have_r[spot][layer] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enumerate) begin
+      spot_r[spot_tail].slot <= act_slot_r;
+      spot_r[spot_tail].buffer <= act_buffer_r;
+      spot_r[spot_tail].index <= act_index_r;
+      spot_r[spot_tail].left_out <= act_block_r != '0;
+      spot_r[spot_tail].present <= comb_present;
+      spot_r[spot_tail].position <= act_digit_r;
     end
   end
 
@@ -333,8 +459,25 @@ module eam_comb_lane
   // STUB READ
   // ==========================================================================
   // Each layer's buffer RAM has one write port for its walker and one read port for the
-  // enumerator. The active road reads in every cycle, so the read enable comes from a register.
+  // issued combination, read a cycle after the pick.
+  lane_candidate_t read_r;
   buffer_stub_t [LAYERS-1:0] read_stub;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_valid_r <= 1'b0;
+    end else begin
+      read_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      read_r <= spot_r[issue_spot];
+    end
+  end
+
+  assign read_buffer_r = read_r.buffer;
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_buffer
     eam_ram_1r1w #(
@@ -342,8 +485,8 @@ module eam_comb_lane
         .WIDTH($bits(buffer_stub_t))
     ) u_ram (
         .i_clk(i_clk),
-        .i_re(act_valid_r),
-        .i_raddr(RAM_ADDR_W'({act_buffer_r, act_digit_r[layer]})),
+        .i_re(read_valid_r),
+        .i_raddr(RAM_ADDR_W'({read_r.buffer, read_r.position[layer]})),
         .o_rdata(read_stub[layer]),
         .i_we(write[layer]),
         .i_waddr(RAM_ADDR_W'({write_buffer[layer], write_pos[layer]})),
@@ -351,73 +494,92 @@ module eam_comb_lane
     );
   end
 
-  logic e1_valid_r;
-  logic [LANE_BITS-1:0] e1_position_r;
-  comb_t e1_comb_r;
-  comb_t e1_comb;
+  // Road fields and the running index, in the read cycle
+  logic store_valid_r;
+  logic [INDEX_W-1:0] store_index_r;
+  comb_t store_comb_r;
+  comb_t store_comb;
+  logic [INDEX_W-1:0] read_first;
+  logic [ROAD_ID_W-1:0] read_road;
+
+  assign read_first = road_r[read_r.buffer].first;
+  assign read_road  = road_r[read_r.buffer].road;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      e1_valid_r <= 1'b0;
+      store_valid_r <= 1'b0;
     end else begin
-      e1_valid_r <= issue;
+      store_valid_r <= read_valid_r && !i_abort[read_r.slot];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      e1_position_r <= act_event_r[LANE_BITS-1:0];
-      e1_comb_r <= '0;
-      e1_comb_r.slot <= act_slot_r;
-      e1_comb_r.road <= act_road_r;
-      e1_comb_r.index <= act_index_r;
-      e1_comb_r.set <= comb_set;
-      e1_comb_r.left_out <= act_block_r != '0;
-      e1_comb_r.present <= comb_present;
+    if (read_valid_r) begin
+      logic [SET_W-1:0] set;
+      set = '0;
+      for (int layer = LAYERS - 1; layer >= 0; layer--) begin
+        if (!read_r.present[layer]) begin
+          set = SET_W'(layer + 1);
+        end
+      end
+      store_index_r <= read_first + INDEX_W'(read_r.index);
+      store_comb_r <= '0;
+      store_comb_r.slot <= read_r.slot;
+      store_comb_r.road <= read_road;
+      store_comb_r.index <= read_r.index;
+      store_comb_r.set <= set;
+      store_comb_r.left_out <= read_r.left_out;
+      store_comb_r.present <= read_r.present;
     end
   end
 
   always_comb begin
-    e1_comb = e1_comb_r;
+    store_comb = store_comb_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      if (e1_comb_r.present[layer]) begin
-        e1_comb.stub[layer]  = read_stub[layer].index;
-        e1_comb.coord[layer] = read_stub[layer].coord;
+      if (store_comb_r.present[layer]) begin
+        store_comb.stub[layer]  = read_stub[layer].index;
+        store_comb.coord[layer] = read_stub[layer].coord;
       end
     end
   end
 
   // ==========================================================================
-  // COMBINATION FIFOS
+  // WINDOW
   // ==========================================================================
-  logic [SLOTS-1:0] rows_busy;
+  logic store;
+  logic [SLOTS-1:0] window_busy;
 
-  eam_comb_rows #(
+  assign store = store_valid_r && !i_abort[store_comb_r.slot];
+
+  eam_comb_window #(
       .LANES(LANES)
-  ) u_rows (
+  ) u_window (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_issue(issue),
-      .i_issue_position(act_event_r[LANE_BITS-1:0]),
-      .o_issue_room(issue_room),
-      .i_write(e1_valid_r),
-      .i_write_comb(e1_comb),
-      .i_write_position(e1_position_r),
-      .o_head_valid(o_head_valid),
-      .o_head_comb(o_head_comb),
-      .i_head_pop(i_head_pop),
-      .o_busy(rows_busy)
+      .i_write(store),
+      .i_write_index(store_index_r),
+      .i_write_comb(store_comb),
+      .i_abort(i_abort),
+      .i_group(i_group),
+      .o_row_valid(o_row_valid),
+      .o_row_comb(o_row_comb),
+      .i_row_take(i_row_take),
+      .o_busy(window_busy)
   );
 
   // ==========================================================================
   // STATUS
   // ==========================================================================
+  // Pending counts the combinations of held roads not yet read from storage. Busy takes the
+  // state of this cycle and the push, a superset of the next state, so it falls a cycle after
+  // the last road or combination of the slot has gone.
   logic ready_r;
   logic [PENDING_W-1:0] pending_r;
   logic [SLOTS-1:0] busy_r;
+  logic push_live;
 
-  // Busy takes the state of this cycle and the push, a superset of the next state, so it
-  // falls a cycle after the last road or combination of the slot has gone
+  assign push_live = i_push && !i_abort[i_road.slot];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
@@ -425,17 +587,22 @@ module eam_comb_lane
       busy_r <= '0;
     end else begin
       logic [SLOTS-1:0] busy;
-      logic [PENDING_W-1:0] dropped;
+      logic [SUM_PENDING_W-1:0] sum;
       ready_r <= tail_r + PTR_W'(i_push) - free_nxt != PTR_W'(LANE_BUFFERS);
-      dropped = '0;
-      if (finish && act_aborted) begin
-        dropped = PENDING_W'(act_left_r);
-      end else if (skip) begin
-        dropped = PENDING_W'(candidate.combs);
+      sum = '0;
+      for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
+        if (held[buffer] && !buffer_aborted[buffer]) begin
+          sum += SUM_PENDING_W'(remaining_r[buffer]);
+        end
       end
-      pending_r <= pending_r + (i_push ? PENDING_W'(i_road.combs) : '0)
-          - PENDING_W'(issue) - dropped;
-      busy = rows_busy;
+      if (push_live) begin
+        sum += SUM_PENDING_W'(i_road.combs);
+      end
+      if (read_valid_r && !buffer_aborted[read_r.buffer]) begin
+        sum -= SUM_PENDING_W'(1);
+      end
+      pending_r <= PENDING_W'(sum);
+      busy = window_busy;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
         if (held[buffer]) begin
           busy[road_r[buffer].slot] = 1'b1;
@@ -444,8 +611,11 @@ module eam_comb_lane
       if (i_push) begin
         busy[i_road.slot] = 1'b1;
       end
-      if (e1_valid_r) begin
-        busy[e1_comb_r.slot] = 1'b1;
+      if (read_valid_r) begin
+        busy[read_r.slot] = 1'b1;
+      end
+      if (store_valid_r) begin
+        busy[store_comb_r.slot] = 1'b1;
       end
       busy_r <= busy;
     end
@@ -459,11 +629,51 @@ module eam_comb_lane
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
-  logic [PENDING_W-1:0] pending_model;
+  logic [SLOTS-1:0] abort_r;
+  logic [PENDING_W:0] pending_model;
   logic [SLOTS-1:0] held_slots;
-  logic [LAYERS-1:0] stub_written;
   logic [LAYERS-1:0][RADIX_W-1:0] push_radix;
   logic [LANE_BUFFERS-1:0][LAYERS-1:0][POS_W:0] fetch_count;
+  logic [LANE_BUFFERS-1:0][FETCH_CAP-1:0] read_done_r;  // combinations read, by index
+  logic [LANE_BUFFERS-1:0][FETCH_CAP-1:0] enumerated_r;
+  logic [LANE_BUFFERS-1:0][FETCH_CAP-1:0] all_combs;
+  logic [SPOT_W-1:0] spot_count;
+  logic [LANE_CANDIDATES-1:0] spot_inside;
+  logic [LAYERS-1:0] read_written;
+  logic [GROUP_W-1:0] read_ahead;
+  logic [LANE_CANDIDATES-1:0][GROUP_W-1:0] spot_group;
+  logic [LANE_CANDIDATES-1:0][LANE_CANDIDATE_W:0] spot_wait_r;  // cycles ready and not issued
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= '0;
+      read_done_r <= '0;
+      enumerated_r <= '0;
+      spot_wait_r <= '0;
+    end else begin
+      abort_r <= i_abort;
+      for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
+        if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
+          read_done_r[buffer]  <= '0;
+          enumerated_r[buffer] <= '0;
+        end else begin
+          if (read_valid_r && read_r.buffer == LANE_BUFFER_W'(buffer)) begin
+            read_done_r[buffer][read_r.index] <= 1'b1;
+          end
+          if (enumerate && act_buffer_r == LANE_BUFFER_W'(buffer)) begin
+            enumerated_r[buffer][act_index_r] <= 1'b1;
+          end
+        end
+      end
+      for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+        if (spot_ready[spot] && !(issue && issue_spot == LANE_CANDIDATE_W'(spot))) begin
+          spot_wait_r[spot] <= spot_wait_r[spot] + 1'b1;
+        end else begin
+          spot_wait_r[spot] <= '0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
@@ -479,6 +689,10 @@ module eam_comb_lane
   // A layer fetches min(radix, combs) stubs, the most any granted combination reaches
   always_comb begin
     for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
+      all_combs[buffer] = (FETCH_CAP'(1) << road_r[buffer].combs) - 1'b1;
+      if (road_r[buffer].combs == GRANT_W'(FETCH_CAP)) begin
+        all_combs[buffer] = '1;
+      end
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (!road_r[buffer].layer[layer].present) begin
           fetch_count[buffer][layer] = '0;
@@ -492,22 +706,29 @@ module eam_comb_lane
   end
 
   always_comb begin
-    pending_model = act_valid_r ? PENDING_W'(act_left_r) : '0;
+    pending_model = '0;
     held_slots = '0;
     for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
-      logic [LANE_BUFFER_W-1:0] offset;
-      offset = LANE_BUFFER_W'(buffer) - head_buffer;
       if (held[buffer]) begin
         held_slots[road_r[buffer].slot] = 1'b1;
+        if (!abort_r[road_r[buffer].slot]) begin
+          pending_model += (PENDING_W + 1)'(remaining_r[buffer]);
+        end
       end
-      if (PTR_W'(offset) < tail_r - head_r
-          && (!act_valid_r || LANE_BUFFER_W'(buffer) != act_buffer_r)) begin
-        pending_model += PENDING_W'(road_r[buffer].combs);
-      end
+    end
+    spot_count = spot_tail_r - spot_head_r;
+    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
+      logic [LANE_CANDIDATE_W-1:0] offset;
+      offset = LANE_CANDIDATE_W'(spot) - spot_head_r[LANE_CANDIDATE_W-1:0];
+      spot_inside[spot] = SPOT_W'(offset) < spot_count;
+      spot_group[spot] = GROUP_W'((road_r[spot_r[spot].buffer].first
+          + INDEX_W'(spot_r[spot].index)) >> LANE_BITS);
     end
     for (int layer = 0; layer < LAYERS; layer++) begin
-      stub_written[layer] = !comb_present[layer] || written_r[act_buffer_r][layer][act_digit_r[layer]];
+      read_written[layer] = !read_r.present[layer]
+          || written_r[read_r.buffer][layer][read_r.position[layer]];
     end
+    read_ahead = GROUP_W'((read_first + INDEX_W'(read_r.index)) >> LANE_BITS) - i_group;
   end
 
   a_push_ready :
@@ -521,35 +742,100 @@ module eam_comb_lane
 
   a_buffers_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_r - free_r <= PTR_W'(LANE_BUFFERS) && head_r - free_r <= tail_r - free_r)
+      tail_r - free_r <= PTR_W'(LANE_BUFFERS) && enum_r - free_r <= tail_r - free_r)
   else $error("road buffers overrun");
 
-  a_act_head :
+  a_act_enumerated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_valid_r |-> act_buffer_r == head_buffer && head_r != tail_r)
-  else $error("active road outside the head buffer");
+      act_valid_r |-> act_buffer_r == enum_r[LANE_BUFFER_W-1:0] && enum_r != tail_r)
+  else $error("enumerated road outside its buffer");
 
-  a_stub_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> stub_written == '1)
-  else $error("combination issued before its stubs are in the buffer");
+  // Storage: every issued combination has its stubs in the buffer, in a held buffer
+  a_read_stubs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r |-> read_written == '1 && held[read_r.buffer])
+  else $error("combination read before its stubs are in the buffer");
+
+  // Every combination of a road is read once, and all of them before its buffer is freed
+  a_read_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r |-> !read_done_r[read_r.buffer][read_r.index]
+      && enumerated_r[read_r.buffer][read_r.index])
+  else $error("combination %0d of buffer %0d read twice", read_r.index, read_r.buffer);
+
+  a_free_all_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_nxt != free_r && !i_abort[road_r[free_buffer].slot]
+      |-> read_done_r[free_buffer] == all_combs[free_buffer]
+      && !(read_valid_r && read_r.buffer == free_buffer))
+  else $error("buffer freed with combinations not read");
+
+  a_remaining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held[free_buffer] && tail_r != free_r |-> 32'(remaining_r[free_buffer])
+      == 32'(road_r[free_buffer].combs) - $countones(
+      read_done_r[free_buffer]
+  ))
+  else $error("remaining count of the oldest buffer off");
 
   a_issue_not_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_abort[act_slot_r])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_abort[spot_r[issue_spot].slot])
   else $error("combination issued for an aborted event");
+
+  a_store_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r && !i_abort[read_r.slot] |-> read_ahead < GROUP_W'(WINDOW_DEPTH))
+  else $error("combination read for a group outside the window");
 
   a_busy_covers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((held_slots | rows_busy | (e1_valid_r ? SLOTS'(1) << e1_comb_r.slot : '0)) & ~o_busy) == '0)
+      ((held_slots | window_busy | (read_valid_r ? SLOTS'(1) << read_r.slot : '0)
+      | (store_valid_r ? SLOTS'(1) << store_comb_r.slot : '0)) & ~o_busy) == '0)
   else $error("busy misses a road or combination of the lane");
 
   a_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pending == pending_model)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (PENDING_W + 1)'(o_pending) == pending_model)
   else $error("pending count %0d, held roads have %0d", o_pending, pending_model);
 
   a_odometer_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act_valid_r |-> act_block_r <= BLOCK_W'(LAYERS))
   else $error("road asked for more combinations than it has");
+
+  // Candidates lie between head and tail, belong to held roads and lie inside the window
+  a_spot_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      spot_count <= SPOT_W'(LANE_CANDIDATES) && (spot_valid_r & ~spot_inside) == '0)
+  else $error("candidate outside the head and tail");
+
+  // Deadlock freedom. The merge waits for the lowest unsent combination of group i_group. If
+  // the enumerator's next combination is of that group, every candidate is older and of the
+  // same group, so the candidates cannot be full. A ready candidate of that group issues
+  // within the number of candidates ahead of it.
+  a_full_not_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      act_valid_r && !act_aborted && !candidate_room |-> act_ahead != '0)
+  else $error("candidates full with the current group still to enumerate");
+
+  for (genvar spot = 0; spot < LANE_CANDIDATES; spot++) begin : g_assert_spot
+    a_spot_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spot_valid_r[spot] |-> held[spot_r[spot].buffer]
+        && spot_r[spot].slot == road_r[spot_r[spot].buffer].slot)
+    else $error("candidate %0d of a buffer not held", spot);
+
+    a_spot_window :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spot_valid_r[spot] && !spot_kill[spot]
+        |-> spot_group[spot] - i_group < GROUP_W'(WINDOW_DEPTH))
+    else $error("candidate %0d outside the window", spot);
+
+    a_spot_issues :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spot_wait_r[spot] <= (LANE_CANDIDATE_W + 1)'(LANE_CANDIDATES))
+    else $error("ready candidate %0d passed over for %0d cycles", spot, spot_wait_r[spot]);
+  end
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_assert_layer
     a_digit_in_range :

@@ -20,10 +20,11 @@ package eam_comb_pkg;
 
   localparam int MAX_LANES = 4;
   localparam int LANE_W = 2;  // lane number, for up to MAX_LANES lanes
-  localparam int LANE_BUFFERS = 8;  // road buffers per lane
-  localparam int LANE_BUFFER_W = 3;
-  localparam int LANE_ROWS = 8;  // FIFO entries per lane and position
-  localparam int PENDING_W = 8;  // combinations still to issue in a lane, up to 128
+  localparam int LANE_BUFFERS = 16;  // road buffers per lane
+  localparam int LANE_BUFFER_W = 4;
+  localparam int LANE_CANDIDATES = 32;  // combinations of a lane waiting for their stubs
+  localparam int LANE_CANDIDATE_W = 5;
+  localparam int PENDING_W = 9;  // combinations still to issue in a lane, up to 256
 
   // A list step is the request register, the read and the returned pointer, so each layer of
   // a lane interleaves that many walks to keep its read port busy
@@ -87,6 +88,16 @@ package eam_comb_pkg;
     logic [INDEX_W-1:0] first;  // running index of the road's first combination
     layer_desc_t [LAYERS-1:0] layer;
   } lane_road_t;
+
+  // A combination of a held road, enumerated ahead of its stubs
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [LANE_BUFFER_W-1:0] buffer;
+    logic [COMB_IDX_W-1:0] index;  // within the road
+    logic left_out;
+    logic [LAYERS-1:0] present;  // layers that take a stub
+    logic [LAYERS-1:0][POS_W-1:0] position;  // stub position per layer in the road buffer
+  } lane_candidate_t;
 
   // One entry of the road-order queue, written by the deal in road order
   typedef struct packed {

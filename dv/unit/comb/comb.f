@@ -11,7 +11,7 @@
 ../../../rtl/eam_comb_lane.sv
 ../../../rtl/eam_comb_merge.sv
 ../../../rtl/eam_comb_walk.sv
-../../../rtl/eam_comb_rows.sv
+../../../rtl/eam_comb_window.sv
 ../../../rtl/eam_comb.sv
 ../../../dv/unit/comb/tb_eam_comb_pkg.sv
 ../../../dv/unit/comb/tb_eam_comb.sv

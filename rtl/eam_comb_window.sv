@@ -1,0 +1,161 @@
+// Combination window of a lane: rows of one group each, written by running index, read by the merge.
+module eam_comb_window
+  import eam_pkg::*;
+  import eam_comb_pkg::*;
+#(
+    parameter int LANES = 4
+) (
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_write,
+    input  logic  [              INDEX_W-1:0] i_write_index,  // running index
+    input  comb_t                             i_write_comb,
+    input  logic  [                SLOTS-1:0] i_abort,
+    input  logic  [INDEX_W-$clog2(LANES)-1:0] i_group,
+    output logic  [                LANES-1:0] o_row_valid,
+    output comb_t [                LANES-1:0] o_row_comb,
+    input  logic                              i_row_take,
+    output logic  [                SLOTS-1:0] o_busy
+);
+
+  localparam int LANE_BITS = $clog2(LANES);
+  localparam int GROUP_W = INDEX_W - LANE_BITS;
+  localparam int ROW_W = $clog2(WINDOW_DEPTH);
+
+  if (WINDOW_DEPTH != 2 ** ROW_W || WINDOW_DEPTH >= 2 ** (GROUP_W - 1)) begin : g_depth_check
+    $error("eam_comb_window: WINDOW_DEPTH must be a power of two well inside the group range");
+  end
+
+  logic [GROUP_W-1:0] write_group;
+  logic [ROW_W-1:0] write_row;
+  logic [LANE_BITS-1:0] write_position;
+  logic [ROW_W-1:0] take_row;
+
+  assign write_group = i_write_index[INDEX_W-1:LANE_BITS];
+  assign write_row = write_group[ROW_W-1:0];
+  assign write_position = i_write_index[LANE_BITS-1:0];
+  assign take_row = i_group[ROW_W-1:0];
+
+  // ==========================================================================
+  // ENTRIES
+  // ==========================================================================
+  logic  [WINDOW_DEPTH-1:0][LANES-1:0] valid_r;
+  comb_t [WINDOW_DEPTH-1:0][LANES-1:0] comb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      for (int row = 0; row < WINDOW_DEPTH; row++) begin
+        for (int position = 0; position < LANES; position++) begin
+          if (i_write && write_row == ROW_W'(row) && write_position == LANE_BITS'(position)) begin
+            valid_r[row][position] <= 1'b1;
+          end else if ((i_row_take && take_row == ROW_W'(row))
+              || i_abort[comb_r[row][position].slot]) begin
+            valid_r[row][position] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      comb_r[write_row][write_position] <= i_write_comb;
+    end
+  end
+
+  // ==========================================================================
+  // MERGE ROW
+  // ==========================================================================
+  assign o_row_valid = valid_r[take_row];
+  assign o_row_comb  = comb_r[take_row];
+
+  // ==========================================================================
+  // BUSY
+  // ==========================================================================
+  always_comb begin
+    o_busy = '0;
+    for (int row = 0; row < WINDOW_DEPTH; row++) begin
+      for (int position = 0; position < LANES; position++) begin
+        if (valid_r[row][position]) begin
+          o_busy[comb_r[row][position].slot] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  logic [WINDOW_DEPTH-1:0][LANES-1:0][GROUP_W-1:0] group_r;  // group of the last write
+  logic [WINDOW_DEPTH-1:0][LANES-1:0] written_r;
+  logic [GROUP_W-1:0] write_ahead;
+
+  assign write_ahead = write_group - i_group;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else if (i_write) begin
+      written_r[write_row][write_position] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      group_r[write_row][write_position] <= write_group;
+    end
+  end
+
+  a_write_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write |-> write_ahead < GROUP_W'(WINDOW_DEPTH))
+  else $error("group %0d written with the merge at group %0d", write_group, i_group);
+
+  a_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write |-> !valid_r[write_row][write_position])
+  else $error("row %0d position %0d written while full", write_row, write_position);
+
+  a_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && written_r[write_row][write_position]
+      |-> group_r[write_row][write_position] != write_group)
+  else $error("group %0d position %0d written twice", write_group, write_position);
+
+  a_write_not_aborted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !i_abort[i_write_comb.slot])
+  else $error("combination of aborted slot %0d written", i_write_comb.slot);
+
+  a_write_take_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_write && i_row_take |-> write_row != take_row)
+  else $error("row %0d written and taken in one cycle", write_row);
+
+  for (genvar row = 0; row < WINDOW_DEPTH; row++) begin : g_assert_row
+    for (genvar position = 0; position < LANES; position++) begin : g_assert_position
+      a_entry_in_window :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[row][position] |-> group_r[row][position] - i_group
+          < GROUP_W'(WINDOW_DEPTH))
+      else
+        $error(
+            "row %0d position %0d holds group %0d, outside the window at %0d",
+            row,
+            position,
+            group_r[row][position],
+            i_group
+        );
+
+      a_entry_not_aborted :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[row][position] && i_abort[comb_r[row][position].slot]
+          |=> !valid_r[row][position])
+      else $error("row %0d position %0d kept an aborted combination", row, position);
+    end
+  end
+`endif
+
+endmodule
