@@ -320,13 +320,25 @@ Combinations
 comb takes road beats and, per road, reads the six pattern words from one of
 its two pattern copies and the head rows of the superstrips, counts the usable
 stubs per layer and decides the road's combinations (see ``interface.rst``).
-comb takes a road beat only when its queue can hold every beat still in the
-count stage plus that one, and holds its road ready low in reset. The count
-stage takes two roads per cycle. Grants against the event cap happen
-in road order, and each granted road carries the event index of its first
-combination. Granted roads go into a queue of up to one event of roads (256
-entries). The grant also writes an end entry for every event, with the event's
-cap bits, whether or not any road was granted.
+The count stage takes two roads per cycle. The head rows are registered on
+entry to comb, a cycle more in the count stage, because the path from
+data_org's row read through the stub sums missed setup at the slow corner in
+comb's layout. comb takes a road beat only when its queue can hold every beat
+still in the count stage and the grant plus that one, and holds its road ready
+low in reset. Up to 14 beats are in flight between the road port and the queue
+write, and comb asserts that bound.
+
+Grants against the event cap happen in road order. Combinations are numbered
+by a running index of ``INDEX_W`` (12) bits that runs on across events and
+wraps. Each event starts at the group of ``LANES`` after the previous event's
+last group, so its first index is the previous event's stop index rounded up
+to a multiple of ``LANES``, and an event without combinations takes no group.
+The grant works with indices within the event and adds the event's base a
+register later, to keep the adds out of the cap chain. Each granted road
+carries the running index of its first combination (``first``). The event's
+last queue entry is marked ``last`` and carries the cap bits. It is the
+event's last granted road, or an entry of its own when no road was granted.
+Granted roads go into a queue of 256 entries.
 
 Head rows and stubs are read from data_org with ``head_read_t`` and
 ``stub_read_t``. A head row comes ``HEAD_READ_LATENCY`` (2) cycles after its
@@ -342,28 +354,54 @@ input's read-modify-write and two by comb, so the input never competes with
 comb for a read port. Row-valid bits per slot and layer are kept in flops and
 cleared when the event starts.
 
-From the queue the deal hands roads to ``LANES`` lanes, and an ordered merge
-puts the lanes' combinations back into event order for the fitters::
+From the queue the deal hands roads to ``LANES`` lanes. Each lane writes its
+combinations by running index into a window of its own, and the merge sends
+them from the windows to the fitters in running order::
 
    count -> grant -> queue (256) -> deal -> lane x LANES -> merge -> fit x LANES
                                      |                        ^
-                                     +-- road-order queue ----+
+                                     +--- end queue (8) ------+
 
 Deal
 ~~~~
 
 The queue keeps its four head entries in registers, so the deal starts at
-flops. The deal takes them in road order, at most one road per lane per cycle. The k-th road of a cycle goes to
-the ready lane of rank k. Lanes are ranked by the combinations they still have
-to issue (``o_pending``), the lower lane first on a tie. The rank order is a
-registered matrix of pairwise compares, so it lags the loads by a cycle and the
-picks of one cycle do not depend on each other. The choice of lane changes the
-timing of the combinations, not their order.
+flops. The deal takes them in road order, at most one road per lane per cycle,
+and nothing past an event end in the same cycle, so the heads of one cycle
+belong to one event. The roads taken in a cycle are matched to the ready lanes
+by size:
 
-Every road dealt is also written to the road-order queue, and an event end
-follows the event's last road. The deal stops when that queue lacks room, and
-it takes nothing past an event end in the same cycle, so the heads of one cycle
-belong to one event.
+- The ready lanes are ranked by the combinations they still have to issue
+  (``o_pending``), the lower lane first on a tie.
+- The roads are ranked by their grants, the largest first, the earlier road
+  first on a tie.
+- The road of rank ``r`` goes to the ready lane of rank ``r``.
+
+Both ranks come from pairwise compares of registers (the lanes' ``o_pending``
+and the queue's heads) in the cycle of the deal. A rule that gave the first
+road of a cycle the lightest lane put every road of 16 that follows a single
+road on one lane. A single road, a road of 16 and 12 single roads, repeated,
+then took 176 cycles per event in the small build. The choice of lane changes
+the timing of the combinations, not their order.
+
+When the deal takes an event's end, it writes the event's end entry into the
+end queue in the same cycle, behind the event's last dealt road. The end queue
+holds eight entries in flops, one per slot, because each entry belongs to an
+event that still holds its slot. The deal stops when the queue lacks room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``end_entry_t`` field
+     - meaning
+   * - ``slot``
+     - the event
+   * - ``stop``
+     - running index after the event's last combination
+   * - ``next``
+     - the next event's first index, ``stop`` rounded up to a multiple of ``LANES``
+   * - ``road_comb_cap``, ``comb_cap``
+     - the event's cap status bits
 
 Lanes
 ~~~~~
@@ -406,50 +444,53 @@ stalls only while the FIFO of its next combination's position is full.
 Merge
 ~~~~~
 
-The road-order queue holds 64 entries in flops. The deal writes up to ``LANES``
-roads and an event end per cycle, and the merge reads a window of ``LANES + 1``
-entries at its head.
+The merge keeps the current group number ``group_r`` (``INDEX_W - log2 LANES``
+bits, running across events) in a register, which drives every lane's
+``i_group``. Each lane shows the entries of its window row for that group on
+``o_row_valid`` and ``o_row_comb``, by position. A position counts as written
+when a lane shows it, and the merge asserts that no two lanes show one
+position. The merge sends the group once every position due is written:
 
-.. list-table::
-   :header-rows: 1
+- all ``LANES`` positions, while the end entry at the head is not this event's
+  or the group is not the event's last,
+- the positions below ``stop mod LANES`` in the event's last group, when the
+  event does not fill it.
 
-   * - ``order_entry_t`` field
-     - meaning
-   * - ``is_end``
-     - an event end, with the event's status bits ``road_comb_cap`` and ``comb_cap``
-   * - ``slot``
-     - the event
-   * - ``lane``
-     - the lane that holds the road
-   * - ``first``, ``last``
-     - event indices of the road's first and last combination
+It sends at most one group per cycle. In that cycle it raises ``o_row_take``,
+the lanes clear the row, and ``group_r`` steps by one. The fitter at position
+``p`` takes combination ``group_r * LANES + p``, so combination ``g`` goes to
+fitter ``g mod LANES`` as before, and only the event's last group can have
+positions with ``valid`` low. The group after ``group_r`` is kept in a register
+of its own, so the compare with the end entry has no adder in front of it.
 
-The merge works through the groups of the event at the window's head. The
-roads that overlap group ``k`` are at most ``LANES`` consecutive entries from
-the head, so the window always shows whether another road can still join the
-group. The group is complete once a road covers its last combination or an
-entry lies past it. For each position ``p`` the merge takes the lane of the
-road whose ``first`` and ``last`` hold combination ``k * LANES + p``. It sends
-the group once it is complete and each of these lanes shows a head at its
-position, then pops exactly those heads and the roads that end in the group. It
-sends one group per cycle. The fitter at position ``p`` takes combination
-``k * LANES + p``, so combination ``g`` goes to fitter ``g mod LANES`` as
-before, and only the event's last group can have positions with ``valid`` low.
+When ``group_r`` reaches the head end entry's ``next``, every group of the
+event has been sent. The merge then sends the event's marker, a beat with
+``last`` set and ``valid`` low on lane 0 in a cycle of its own, reports the
+combinations sent and the event's status bits, and pops the entry.
+``group_r`` is then already the next event's first group, and that event's
+groups wait behind the marker, because the merge sends nothing at ``next``
+while the ending event's entry is at the head.
 
-The merge cannot deadlock on full FIFOs. A lane writes in event order, so a
-full FIFO holds only combinations below the one that waits for it, at the same
-position. For a combination of the current group these belong to groups already
-sent and popped, so the lane that holds the group's lowest unwritten
-combination always has room to write it and the combinations before it.
-
-At the event end entry the merge sends a beat with ``last`` set and ``valid``
-low on lane 0, in a cycle of its own, and reports the combinations sent and the
-event's status bits. Every output of comb to another unit leaves a register.
+The merge cannot deadlock. The combination it waits for lies in group
+``group_r``, inside every lane's window, so the lane that holds it can always
+write it (see Lanes). Every output of comb to another unit leaves a register.
 The merge decides with dup's registered ``o_comb_ready`` of a cycle and drives
 ``o_comb`` and ``o_report`` from its registers in the next, so dup sees one
 cycle more between its ready and a combination than a combinational valid would
 give. dup's room covers it (see below). The pattern readback to cfg is
 registered as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - merge register
+     - meaning
+   * - ``group_r``
+     - the group that the merge waits for, ``i_group`` of every lane
+   * - ``group_after_r``
+     - ``group_r + 1``, compared with the end entry's ``next``
+   * - ``count_r``
+     - combinations sent of the event, reported at its marker
 
 Deadline and flush
 ~~~~~~~~~~~~~~~~~~
@@ -458,20 +499,24 @@ Deadline and flush
 that arrive after the abort, up to the event end:
 
 * The grant grants nothing to an aborted slot, and still writes the end entry.
-* The deal pops the slot's roads without a lane or a road-order entry, and
-  passes its end entry on. It takes the abort from a register, so a road dealt
-  in the abort's first cycle reaches a lane, which drops it.
+  Roads granted before the abort keep their indices, so ``stop`` counts them.
+* The deal pops the slot's roads without a lane, and writes the end entry into
+  the end queue. It takes the abort from a register, so a road dealt in the
+  abort's first cycle reaches a lane, which drops it.
 * A lane drops the slot's buffered roads and issues nothing more of the slot. A
   combination issued just before the abort is still written, and the lane keeps
   presenting what it has written. ``o_busy`` shows every slot of which the lane
   holds a road or a FIFO entry.
-* The merge sends none of the event's groups. It pops the slot's FIFO heads and
-  road entries as they come, and once the end entry is at the head and no lane
-  is busy with the slot, it sends the marker and reports with the comb deadline
-  bit.
+* The merge sends nothing of an aborted slot. A group with an entry of an
+  aborted slot waits until the lanes have cleared it. Once the end entry is at
+  the head and no lane is busy with the slot, the merge sends the marker once,
+  reports with the comb deadline bit and moves ``group_r`` to the entry's
+  ``next``. The rows of the groups it skips are empty by then, because they
+  held only the aborted event's entries.
 
-Because a lane's FIFOs and the road-order queue are all in event order, none
-of the event's work reaches the next event's groups.
+Every event's combinations lie between its first index and its ``stop``, and
+the next event starts at ``next``, so none of an aborted event's work reaches
+the next event's groups.
 
 Fit, duplicates and output
 --------------------------
@@ -636,10 +681,10 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination FIFOs are larger (per lane ``LANES`` FIFOs of 8 x 229 bits,
-1,832 bits each) but stay in flops, because the merge reads the head of every
-lane and position in the cycle in which it decides. The road-order queue
-(64 x 28 bits) is in flops as well.
+comb's combination windows are larger (per lane 16 rows of ``LANES`` entries
+of 229 bits) but stay in flops, because the merge reads the current row of
+every lane in the cycle in which it decides. The end queue (8 x 29 bits) is in
+flops as well.
 
 Signals between units
 ---------------------
