@@ -838,7 +838,7 @@ Budgets
      - 256 roads, 512 combinations
      - 2 roads counted, 1 combination per lane and 1 group of ``LANES`` merged per cycle
      - at least 129 at the merge
-     - close + 165
+     - road_enc's end + about 85 (heavy roads last)
    * - fit
      - 512 combinations
      - 4 per cycle
@@ -861,8 +861,16 @@ slack. comb's merge sends a group of ``LANES`` combinations per cycle from
 whichever lanes hold them, so an event of 239 single-combination roads and 17
 roads of 16 needs 128 groups and a marker at the merge, and 128 cycles at the
 count stage. The lanes keep up only if each issues close to one combination in
-every cycle, so the deal spreads the combinations evenly and every lane
-fetches the stubs of its next roads while it issues.
+every cycle, so the deal matches the roads of each cycle to the lanes by size
+and every lane fetches the stubs of its next roads while it issues.
+
+The worst road order puts the heavy roads last. With 239 single roads and then
+17 roads of 16, the heavy roads reach comb in road_enc's last cycles, and their
+272 combinations need about 80 cycles more on four lanes. comb then ends about
+85 cycles after road_enc's end, near close + 225. An event closed by the input
+deadline then ends in comb near opening + 480, and its records could end past
+the trailer time with 64 kept tracks. The stage deadlines bound that case (see
+``interface.rst``).
 
 Paths to watch at 360 MHz: the 18 x 18 multiply, the bank broadcast fan-out,
 the encoder's compare levels and dup's four-track resolution. Each has its own
