@@ -10,19 +10,24 @@ between double backquotes, and covers every simulator and seed of that test.
 Test                            Reason
 ==============================  ================================================================
 ``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 154
-                                cycles per event in the simulator, 159 in Verilator. The heavy
-                                roads have their 16 stubs of layer 0 in two superstrips of eight,
-                                so each yields its first eight combinations at one per list step
-                                of two cycles. The reverse mix keeps up (143).
+                                heavy roads of 16, each followed by six single roads: 174
+                                cycles per event in the simulator. The heavy roads have their
+                                16 stubs of layer 0 in two superstrips of eight, so a heavy
+                                road's last combination is written about 26 cycles after its
+                                deal. The roads reach comb at the merge's own rate, and the
+                                lanes' windows of 16 groups let them run at most 16 groups
+                                ahead of the merge, so every heavy road stalls the merge. The
+                                reverse mix keeps up (143.7).
 ``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (152 to 154 cycles per event), and in Verilator on the
-                                random events at the caps (147 to 157), for the same reason.
-                                Roads of 5, roads of 3, roads of 8 on one list, roads of 16 and
-                                239 single roads with 17 roads of 16, in either order, keep up.
-``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
-                                roads takes 144.3 to 144.4 cycles per event, and the random
-                                events at the caps in Verilator 154 to 157.
+                                repeated (175.4 and 176.1 cycles per event in the simulator on
+                                seeds 1 and 2), and on seed 2 on the random events at the caps
+                                (154), for the same reason. With windows of 32 groups the first
+                                mix keeps up (144.05, simulator, seed 1, not in the RTL). Roads
+                                of 5, roads of 3, roads of 8 on one list, roads of 16 and 239
+                                single roads with 17 roads of 16, in either order, keep up.
+``comb_stream_small``           At the small build's size every mix keeps up in the simulator
+                                (143.6 to 144.5 cycles per event). The Verilator runs were not
+                                finished on the current RTL.
 ``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
                                 road of 16 and 14 single roads take 153 (Verilator) to 158
                                 (simulator) comb cycles per event, and comb's end marker moves
@@ -45,18 +50,16 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles on one road mix: heavy roads whose highest
-  present layer has eight or more stubs in one superstrip, among single-combination roads, at
-  the combination cap (``comb_throughput`` 154 cycles per event, ``comb_stream`` 152 to 154, and
-  up to 157 on random events at the caps in Verilator). Every other mix of the review keeps up,
-  in the unit tests and in the top-level streams of both builds. A lane writes its
-  combinations in event order, so a heavy road issues its first eight combinations at one per
-  list step of two cycles and its lane cannot fill the gap with later roads. We made two
-  attempts after the first version of the rebuilt comb (191 and 207 cycles per event on the two
-  worst mixes): per-position lane FIFOs with issue while the stubs arrive (163 and 169), and
-  stub entries straight from the stub store's RAM wrapper, which shortens the list step from
-  three cycles to two (154 and 153). The next step would be lane FIFOs written by combination index, so that a
-  lane can issue a later road while a heavy road waits for its list.
+- comb misses its rate of one event per 144 cycles in the large build on heavy roads whose
+  highest present layer has eight or more stubs in one superstrip, among single-combination
+  roads, at the combination cap (``comb_throughput`` 174 cycles per event, ``comb_stream`` 175
+  to 176, simulator). The lanes now write by running index into windows of 16 groups and the
+  merge sends from the windows, but a heavy road's last combination is written about 26 cycles
+  after its deal, while the window lets a lane run only 16 groups (16 cycles of the merge)
+  ahead. The roads of these mixes reach comb at the merge's rate, so the lead is never larger.
+  The small build keeps up on every mix. Windows of 32 groups kept up on the road of 16 with 14
+  single roads (144.05), at twice the window's flops. The next step is either that depth or a
+  shorter path from a road's deal to its first list step in the lane.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
@@ -73,7 +76,8 @@ Missed targets
   cells, 80 macros), misses by 57 ps (775 ps in total) on paths from its head-row input through
   the count stage's superstrip mask and stub-count sum. Its first layout routed with 75
   violations at the road buffers' register-file pins, which keeping M5 off the pin edges
-  cleared. The next step is a register for the head rows on entry to comb. The stub mapper
+  cleared. The head rows are now registered on entry to comb, a cycle more in the count stage, and the
+  layout has not been run again. The stub mapper
   misses by 14 ps: its first layout on this RTL met setup (+88 ps) and missed hold at the fast
   corner by 7 ps, and the second, with 30 ps of hold margin, met hold and lost the setup.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
