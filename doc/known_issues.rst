@@ -29,10 +29,11 @@ Test                            Reason
                                 (143.6 to 144.5 cycles per event). The Verilator runs were not
                                 finished on the current RTL.
 ``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
-                                road of 16 and 14 single roads take 153 (Verilator) to 158
-                                (simulator) comb cycles per event, and comb's end marker moves
-                                from about 270 to 320 to 357 cycles after the opening over seven
-                                events. The two other mixes of the test keep up (143 to 145).
+                                road of 16 and 14 single roads take 175.0 comb cycles per event
+                                (simulator), comb's end marker moves from 266 to 452 cycles
+                                after the opening over seven events, four trailers are late and
+                                comb's deadline cuts one event (412 of 510 combinations). The
+                                two other mixes of the test keep up (143.5 and 144.0).
 ``top_comb_mix``                In Verilator on seed 1 (small build) the random events at the
                                 caps fall behind the stream until comb's deadline cuts events 9
                                 to 11 (236, 170 and 178 of 256 combinations sent, with the comb
