@@ -368,40 +368,100 @@ belong to one event.
 Lanes
 ~~~~~
 
-A lane holds eight road buffers. Each layer has its own walker, which fetches
-the road's usable stubs (at most the road's grant per layer) into a buffer RAM
-of 128 x 33 bits, one word per buffer and position. A list step is the request
-register and the one-cycle read, whose returned pointer forms the next request,
-so each layer interleaves ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
-list in a register, in buffer order over every held buffer, and a context that
-ends its list takes the staged one in the same cycle.
+A lane holds 16 road buffers, taken in dealt order and freed in that order.
+Each layer has its own walker, which fetches the road's usable stubs (at most
+the road's grant per layer) into a buffer RAM of 256 x 33 bits, one word per
+buffer and position. A list step is the request register and the one-cycle
+read, whose returned pointer forms the next request, so each layer interleaves
+``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
+list in a register, taking the next list of the oldest held road that has one
+left on the layer, across events, and a context that ends its list takes the
+staged one in the same cycle. A bit per buffer, layer and position marks the
+stubs written.
 
-The enumerator takes the next road in the cycle in which the previous one
-issues its last combination, and issues one combination per cycle in odometer
-order. A combination waits until every stub it uses is in the buffer, so a road
-is issued while its lists are still walked. A bit per buffer, layer and
-position marks the stubs written. The enumerator checks the positions of its
-next combination a cycle ahead, for both outcomes of the current cycle, and
-keeps the result in a register, so the check does not sit in front of the
-issue. A write counts in its own cycle, because the RAM holds the word by the
-read a cycle later.
+The enumerator runs through the held roads in dealt order and turns each into
+candidates, one combination per cycle in the road's own order (full
+combinations with the highest present layer fastest, then the blocks that leave
+one layer out). A candidate holds the road's buffer, the combination's index
+in the road, its layers and the stub position on each layer. It is enumerated
+ahead of its stubs. The lane holds 32 candidates in a ring, in enumeration
+order, with a hole where one has issued. Each candidate keeps a bit per layer
+that is set when its stub is in the buffer, from the written bits when it is
+enumerated and from the walker's writes after that, so its ready bit is a
+register and no search of the written bits sits in front of the issue.
 
-A road cut at its grant can fetch stubs that none of its combinations uses (up
-to the grant per layer), so a buffer is freed only once the enumerator has left
-it and no walk or staged list of it is left. A list of eight stubs takes 16
-cycles, so a heavy road that reaches the enumerator soon after it is dealt is
-issued at the pace of its first list, one combination per list step, until
-that list is in.
+Every cycle the lane issues the first ready candidate from the ring's head.
+This is the oldest held road that has a ready combination and, within it, the
+lowest such index. The pick is registered, the buffer RAMs are read in the next
+cycle at the candidate's positions, and a cycle later the combination is
+written into the window. The road's first index plus the candidate's index
+gives the combination's running index, which fixes its row and column. The
+head of the ring skips to the oldest valid candidate a cycle late, to keep the
+pick out of its path. Two lists of eight of one layer, walked side by side,
+thus give one combination per cycle, and while one road waits on a long list
+the candidates of later roads fill its steps.
+
+A buffer is freed once the enumerator has left it, every combination of its
+road has been read and no walk or staged list of it is left. A road cut at its
+grant can fetch stubs that none of its combinations uses, so the last walk can
+end after the last combination. ``o_pending`` counts the combinations of held
+roads not yet read. ``o_busy`` covers held roads, the two issue stages and the
+window's entries.
+
+Window
+~~~~~~
 
 The combinations of an event are cut into aligned groups of ``LANES``: group
-``k`` holds combinations ``k * LANES`` to ``k * LANES + LANES - 1``, and
-combination ``g`` sits at position ``g mod LANES``. A lane has one FIFO of
-eight combinations per position and writes combination ``g`` into the FIFO of
-position ``g mod LANES``, one combination per cycle. The positions advance
-independently, so a lane whose roads are single combinations uses one entry per
-combination and can run up to ``8 * LANES`` combinations ahead of the merge.
-The enumerator reserves the entry when it issues, a cycle before the write, and
-stalls only while the FIFO of its next combination's position is full.
+``k`` holds running indices ``k * LANES`` to ``k * LANES + LANES - 1``, and
+combination ``g`` sits at position ``g mod LANES``. Each lane writes its
+combinations into a window of its own of ``WINDOW_DEPTH`` (16) rows of
+``LANES`` entries, row ``(g / LANES) mod 16`` and column ``g mod LANES``,
+with a valid bit per entry. The group number runs on across events and every
+event starts at a new group, so the rows of two events never alias. The window
+is in flops (16 x 4 x 229 bits per lane in the large build), with one write per
+cycle and the read of the merge's current row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - window
+   * - write of combination ``g``
+     - only while ``(g / LANES - i_group) mod 1024 < 16``, onto an empty entry
+   * - ``i_row_take``
+     - clears the valid bits of row ``i_group mod 16``
+   * - ``i_abort[s]``
+     - clears every entry of slot ``s``, and the lane writes nothing more of ``s``
+
+The lane keeps the window bound at the enumerator. Running indices increase
+along the lane, because roads are dealt in order and an event's indices follow
+the previous event's, so a combination past the window is followed only by
+others past it. The enumerator waits while its next combination lies past the
+window, and every candidate therefore lies inside it. ``i_group`` only moves
+forward and never passes a combination that is still to be written, so a
+candidate stays inside the window until it is written.
+
+The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
+which lies in group ``i_group``, and we show that the lane that holds it
+always writes it:
+
+- Storage. ``g``'s road is held, because the deal pushed it. The walkers walk
+  every held road's lists in dealt order and a walk waits for nothing but its
+  read port, so ``g``'s stubs reach the buffer in bounded time. A full lane
+  only refuses new roads.
+- Candidates. Every combination enumerated before ``g`` has a lower index, so
+  it is either written or in group ``i_group``. At most ``LANES - 1`` of them
+  can be candidates, so the ring has room for ``g``, and ``g`` is inside the
+  window.
+- Issue. Once its stubs are in, ``g`` is ready. Only older candidates go before
+  it, each once, so it issues within 32 cycles.
+- Window. ``g``'s entry is in row ``i_group mod 16``, which holds only entries
+  of group ``i_group``, so it is empty.
+
+The lane asserts these steps: the ring is never full while the enumerator's
+next combination is in group ``i_group``, a ready candidate is passed over for
+at most 32 cycles, every candidate lies inside the window, and every write lands
+inside the window on an empty entry.
 
 Merge
 ~~~~~
@@ -461,10 +521,10 @@ that arrive after the abort, up to the event end:
 * The deal pops the slot's roads without a lane or a road-order entry, and
   passes its end entry on. It takes the abort from a register, so a road dealt
   in the abort's first cycle reaches a lane, which drops it.
-* A lane drops the slot's buffered roads and issues nothing more of the slot. A
-  combination issued just before the abort is still written, and the lane keeps
-  presenting what it has written. ``o_busy`` shows every slot of which the lane
-  holds a road or a FIFO entry.
+* A lane drops the slot's held roads and candidates, also a road pushed in the
+  abort's first cycle, writes nothing more of the slot and clears its window
+  entries of the slot. ``o_busy`` shows every slot of which the lane holds a
+  road, a combination in flight or a window entry.
 * The merge sends none of the event's groups. It pops the slot's FIFO heads and
   road entries as they come, and once the end entry is at the head and no lane
   is busy with the slot, it sends the marker and reports with the comb deadline
@@ -625,8 +685,8 @@ Memories
      - 2
    * - road buffer
      - comb
-     - 128 x 33 bits (8 roads x 16 positions)
-     - 1 write (walker), 1 read (enumerator)
+     - 256 x 33 bits (16 roads x 16 positions)
+     - 1 write (walker), 1 read (issue)
      - 6 per lane
    * - record buffer
      - out
@@ -636,9 +696,10 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination FIFOs are larger (per lane ``LANES`` FIFOs of 8 x 229 bits,
-1,832 bits each) but stay in flops, because the merge reads the head of every
-lane and position in the cycle in which it decides. The road-order queue
+comb's combination windows are larger (per lane 16 rows of ``LANES`` x 229
+bits, 14,656 bits in the large build) but stay in flops, because the merge reads
+a row of every lane in the cycle in which it decides and the abort clears
+entries by slot. The road-order queue
 (64 x 28 bits) is in flops as well.
 
 Signals between units

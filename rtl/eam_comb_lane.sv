@@ -389,6 +389,7 @@ module eam_comb_lane
     logic [LANE_CANDIDATE_W-1:0] first_upper;
     logic [LANE_CANDIDATE_W-1:0] first_any;
     logic [LANE_CANDIDATE_W-1:0] head;
+    logic [LANE_CANDIDATE_W-1:0] step;  // wraps within the ring
     head = spot_head_r[LANE_CANDIDATE_W-1:0];
     for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
       upper[spot] = spot_valid_r[spot] && LANE_CANDIDATE_W'(spot) >= head;
@@ -407,10 +408,9 @@ module eam_comb_lane
         first_any = LANE_CANDIDATE_W'(spot);
       end
     end
-    if (found_upper) begin
-      spot_head_nxt = spot_head_r + SPOT_W'(first_upper - head);
-    end else if (found_any) begin
-      spot_head_nxt = spot_head_r + SPOT_W'(first_any - head);
+    step = found_upper ? first_upper - head : first_any - head;
+    if (found_upper || found_any) begin
+      spot_head_nxt = spot_head_r + SPOT_W'(step);
     end else begin
       spot_head_nxt = spot_tail_r;
     end
