@@ -89,17 +89,35 @@ module eam_comb_window
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Groups unwrapped from i_group's steps, so that a write can be told from an earlier write of
+  // the same group a full wrap of the running index before
   logic [WINDOW_DEPTH-1:0][LANES-1:0][GROUP_W-1:0] group_r;  // group of the last write
-  logic [WINDOW_DEPTH-1:0][LANES-1:0] written_r;
+  longint unsigned last_write[WINDOW_DEPTH][LANES];
+  longint unsigned base_r;
+  logic [GROUP_W-1:0] group_before_r;
   logic [GROUP_W-1:0] write_ahead;
+  longint unsigned base;
+  longint unsigned write_number;
 
   assign write_ahead = write_group - i_group;
+  assign base = base_r + longint'(GROUP_W'(i_group - group_before_r));
+  assign write_number = base + longint'(write_ahead) + 1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      written_r <= '0;
-    end else if (i_write) begin
-      written_r[write_row][write_position] <= 1'b1;
+      base_r <= 0;
+      group_before_r <= i_group;
+      for (int row = 0; row < WINDOW_DEPTH; row++) begin
+        for (int position = 0; position < LANES; position++) begin
+          last_write[row][position] <= 0;
+        end
+      end
+    end else begin
+      base_r <= base;
+      group_before_r <= i_group;
+      if (i_write) begin
+        last_write[write_row][write_position] <= write_number;
+      end
     end
   end
 
@@ -121,8 +139,7 @@ module eam_comb_window
 
   a_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write && written_r[write_row][write_position]
-      |-> group_r[write_row][write_position] != write_group)
+      i_write |-> write_number > last_write[write_row][write_position])
   else $error("group %0d position %0d written twice", write_group, write_position);
 
   a_write_not_aborted :
