@@ -9,17 +9,22 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 154
-                                cycles per event in the simulator, 159 in Verilator. The heavy
-                                roads have their 16 stubs of layer 0 in two superstrips of eight,
-                                so each yields its first eight combinations at one per list step
-                                of two cycles. The reverse mix keeps up (143).
+``comb_throughput``             comb falls behind in a stream at one event per 144 cycles when
+                                17 roads of 16 come first: 174 cycles per event in the
+                                simulator on seed 1. The lanes now issue any ready combination,
+                                and the limit is the window of 16 groups. Four lanes that each
+                                write a road of 16 (four groups) in 16 cycles must run about 20
+                                groups ahead of the merge to keep it at one group per cycle, so
+                                they stall at the window's edge (about 450 cycles per lane over
+                                the test). With a window of 32 groups the same run keeps up
+                                (144.0 in both orders). The reverse mix keeps up (143.7).
 ``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (152 to 154 cycles per event), and in Verilator on the
-                                random events at the caps (147 to 157), for the same reason.
-                                Roads of 5, roads of 3, roads of 8 on one list, roads of 16 and
-                                239 single roads with 17 roads of 16, in either order, keep up.
+                                repeated (175 to 176 cycles per event in the simulator on seeds
+                                1 and 2), and on seed 2's random events at the caps (154), for
+                                the window's reason above. Roads of 5, roads of 3, roads of 8 on
+                                one list, roads of 16 and the light and heavy mixes keep up
+                                within a cycle. A window of 32 groups makes every kind keep up
+                                on seed 1 (143.4 to 144.1).
 ``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
                                 roads takes 144.3 to 144.4 cycles per event, and the random
                                 events at the caps in Verilator 154 to 157.
@@ -45,18 +50,16 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles on one road mix: heavy roads whose highest
-  present layer has eight or more stubs in one superstrip, among single-combination roads, at
-  the combination cap (``comb_throughput`` 154 cycles per event, ``comb_stream`` 152 to 154, and
-  up to 157 on random events at the caps in Verilator). Every other mix of the review keeps up,
-  in the unit tests and in the top-level streams of both builds. A lane writes its
-  combinations in event order, so a heavy road issues its first eight combinations at one per
-  list step of two cycles and its lane cannot fill the gap with later roads. We made two
-  attempts after the first version of the rebuilt comb (191 and 207 cycles per event on the two
-  worst mixes): per-position lane FIFOs with issue while the stubs arrive (163 and 169), and
-  stub entries straight from the stub store's RAM wrapper, which shortens the list step from
-  three cycles to two (154 and 153). The next step would be lane FIFOs written by combination index, so that a
-  lane can issue a later road while a heavy road waits for its list.
+- comb misses its rate of one event per 144 cycles on heavy-road mixes (``comb_throughput``
+  174 cycles per event, ``comb_stream`` 175 to 176 on a road of 16 followed by 14 single roads).
+  The lanes issue any ready combination into a window written by running index, and on their
+  own they keep one combination per cycle on two lists of eight side by side, a list of eight
+  among single roads and roads of eight on one list (``comb_lane_lists``,
+  ``comb_lane_long_list`` and ``comb_lane_one_list``, 1.01 to 1.02 cycles per combination). The
+  limit is now the window's depth of 16 groups, which holds four roads of 16 and leaves the
+  lanes no room to run ahead of the merge. A depth of 32 keeps up on every stream kind in the
+  simulator on seed 1 and doubles the windows' flops (about 29,300 bits per lane in the large
+  build). It was measured on a copy and is not in the RTL.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
