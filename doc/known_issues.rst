@@ -9,22 +9,22 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 174
-                                cycles per event in the simulator. The heavy roads have their
-                                16 stubs of layer 0 in two superstrips of eight, so a heavy
-                                road's last combination is written about 26 cycles after its
-                                deal. The roads reach comb at the merge's own rate, and the
-                                lanes' windows of 16 groups let them run at most 16 groups
-                                ahead of the merge, so every heavy road stalls the merge. The
-                                reverse mix keeps up (143.7).
+``comb_throughput``             comb falls behind in a stream at one event per 144 cycles when
+                                17 roads of 16 come first: 174 cycles per event in the
+                                simulator on seed 1. The lanes now issue any ready combination,
+                                and the limit is the window of 16 groups. Four lanes that each
+                                write a road of 16 (four groups) in 16 cycles must run about 20
+                                groups ahead of the merge to keep it at one group per cycle, so
+                                they stall at the window's edge (about 450 cycles per lane over
+                                the test). With a window of 32 groups the same run keeps up
+                                (144.0 in both orders). The reverse mix keeps up (143.7).
 ``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (175.4 and 176.1 cycles per event in the simulator on
-                                seeds 1 and 2), and on seed 2 on the random events at the caps
-                                (154), for the same reason. With windows of 32 groups the first
-                                mix keeps up (144.05, simulator, seed 1, not in the RTL). Roads
-                                of 5, roads of 3, roads of 8 on one list, roads of 16 and 239
-                                single roads with 17 roads of 16, in either order, keep up.
+                                repeated (175 to 176 cycles per event in the simulator on seeds
+                                1 and 2), and on seed 2's random events at the caps (154), for
+                                the window's reason above. Roads of 5, roads of 3, roads of 8 on
+                                one list, roads of 16 and the light and heavy mixes keep up
+                                within a cycle. A window of 32 groups makes every kind keep up
+                                on seed 1 (143.4 to 144.1).
 ``comb_stream_small``           At the small build's size every mix keeps up in the simulator
                                 (143.6 to 144.5 cycles per event). The Verilator runs were not
                                 finished on the current RTL.
@@ -51,16 +51,16 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles in the large build on heavy roads whose
-  highest present layer has eight or more stubs in one superstrip, among single-combination
-  roads, at the combination cap (``comb_throughput`` 174 cycles per event, ``comb_stream`` 175
-  to 176, simulator). The lanes now write by running index into windows of 16 groups and the
-  merge sends from the windows, but a heavy road's last combination is written about 26 cycles
-  after its deal, while the window lets a lane run only 16 groups (16 cycles of the merge)
-  ahead. The roads of these mixes reach comb at the merge's rate, so the lead is never larger.
-  The small build keeps up on every mix. Windows of 32 groups kept up on the road of 16 with 14
-  single roads (144.05), at twice the window's flops. The next step is either that depth or a
-  shorter path from a road's deal to its first list step in the lane.
+- comb misses its rate of one event per 144 cycles on heavy-road mixes (``comb_throughput``
+  174 cycles per event, ``comb_stream`` 175 to 176 on a road of 16 followed by 14 single roads).
+  The lanes issue any ready combination into a window written by running index, and on their
+  own they keep one combination per cycle on two lists of eight side by side, a list of eight
+  among single roads and roads of eight on one list (``comb_lane_lists``,
+  ``comb_lane_long_list`` and ``comb_lane_one_list``, 1.01 to 1.02 cycles per combination). The
+  limit is now the window's depth of 16 groups, which holds four roads of 16 and leaves the
+  lanes no room to run ahead of the merge. A depth of 32 keeps up on every stream kind in the
+  simulator on seed 1 and doubles the windows' flops (about 29,300 bits per lane in the large
+  build). It was measured on a copy and is not in the RTL.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
