@@ -20,7 +20,18 @@ module tb_eam_comb
   localparam int END_LIMIT = 200;  // last road beat taken to the marker of an idle unit
   localparam int RESET_CYCLES = 6;
   localparam int HEAVY_ROADS = 17 * COMB_CAP / 512;  // roads of 16 in the light and heavy mixes
-  localparam int STREAM_KINDS = 9;
+  localparam int STREAM_KINDS = 9;  // the mixes of the stream test
+
+  // Further stream mixes
+  localparam int MIX_TWO_LISTS = 9;
+  localparam int MIX_TWO_LISTS_ENDS = 10;
+  localparam int MIX_FOUR_BY_FOUR = 11;
+  localparam int MIX_ONE_LIST_SINGLES = 12;
+  localparam int MIX_CUT = 13;
+  localparam int MIX_LEAVE_ONE_OUT = 14;
+  localparam int MIX_RANDOM = 15;
+  localparam int MIX_DEAL = 16;
+  localparam int MIX_RUN_AHEAD = 17;
 
   // ==========================================================================
   // DUT
@@ -167,6 +178,7 @@ module tb_eam_comb
   always @(posedge clk) begin
     bit taken;
     taken = rst_n && road_valid && road_ready;
+    if (rst_n && road_valid && !road_ready && beats[0].last) beat_event[0].last_held = 1'b1;
     if (taken) begin
       if (beat_event[0].first_accept < 0) beat_event[0].first_accept = cycle;
       if (beats[0].last) beat_event[0].last_accept = cycle;
@@ -721,13 +733,72 @@ module tb_eam_comb
       4: return "a road of 16 and 14 singles, repeated";
       5: return "roads of 8 on one list";
       6: return "roads of 16";
+      MIX_TWO_LISTS: return "roads of 16 on two lists among singles";
+      MIX_TWO_LISTS_ENDS: return "a road of 16 on two lists first and last";
+      MIX_FOUR_BY_FOUR: return "roads of 16 as 4 x 4";
+      MIX_ONE_LIST_SINGLES: return "roads of 8 on one list and singles";
+      MIX_CUT: return "a road cut at the grant";
+      MIX_LEAVE_ONE_OUT: return "leave-one-out roads";
+      MIX_RANDOM: return "random kinds at the caps";
+      MIX_DEAL: return LANES == 2 ? "a single, a road of 16 and 12 singles, repeated"
+          : "a single, a road of 16 and four empty roads, repeated";
+      MIX_RUN_AHEAD: return "roads of 8 on one list among roads of 16";
       default: return "random at the caps";
+    endcase
+  endfunction
+
+  // Mixes whose events all take the same time alone
+  function automatic bit uniform_mix(int kind);
+    return kind < STREAM_KINDS - 2 || (kind >= MIX_TWO_LISTS_ENDS && kind <= MIX_ONE_LIST_SINGLES)
+        || kind == MIX_DEAL || kind == MIX_RUN_AHEAD;
+  endfunction
+
+  // Sizes repeated in order until the event reaches its cap, the last road cut at the grant
+  function automatic void repeat_to_cap(ref int sizes[$], input int unit[$]);
+    int total;
+    total = 0;
+    for (int r = 0; total < COMB_CAP && sizes.size() < ROAD_CAP; r++) begin
+      sizes.push_back(unit[r%unit.size()]);
+      total += unit[r%unit.size()] > 16 ? 16 : unit[r%unit.size()];
+    end
+  endfunction
+
+  function automatic int kind_size(int size);
+    return size > 16 ? 16 : size;
+  endfunction
+
+  // Leave-one-out roads at majority 5: a road of a x b stubs on layers 0 and 1 yields a x b full
+  // combinations and a + b + 4ab that leave one layer out, 16 at most
+  function automatic int leave_one_out_size(int size);
+    return size == 1 ? 7 : (size == 2 ? 13 : 16);
+  endfunction
+
+  // Road kinds of the random mixes
+  function automatic int random_kind();
+    case ($urandom % 12)
+      0, 1, 2: return 1;
+      3: return $urandom_range(2, 4);
+      4: return $urandom_range(5, 10);
+      5: return 8;
+      6: return $urandom % 2 == 0 ? 11 : 13;
+      7: return 16;
+      8: return TWO_LISTS;
+      9: return FOUR_BY_FOUR;
+      10: return NO_COMBS;
+      default: return $urandom_range(12, 16);
     endcase
   endfunction
 
   // One event of a stream kind, scaled to the build's cap
   function automatic comb_event stream_event(int kind, string name);
     int sizes[$];
+    int total;
+    bit one_list;
+    bit leave_one_out;
+    comb_event e;
+    one_list = kind == 5 || kind == MIX_ONE_LIST_SINGLES || kind == MIX_RUN_AHEAD;
+    leave_one_out = kind == MIX_LEAVE_ONE_OUT;
+    total = 0;
     case (kind)
       0: repeat (COMB_CAP / 5) sizes.push_back(5);
       1: repeat (COMB_CAP / 3) sizes.push_back(3);
@@ -747,20 +818,101 @@ module tb_eam_comb
       end
       5: repeat (COMB_CAP / 8) sizes.push_back(8);
       6: repeat (COMB_CAP / 16) sizes.push_back(16);
+
+      // two-list roads among singles, a random run of singles after each
+      MIX_TWO_LISTS: begin
+        while (total < COMB_CAP && sizes.size() < ROAD_CAP) begin
+          sizes.push_back(TWO_LISTS);
+          total += 16;
+          repeat ($urandom_range(2, 14)) begin
+            if (total < COMB_CAP && sizes.size() < ROAD_CAP) begin
+              sizes.push_back(1);
+              total++;
+            end
+          end
+        end
+      end
+
+      // a two-list road first and last, singles and two-list roads between
+      MIX_TWO_LISTS_ENDS: begin
+        int middle;
+        int heavy;
+        middle = COMB_CAP - 32 < ROAD_CAP - 2 ? COMB_CAP - 32 : ROAD_CAP - 2;
+        heavy  = (COMB_CAP - 32 - middle) / 15;
+        repeat (middle) sizes.push_back(1);
+        repeat (heavy) sizes[$urandom%sizes.size()] = TWO_LISTS;
+        sizes.push_front(TWO_LISTS);
+        sizes.push_back(TWO_LISTS);
+      end
+      MIX_FOUR_BY_FOUR: repeat (COMB_CAP / 16) sizes.push_back(FOUR_BY_FOUR);
+      MIX_ONE_LIST_SINGLES: repeat_to_cap(sizes, '{8, 1});
+
+      // the cap falls inside a road of 16 or 13, with roads past it
+      MIX_CUT: begin
+        int cut_kinds[5] = '{TWO_LISTS, FOUR_BY_FOUR, 16, 13, TWO_LISTS};
+        int cut;
+        int into;
+        cut  = cut_kinds[$urandom%5];
+        into = $urandom_range(1, kind_size(cut) - 1);
+        while (total < COMB_CAP - into) begin
+          int size;
+          size = $urandom_range(1, 16);
+          if (size > COMB_CAP - into - total) size = COMB_CAP - into - total;
+          sizes.push_back(size);
+          total += size;
+        end
+        sizes.push_back(cut);
+        repeat ($urandom_range(1, 4)) sizes.push_back($urandom_range(1, 16));
+      end
+
+      // majority 5, every layer present
+      MIX_LEAVE_ONE_OUT: begin
+        int past;
+        past = $urandom_range(0, 20);
+        while (total < COMB_CAP + past && sizes.size() < ROAD_CAP) begin
+          int size;
+          size = $urandom % 3 == 0 ? 1 : ($urandom % 2 == 0 ? 2 : $urandom_range(3, 4));
+          sizes.push_back(size);
+          total += leave_one_out_size(size);
+        end
+      end
+
+      MIX_RANDOM: begin
+        int past;
+        past = $urandom_range(0, 24);
+        leave_one_out = $urandom % 4 == 0;
+        while (total < COMB_CAP + past && sizes.size() < ROAD_CAP) begin
+          int size;
+          size = random_kind();
+          sizes.push_back(size);
+          if (size != NO_COMBS) begin
+            total += leave_one_out ? leave_one_out_size(kind_size(size)) : kind_size(size);
+          end
+        end
+      end
+      MIX_DEAL: begin
+        if (LANES == 2) repeat_to_cap(sizes, '{1, 16, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1});
+        else repeat_to_cap(sizes, '{1, 16, NO_COMBS, NO_COMBS, NO_COMBS, NO_COMBS});
+      end
+      MIX_RUN_AHEAD: repeat_to_cap(sizes, '{8, FOUR_BY_FOUR, 16, FOUR_BY_FOUR, 8, 8, FOUR_BY_FOUR});
       default: scenario.sizes_at_cap(sizes, COMB_CAP);
     endcase
-    return scenario.sized_event(name, sizes, kind == 5);
+    e = scenario.sized_event(name, sizes, one_list);
+    if (leave_one_out) e.majority = 3'd5;
+    return e;
   endfunction
 
   // An event keeps up when its latency in the stream, from its issue to its marker, stays
   // within STREAM_SLACK of its latency in an idle unit. The slack also covers the jitter of the
   // first and last marker in the mean spacing. Occupancy runs from the event's first road
   // taken, or from the previous marker where that came later, to its own marker.
-  task automatic stream_figures(string name, comb_event events[$], int alone[$], bit uniform);
+  task automatic stream_figures(string name, comb_event events[$], int alone[$], bit check_rate,
+                                bit uniform);
     int worst_wait;
     int worst_occupancy;
     int span;
     int intervals;
+    real per_event;
     worst_wait = 0;
     worst_occupancy = 0;
     foreach (events[i]) begin
@@ -790,47 +942,57 @@ module tb_eam_comb
         worst_wait = latency - alone[i%alone.size()];
       if (i >= STEADY_FROM && occupancy > worst_occupancy) worst_occupancy = occupancy;
     end
+
+    // Mixed events differ in their own latency, which is taken out of the marker spacing
     intervals = events.size() - STEADY_FROM;
     span = events[events.size()-1].report_cycle - events[STEADY_FROM-1].report_cycle;
-    $display("%s: %.2f cycles per event in steady state, occupancy up to %0d, waits up to %0d",
-             name, real'(span) / real'(intervals), worst_occupancy, worst_wait);
-    if (uniform) begin
+    if (!uniform) begin
+      span -= alone[(events.size()-1)%alone.size()] - alone[(STEADY_FROM-1)%alone.size()];
+    end
+    per_event = real'(span) / real'(intervals);
+    $display("%s: %.2f cycles per event in steady state%s, occupancy up to %0d, waits up to %0d",
+             name, per_event, uniform ? "" : " (own latencies taken out)", worst_occupancy,
+             worst_wait);
+    if (check_rate) begin
       checks++;
       if (span > EVENT_PERIOD * intervals + STREAM_SLACK) begin
-        fail($sformatf("%s: %.2f cycles per event", name, real'(span) / real'(intervals)));
+        fail($sformatf("%s: %.2f cycles per event", name, per_event));
       end
     end
   endtask
 
   // Each mix runs alone first, then the stream repeats the mixes with fresh stubs. The pattern
   // table holds up to PATTERNS / ROAD_CAP mixes.
-  task automatic stream_kinds();
-    for (int kind = 0; kind < STREAM_KINDS; kind++) begin
-      comb_event mixes[$];
-      comb_event events[$];
-      int alone[$];
-      scenario.clear();
-      for (int i = 0; i < STREAM_LENGTH && i < PATTERNS / ROAD_CAP; i++) begin
-        mixes.push_back(stream_event(kind, $sformatf("%s alone %0d", stream_name(kind), i)));
-      end
-      load_patterns();
-      foreach (mixes[i]) begin
-        comb_event one[$];
-        one.push_back(mixes[i]);
-        issue_events(one, 0);
-        alone.push_back(mixes[i].report_cycle - mixes[i].start_cycle);
-      end
-      for (int i = 0; i < STREAM_LENGTH; i++) begin
-        events.push_back(scenario.sized_again(
-                         $sformatf("%s %0d", stream_name(kind), i), mixes[i%mixes.size()]));
-      end
-      issue_events(events, EVENT_PERIOD);
-      foreach (events[i]) begin
-        checks++;
-        if (events[i].aborted) fail($sformatf("%s: cut at its deadline", events[i].name));
-      end
-      stream_figures(stream_name(kind), events, alone, kind < STREAM_KINDS - 2);
+  task automatic mix_stream(int kind);
+    comb_event mixes[$];
+    comb_event events[$];
+    int alone[$];
+    scenario.clear();
+    for (int i = 0; i < STREAM_LENGTH && i < PATTERNS / ROAD_CAP; i++) begin
+      mixes.push_back(stream_event(kind, $sformatf("%s alone %0d", stream_name(kind), i)));
     end
+    load_patterns();
+    foreach (mixes[i]) begin
+      comb_event one[$];
+      one.push_back(mixes[i]);
+      issue_events(one, 0);
+      alone.push_back(mixes[i].report_cycle - mixes[i].start_cycle);
+    end
+    for (int i = 0; i < STREAM_LENGTH; i++) begin
+      events.push_back(scenario.sized_again(
+                       $sformatf("%s %0d", stream_name(kind), i), mixes[i%mixes.size()]));
+    end
+    issue_events(events, EVENT_PERIOD);
+    foreach (events[i]) begin
+      checks++;
+      if (events[i].aborted) fail($sformatf("%s: cut at its deadline", events[i].name));
+    end
+    stream_figures(stream_name(kind), events, alone, kind < STREAM_KINDS - 2 || kind >= MIX_TWO_LISTS,
+                   uniform_mix(kind));
+  endtask
+
+  task automatic stream_kinds();
+    for (int kind = 0; kind < STREAM_KINDS; kind++) mix_stream(kind);
   endtask
 
   // ==========================================================================
@@ -1148,6 +1310,177 @@ module tb_eam_comb
   endtask
 
   // ==========================================================================
+  // EVENT CHANGES
+  // ==========================================================================
+  // Each event starts with a road of 16 and ends in roads of 8 on one list, whose groups lie
+  // 16, 32 or 48 groups into the event, and the next event follows at once
+  function automatic comb_event slow_end_event(string name, int windows);
+    int sizes[$];
+    int first;
+    int singles;
+    int first_kinds[3] = '{TWO_LISTS, FOUR_BY_FOUR, 16};
+    first = first_kinds[$urandom%3];
+    singles = 16 * LANES * windows - 16 + $urandom_range(0, 2 * LANES) - LANES;
+    sizes.push_back(first);
+    repeat (singles) sizes.push_back(1);
+    repeat ($urandom_range(2, 4)) sizes.push_back(8);
+    return scenario.sized_event(name, sizes, 1'b1);
+  endfunction
+
+  task automatic event_change_cases();
+    for (int round = 0; round < 8; round++) begin
+      comb_event events[$];
+      scenario.clear();
+      ready_percent = round == 7 ? 70 : 100;
+      for (int i = 0; i < 8; i++) begin
+        events.push_back(slow_end_event($sformatf("slow end %0d.%0d", round, i), 1 + (round + i) % 3));
+      end
+      run_events(events, round == 6 ? EVENT_PERIOD : 0);
+    end
+    ready_percent = 100;
+  endtask
+
+  // ==========================================================================
+  // HELD LAST ROADS
+  // ==========================================================================
+  // Events of heavy roads, then singles, back to back under a long stall fill the lanes and then
+  // the road input, so that the last road of a later event waits for a lane while its end has
+  // passed the grant. A last beat held at the port shows that the case arose.
+  task automatic last_road_cases();
+    int held;
+    int heavy;
+    int singles;
+    heavy = COMB_CAP / 32 - 1;
+    singles = ROAD_CAP - heavy - 1 < COMB_CAP - 16 * heavy - 16 ? ROAD_CAP - heavy - 1
+        : COMB_CAP - 16 * heavy - 16;
+    held = 0;
+    for (int round = 0; round < 6; round++) begin
+      comb_event events[$];
+      scenario.clear();
+      for (int i = 0; i < SLOTS; i++) begin
+        int sizes[$];
+        comb_event e;
+        repeat (heavy) sizes.push_back(round % 3 == 2 ? 8 : TWO_LISTS);
+        repeat (singles) sizes.push_back(1);
+        sizes.push_back(i % 2 == 0 ? 1 : $urandom_range(2, 16));
+        e = scenario.sized_event($sformatf("held last road %0d.%0d", round, i), sizes,
+                                 round % 3 == 2);
+        if ((sizes.size() % 2 == 0) == (round % 2 == 0)) e.roads_per_beat.push_back(1);
+        events.push_back(e);
+      end
+      load_patterns();
+      if (round < 4) begin
+        push_ready(1'b1, 10 + 30 * round);
+        push_ready(1'b0, 1500);
+      end else begin
+        ready_percent = 20;
+      end
+      issue_events(events, 0);
+      ready_plan.delete();
+      ready_percent = 100;
+      foreach (events[i]) held += int'(events[i].last_held);
+    end
+    $display("last road beat held at the port in %0d events", held);
+    checks++;
+    if (held == 0) fail("no last road waited at the port, so none waited for a lane");
+  endtask
+
+  // ==========================================================================
+  // ABORTS WITH WAITING EVENTS
+  // ==========================================================================
+  // A heavy event is aborted, or everything is flushed, while the next event's roads are all in
+  // the unit, and the events after it must come out whole
+  task automatic abort_waiting_cases();
+    int waiting;
+    waiting = 0;
+    for (int round = 0; round < 8; round++) begin
+      comb_event events[$];
+      comb_event front;
+      comb_event next;
+      comb_event after[$];
+      scenario.clear();
+      ready_percent = round >= 6 ? 70 : 100;
+      front = stream_event(round % 2 == 0 ? MIX_RUN_AHEAD : MIX_TWO_LISTS,
+                           $sformatf("aborted front %0d", round));
+      next = stream_event(round % 3 == 0 ? MIX_FOUR_BY_FOUR : 6, $sformatf("waiting next %0d", round));
+      after.push_back(stream_event(MIX_DEAL, $sformatf("first after %0d", round)));
+      after.push_back(stream_event(STREAM_KINDS - 1, $sformatf("second after %0d", round)));
+      case (round % 4)
+        0: front.abort_after_combs = COMB_CAP / 2;
+        1: front.abort_after_combs = COMB_CAP - 3 * LANES;
+        2: begin
+          front.abort_from_issue = 90;
+          next.abort_from_issue  = 30;
+        end
+        default: ;
+      endcase
+      load_patterns();
+      issue_event(front, cycle);
+      issue_event(next, cycle);
+      if (round % 4 == 3) begin
+        while (front.issued < COMB_CAP / 3 + 16 * round) @(posedge clk);
+        flush_request = 1'b1;
+        @(posedge clk);
+        @(posedge clk);
+        checks++;
+        if (!front.aborted || !next.aborted) fail("flush did not reach both events");
+      end else begin
+        while (front.report_cycle < 0) @(posedge clk);
+      end
+      foreach (after[i]) issue_event(after[i], cycle);
+      wait_idle();
+      $display("%s: aborted in cycle %0d, %0d of %0d issued; %s last road taken in cycle %0d",
+               front.name, front.abort_cycle, front.issued, front.expected.size(), next.name,
+               next.last_accept);
+      if (front.abort_cycle >= 0 && next.last_accept >= 0 && next.last_accept < front.abort_cycle) begin
+        waiting++;
+      end
+      foreach (after[i]) begin
+        checks++;
+        if (after[i].aborted || after[i].issued != after[i].expected.size()) begin
+          fail($sformatf("%s: %0d of %0d combinations", after[i].name, after[i].issued,
+                         after[i].expected.size()));
+        end
+      end
+    end
+    ready_percent = 100;
+    checks++;
+    if (waiting < 4) begin
+      fail($sformatf("the next event's roads were all taken before the abort in %0d rounds only",
+                     waiting));
+    end
+  endtask
+
+  // ==========================================================================
+  // RUN AHEAD
+  // ==========================================================================
+  // Slow lists of one lane hold the merge while the others write ahead, first at full rate, then
+  // under stalls that fill the windows before the merge resumes
+  task automatic run_ahead_cases();
+    mix_stream(MIX_RUN_AHEAD);
+    for (int round = 0; round < 3; round++) begin
+      comb_event events[$];
+      scenario.clear();
+      for (int i = 0; i < 8; i++) begin
+        events.push_back(stream_event(i % 2 == 0 ? MIX_RUN_AHEAD : MIX_ONE_LIST_SINGLES,
+                                      $sformatf("run ahead under stalls %0d.%0d", round, i)));
+      end
+      load_patterns();
+      if (round < 2) begin
+        for (int span = 0; span < 40; span++) begin
+          push_ready(1'b0, 20 + 20 * round + $urandom % 20);
+          push_ready(1'b1, $urandom_range(4, 30));
+        end
+      end else begin
+        ready_percent = 50;
+      end
+      issue_events(events, 0);
+      ready_plan.delete();
+      ready_percent = 100;
+    end
+  endtask
+
+  // ==========================================================================
   // RESET
   // ==========================================================================
   // Sized roads below the cap, so that no strobe of an event lost to the reset is counted
@@ -1277,6 +1610,18 @@ module tb_eam_comb
         throughput_stream("light then heavy", 1'b0);
       end
       "stream": stream_kinds();
+      "two_lists": mix_stream(MIX_TWO_LISTS);
+      "two_lists_ends": mix_stream(MIX_TWO_LISTS_ENDS);
+      "four_by_four": mix_stream(MIX_FOUR_BY_FOUR);
+      "one_list_singles": mix_stream(MIX_ONE_LIST_SINGLES);
+      "cut": mix_stream(MIX_CUT);
+      "leave_one_out": mix_stream(MIX_LEAVE_ONE_OUT);
+      "random": mix_stream(MIX_RANDOM);
+      "deal": mix_stream(MIX_DEAL);
+      "event_change": event_change_cases();
+      "last_road": last_road_cases();
+      "abort_waiting": abort_waiting_cases();
+      "run_ahead": run_ahead_cases();
       "order": begin
         order_cases();
         ready_percent = 70;

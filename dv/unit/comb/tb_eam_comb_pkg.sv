@@ -8,7 +8,13 @@ package tb_eam_comb_pkg;
   localparam int SINGLES = 16;  // one-stub superstrips per layer of sized roads
   localparam int PAIR_ELEVEN = 32;  // superstrip pairs of layer 2, 8 + 3 and 8 + 5 stubs
   localparam int PAIR_THIRTEEN = 34;
+  localparam int PAIR_SIXTEEN = 36;
   localparam int SIZED_SPAN = 40;  // superstrips used per layer by a sized event
+
+  // Road kinds of a sized event beside the sizes 1 to 16
+  localparam int NO_COMBS = 0;  // layers 0 and 1 wildcards, unfittable
+  localparam int TWO_LISTS = 17;  // 16 from two lists of eight on layer 2
+  localparam int FOUR_BY_FOUR = 18;  // 16 from four stubs on each of layers 0 and 1
 
   // ==========================================================================
   // EVENTS
@@ -47,6 +53,7 @@ package tb_eam_comb_pkg;
     int first_accept;
     int last_accept;
     int first_comb;
+    bit last_held;  // the last road beat waited at the port
     int report_cycle;
     int issued;
     bit aborted;
@@ -66,6 +73,7 @@ package tb_eam_comb_pkg;
       first_accept = -1;
       last_accept = -1;
       first_comb = -1;
+      last_held = 1'b0;
       report_cycle = -1;
       issued = 0;
       aborted = 1'b0;
@@ -370,8 +378,8 @@ package tb_eam_comb_pkg;
     // Roads of a given size
     // ------------------------------------------------------------------------
     // Stubs of sized roads at majority 6. Layers 0 and 1 hold superstrips of 1 to 8 stubs, three
-    // of each, and layer 2 two superstrip pairs of 8 + 3 and 8 + 5 stubs for the sizes 11 and 13.
-    // Every layer also has one-stub superstrips.
+    // of each, and layer 2 superstrip pairs of 8 + 3, 8 + 5 and 8 + 8 stubs for the sizes 11 and
+    // 13 and the roads of two lists. Every layer also has one-stub superstrips.
     function comb_event sized_stubs(string name, int base);
       comb_event e;
       e = new(name, 3'd6);
@@ -392,11 +400,13 @@ package tb_eam_comb_pkg;
       for (int n = 0; n < 3; n++) void'(e.add_stub(2, base + PAIR_ELEVEN + 1));
       for (int n = 0; n < 8; n++) void'(e.add_stub(2, base + PAIR_THIRTEEN));
       for (int n = 0; n < 5; n++) void'(e.add_stub(2, base + PAIR_THIRTEEN + 1));
+      for (int n = 0; n < 8; n++) void'(e.add_stub(2, base + PAIR_SIXTEEN));
+      for (int n = 0; n < 8; n++) void'(e.add_stub(2, base + PAIR_SIXTEEN + 1));
       return e;
     endfunction
 
-    // Roads of the given sizes (1 to 16 combinations). A size other than 11 and 13 is the
-    // product of one stub count on layer 0 and one on layer 1. With one_list every road of 8
+    // Roads of the given sizes (1 to 16 combinations) or kinds. A size other than 11 and 13 is
+    // the product of one stub count on layer 0 and one on layer 1. With one_list every road of 8
     // takes the same superstrip of 8 stubs on layer 0.
     function comb_event sized_event(string name, int sizes[$], bit one_list);
       comb_event e;
@@ -407,24 +417,42 @@ package tb_eam_comb_pkg;
         int ss[LAYERS];
         int dc[LAYERS];
         int first;
+        int second;
+        int size;
         int factors[$];
+        size = sizes[r];
         dc = '{0, 0, 0, 0, 0, 0};
         for (int layer = 2; layer < LAYERS; layer++) ss[layer] = base + $urandom % SINGLES;
-        if (sizes[r] == 11 || sizes[r] == 13) begin
-          first = 1;
-          ss[2] = base + (sizes[r] == 11 ? PAIR_ELEVEN : PAIR_THIRTEEN);
-          dc[2] = 1;
-        end else if (one_list && sizes[r] == 8) begin
-          first = 8;
-        end else begin
-          for (int count = 1; count <= POOL_COUNTS; count++) begin
-            if (sizes[r] % count == 0 && sizes[r] / count <= POOL_COUNTS) factors.push_back(count);
+        first = 1;
+        case (size)
+          NO_COMBS: begin
+            dc[0] = 3;
+            dc[1] = 3;
           end
-          first = factors[$urandom%factors.size()];
-        end
+          11, 13: begin
+            ss[2] = base + (size == 11 ? PAIR_ELEVEN : PAIR_THIRTEEN);
+            dc[2] = 1;
+          end
+          TWO_LISTS: begin
+            ss[2] = base + PAIR_SIXTEEN + $urandom % 2;
+            dc[2] = 1;
+          end
+          FOUR_BY_FOUR: first = 4;
+          default: begin
+            if (one_list && size == 8) begin
+              first = 8;
+            end else begin
+              for (int count = 1; count <= POOL_COUNTS; count++) begin
+                if (size % count == 0 && size / count <= POOL_COUNTS) factors.push_back(count);
+              end
+              first = factors[$urandom%factors.size()];
+            end
+          end
+        endcase
+        second = size == FOUR_BY_FOUR ? 4 : (size > 16 || size == 11 || size == 13 ? 1 : size / first);
+        if (size == NO_COMBS) second = 1;
         ss[0] = base + (first - 1) * POOL_COPIES + (one_list && first == 8 ? 0 : $urandom % POOL_COPIES);
-        ss[1] = base + (sizes[r] / first - 1) * POOL_COPIES + $urandom % POOL_COPIES;
-        if (sizes[r] == 11 || sizes[r] == 13) ss[1] = base + $urandom % POOL_COPIES;
+        ss[1] = base + (second - 1) * POOL_COPIES + $urandom % POOL_COPIES;
         void'(add_road(e, ss, dc));
       end
       return e;
@@ -434,6 +462,7 @@ package tb_eam_comb_pkg;
     function comb_event sized_again(string name, comb_event first);
       comb_event e;
       e = sized_stubs(name, first.base);
+      e.majority = first.majority;
       e.roads = first.roads;
       return e;
     endfunction
