@@ -10,19 +10,45 @@ between double backquotes, and covers every simulator and seed of that test.
 Test                            Reason
 ==============================  ================================================================
 ``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 154
-                                cycles per event in the simulator, 159 in Verilator. The heavy
-                                roads have their 16 stubs of layer 0 in two superstrips of eight,
-                                so each yields its first eight combinations at one per list step
-                                of two cycles. The reverse mix keeps up (143).
+                                heavy roads of 16, each followed by six single roads: 174
+                                cycles per event in the simulator. The heavy roads have their 16
+                                stubs of layer 0 in two superstrips of eight. The reverse mix
+                                keeps up (143.7).
 ``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (152 to 154 cycles per event), and in Verilator on the
-                                random events at the caps (147 to 157), for the same reason.
-                                Roads of 5, roads of 3, roads of 8 on one list, roads of 16 and
-                                239 single roads with 17 roads of 16, in either order, keep up.
+                                repeated (171 and 175 cycles per event on seeds 1 and 2 in the
+                                simulator), and single random events at the caps end 21 to 34
+                                cycles later in the stream than alone. The window's assertion
+                                that no entry is written twice fails now and then, while every
+                                combination matches the model. The other mixes keep up.
 ``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
-                                roads takes 144.3 to 144.4 cycles per event, and the random
-                                events at the caps in Verilator 154 to 157.
+                                roads took 144.3 to 144.4 cycles per event before the second
+                                comb revision, and the random events at the caps in Verilator
+                                154 to 157. Not yet run on the second revision.
+``comb_two_lists``              Roads of 16 with their stubs of layer 2 in two lists of eight,
+                                each followed by 2 to 14 single roads, take 187 and 190 cycles
+                                per event (seeds 1 and 2, simulator).
+``comb_two_lists_ends``         A road of 16 on two lists as the first and the last road of every
+                                event, with 15 more among 239 singles, takes 177 and 170 cycles
+                                per event (seeds 1 and 2, simulator).
+``comb_one_list_singles``       Roads of 8 on one list alternating with single roads average
+                                144.3 cycles per event, and one event of the stream ends one
+                                cycle past the slack of 8 over its latency alone (179 against
+                                170).
+``comb_random``                 Random road kinds at the caps take 144.0 to 146.7 cycles per
+                                event on seeds 1 to 4 (each event's own latency taken out), and
+                                single events end 11 to 66 cycles later in the stream than alone.
+``comb_abort``                  The window's assertion that no entry is written twice fails in
+                                both seeds. Every combination matches the model and every marker
+                                is in place.
+``comb_deal``                   Seed 1 keeps the rate (143.9 cycles per event) but fails the
+                                window's assertion that no entry is written twice.
+``comb_last_road``              Seed 1 fails the window's assertion that no entry is written
+                                twice, with every combination in place. Seed 2 passed its checks,
+                                then the simulator reported an internal fault, started the run
+                                anew and was stopped at its limit of 1,200 s.
+``comb_abort_waiting``          Seed 2 stopped at the limit of 1,200 s after an internal fault of
+                                the simulator in round 5, as in ``comb_last_road``. Seed 1
+                                passes.
 ``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
                                 road of 16 and 14 single roads take 153 (Verilator) to 158
                                 (simulator) comb cycles per event, and comb's end marker moves
@@ -45,18 +71,19 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles on one road mix: heavy roads whose highest
-  present layer has eight or more stubs in one superstrip, among single-combination roads, at
-  the combination cap (``comb_throughput`` 154 cycles per event, ``comb_stream`` 152 to 154, and
-  up to 157 on random events at the caps in Verilator). Every other mix of the review keeps up,
-  in the unit tests and in the top-level streams of both builds. A lane writes its
-  combinations in event order, so a heavy road issues its first eight combinations at one per
-  list step of two cycles and its lane cannot fill the gap with later roads. We made two
-  attempts after the first version of the rebuilt comb (191 and 207 cycles per event on the two
-  worst mixes): per-position lane FIFOs with issue while the stubs arrive (163 and 169), and
-  stub entries straight from the stub store's RAM wrapper, which shortens the list step from
-  three cycles to two (154 and 153). The next step would be lane FIFOs written by combination index, so that a
-  lane can issue a later road while a heavy road waits for its list.
+- comb misses its rate of one event per 144 cycles on heavy roads with eight stubs of one
+  layer in a list, among single-combination roads, at the combination cap. On the second comb
+  revision, whose lanes issue any ready combination into a window written by index, the
+  simulator measured 174 cycles per event on a road of 16 on two lists and six singles,
+  repeated (``comb_throughput``), 171 and 175 on a road of 16 and 14 singles, repeated
+  (``comb_stream``), 187 and 190 on roads of 16 on two lists among runs of singles
+  (``comb_two_lists``) and 170 and 177 with such a road first and last in every event
+  (``comb_two_lists_ends``). That is slower than the first rebuild (152 to 159 on the first
+  two). These mixes keep up: a single, a road of 16 and four roads without combinations,
+  repeated (``comb_deal``, 143.9), roads of 16 as 4 x 4 (``comb_four_by_four``, 144.0), roads
+  cut at the grant (``comb_cut``), leave-one-out roads (``comb_leave_one_out``) and roads of 8
+  on one list among roads of 16 (``comb_run_ahead``, 144.0). The Verilator runs and the small
+  build's unit tests were not run on this revision.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
