@@ -49,6 +49,9 @@ Test                            Reason
 ``comb_abort_waiting``          Seed 2 stopped at the limit of 1,200 s after an internal fault of
                                 the simulator in round 5, as in ``comb_last_road``. Seed 1
                                 passes.
+``comb_run_ahead``              Seed 2 fails the window's assertion that no entry is written
+                                twice in the stalled streams, with every combination in place.
+                                Its stream at full rate keeps up (144.05 cycles per event).
 ``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
                                 road of 16 and 14 single roads take 153 (Verilator) to 158
                                 (simulator) comb cycles per event, and comb's end marker moves
@@ -82,7 +85,7 @@ Missed targets
   two). These mixes keep up: a single, a road of 16 and four roads without combinations,
   repeated (``comb_deal``, 143.9), roads of 16 as 4 x 4 (``comb_four_by_four``, 144.0), roads
   cut at the grant (``comb_cut``), leave-one-out roads (``comb_leave_one_out``) and roads of 8
-  on one list among roads of 16 (``comb_run_ahead``, 144.0). The Verilator runs and the small
+  on one list among roads of 16 (``comb_run_ahead``, 144.05). The Verilator runs and the small
   build's unit tests were not run on this revision.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
