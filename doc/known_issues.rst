@@ -20,10 +20,15 @@ Test                            Reason
                                 cycles later in the stream than alone. The window's assertion
                                 that no entry is written twice fails now and then, while every
                                 combination matches the model. The other mixes keep up.
-``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
-                                roads took 144.3 to 144.4 cycles per event before the second
-                                comb revision, and the random events at the caps in Verilator
-                                154 to 157. Not yet run on the second revision.
+``comb_stream_small``           Passes in the simulator on the second comb revision (143.9 to
+                                144.1 cycles per event on every mix, seed 3). Before it, the
+                                road of 16 followed by 14 single roads took 144.3 to 144.4, and
+                                the random events at the caps in Verilator 154 to 157. Verilator
+                                was not run on the second revision.
+``comb_deal_small``             A single, a road of 16 and 12 singles, repeated, take 149.6 and
+                                149.7 cycles per event (seeds 3 and 4, simulator).
+``comb_two_lists_small``        Roads of 16 on two lists among singles take 150.9 and 147.2
+                                cycles per event (seeds 3 and 4, simulator).
 ``comb_two_lists``              Roads of 16 with their stubs of layer 2 in two lists of eight,
                                 each followed by 2 to 14 single roads, take 187 and 190 cycles
                                 per event (seeds 1 and 2, simulator).
@@ -83,10 +88,12 @@ Missed targets
   (``comb_two_lists``) and 170 and 177 with such a road first and last in every event
   (``comb_two_lists_ends``). That is slower than the first rebuild (152 to 159 on the first
   two). These mixes keep up: a single, a road of 16 and four roads without combinations,
-  repeated (``comb_deal``, 143.9), roads of 16 as 4 x 4 (``comb_four_by_four``, 144.0), roads
+  repeated (``comb_deal``, 143.9, while the small build's single, road of 16 and 12 singles
+  take 149.6 in ``comb_deal_small``), roads of 16 as 4 x 4 (``comb_four_by_four``, 144.0), roads
   cut at the grant (``comb_cut``), leave-one-out roads (``comb_leave_one_out``) and roads of 8
-  on one list among roads of 16 (``comb_run_ahead``, 144.05). The Verilator runs and the small
-  build's unit tests were not run on this revision.
+  on one list among roads of 16 (``comb_run_ahead``, 144.05). In the small build only the two
+  mixes of ``comb_deal_small`` and ``comb_two_lists_small`` fall behind (147 to 151). The
+  Verilator runs were not made on this revision.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
