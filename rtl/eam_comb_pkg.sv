@@ -34,7 +34,7 @@ package eam_comb_pkg;
   // Combinations are numbered on across events, and each event starts at the group after the
   // previous event's last, so that window rows never alias between events
   localparam int INDEX_W = 12;
-  localparam int WINDOW_DEPTH = 16;  // groups held in each lane's window
+  localparam int WINDOW_DEPTH = 32;  // groups held in each lane's window
 
   // ==========================================================================
   // ROAD DESCRIPTORS
