@@ -452,11 +452,11 @@ Window
 The combinations of an event are cut into aligned groups of ``LANES``: group
 ``k`` holds running indices ``k * LANES`` to ``k * LANES + LANES - 1``, and
 combination ``g`` sits at position ``g mod LANES``. Each lane writes its
-combinations into a window of its own of ``WINDOW_DEPTH`` (16) rows of
-``LANES`` entries, row ``(g / LANES) mod 16`` and column ``g mod LANES``,
+combinations into a window of its own of ``WINDOW_DEPTH`` (32) rows of
+``LANES`` entries, row ``(g / LANES) mod 32`` and column ``g mod LANES``,
 with a valid bit per entry. The group number runs on across events and every
 event starts at a new group, so the rows of two events never alias. The window
-is in flops (16 x 4 x 229 bits per lane in the large build), with one write per
+is in flops (32 x 4 x 229 bits per lane in the large build), with one write per
 cycle and the read of the merge's current row.
 
 .. list-table::
@@ -465,9 +465,9 @@ cycle and the read of the merge's current row.
    * - event
      - window
    * - write of combination ``g``
-     - only while ``(g / LANES - i_group) mod 1024 < 16``, onto an empty entry
+     - only while ``(g / LANES - i_group) mod 1024 < 32``, onto an empty entry
    * - ``i_row_take``
-     - clears the valid bits of row ``i_group mod 16``
+     - clears the valid bits of row ``i_group mod 32``
    * - ``i_abort[s]``
      - clears every entry of slot ``s``, and the lane writes nothing more of ``s``
 
@@ -478,6 +478,36 @@ others past it. The enumerator waits while its next combination lies past the
 window, and every candidate therefore lies inside it. ``i_group`` only moves
 forward and never passes a combination that is still to be written, so a
 candidate stays inside the window until it is written.
+
+The depth sets how far a lane can run ahead of the merge. A road of 16 on a
+slow list holds ``i_group`` while the other lanes go on with the singles
+behind it, and with 16 rows they stopped at the window's edge. We measured
+both depths in the simulator on the large build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - 16 rows
+     - 32 rows
+   * - ``comb_throughput`` (heavy then light)
+     - 174 cycles per event
+     - 144.0
+   * - ``comb_stream`` (a road of 16 and 14 singles, repeated)
+     - 171 and 175
+     - 144.0
+   * - ``comb_two_lists`` (roads of 16 on two lists among singles)
+     - 187 and 190
+     - 143.7 and 144.3
+   * - ``comb_two_lists_ends``
+     - 170 and 177
+     - 143.6 and 143.6
+
+Every other mix of the comb unit tests keeps 143.9 to 144.1 cycles per event
+with 32 rows, in both builds. The events of ``comb_two_lists`` still end up to
+15 cycles later in the stream than alone, because the lanes of an event wait at
+the window's edge while the event before it sends its last groups (see the
+known issues).
 
 The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
 which lies in group ``i_group``, and we show that the lane that holds it
@@ -493,7 +523,7 @@ always writes it:
   window.
 - Issue. Once its stubs are in, ``g`` is ready. Only older candidates go before
   it, each once, so it issues within 32 cycles.
-- Window. ``g``'s entry is in row ``i_group mod 16``, which holds only entries
+- Window. ``g``'s entry is in row ``i_group mod 32``, which holds only entries
   of group ``i_group``, so it is empty.
 
 The lane asserts these steps: the ring is never full while the enumerator's
@@ -741,8 +771,8 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination windows are larger (per lane 16 rows of ``LANES`` entries
-of 229 bits, 14,656 bits in the large build) but stay in flops, because the
+comb's combination windows are larger (per lane 32 rows of ``LANES`` entries
+of 229 bits, 29,312 bits in the large build) but stay in flops, because the
 merge reads the current row of every lane in the cycle in which it decides and
 the abort clears entries by slot. The end queue (8 x 29 bits) is in flops as
 well.

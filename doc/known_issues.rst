@@ -9,54 +9,21 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 174
-                                cycles per event in the simulator. The heavy roads have their 16
-                                stubs of layer 0 in two superstrips of eight. The reverse mix
-                                keeps up (143.7).
-``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (171 and 175 cycles per event on seeds 1 and 2 in the
-                                simulator), and single random events at the caps end 21 to 34
-                                cycles later in the stream than alone. The window's assertion
-                                that no entry is written twice fails now and then, while every
-                                combination matches the model. The other mixes keep up.
-``comb_stream_small``           Passes in the simulator on the second comb revision (143.9 to
-                                144.1 cycles per event on every mix, seed 3). Before it, the
-                                road of 16 followed by 14 single roads took 144.3 to 144.4, and
-                                the random events at the caps in Verilator 154 to 157. Verilator
-                                was not run on the second revision.
-``comb_deal_small``             A single, a road of 16 and 12 singles, repeated, take 149.6 and
-                                149.7 cycles per event (seeds 3 and 4, simulator).
-``comb_two_lists_small``        Roads of 16 on two lists among singles take 150.9 and 147.2
-                                cycles per event (seeds 3 and 4, simulator).
-``comb_two_lists``              Roads of 16 with their stubs of layer 2 in two lists of eight,
-                                each followed by 2 to 14 single roads, take 187 and 190 cycles
-                                per event (seeds 1 and 2, simulator).
-``comb_two_lists_ends``         A road of 16 on two lists as the first and the last road of every
-                                event, with 15 more among 239 singles, takes 177 and 170 cycles
-                                per event (seeds 1 and 2, simulator).
-``comb_one_list_singles``       Roads of 8 on one list alternating with single roads average
-                                144.3 cycles per event, and one event of the stream ends one
-                                cycle past the slack of 8 over its latency alone (179 against
-                                170).
-``comb_random``                 Random road kinds at the caps take 144.0 to 146.7 cycles per
-                                event on seeds 1 to 4 (each event's own latency taken out), and
-                                single events end 11 to 66 cycles later in the stream than alone.
-``comb_abort``                  The window's assertion that no entry is written twice fails in
-                                both seeds. Every combination matches the model and every marker
-                                is in place.
-``comb_deal``                   Seed 1 keeps the rate (143.9 cycles per event) but fails the
-                                window's assertion that no entry is written twice.
-``comb_last_road``              Seed 1 fails the window's assertion that no entry is written
-                                twice, with every combination in place. Seed 2 passed its checks,
-                                then the simulator reported an internal fault, started the run
-                                anew and was stopped at its limit of 1,200 s.
-``comb_abort_waiting``          Seed 2 stopped at the limit of 1,200 s after an internal fault of
-                                the simulator in round 5, as in ``comb_last_road``. Seed 1
-                                passes.
-``comb_run_ahead``              Seed 2 fails the window's assertion that no entry is written
-                                twice in the stalled streams, with every combination in place.
-                                Its stream at full rate keeps up (144.05 cycles per event).
+``comb_stream``                 Seed 2 (simulator) keeps the rate on every mix (143.9 to 144.1
+                                cycles per event), but one random event at the caps ends 24
+                                cycles later in the stream than alone (185 against 161). The
+                                event before it takes 203 cycles alone and sends its marker 59
+                                cycles into the next event's period, and the merge sends one
+                                group per cycle, so the 497 combinations of the event need at
+                                least 125 cycles more. Seed 1 passes.
+``comb_two_lists``              Roads of 16 on two lists among singles keep the rate (143.7 and
+                                144.3 cycles per event, seeds 1 and 2, simulator), but events
+                                end up to 15 cycles later in the stream than alone, against a
+                                slack of 8. While the event before sends its last groups, the
+                                lanes of the next one stop at the window's edge of 32 groups.
+``comb_two_lists_small``        The same mix in the small build, seed 3 (simulator): 144.4
+                                cycles per event, and one event ends 12 cycles later in the
+                                stream than alone (179 against 167). Seed 4 passes (144.2).
 ``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
                                 road of 16 and 14 single roads take 175.0 comb cycles per event
                                 (simulator), comb's end marker moves from 266 to 452 cycles
@@ -80,21 +47,13 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles on heavy roads with eight stubs of one
-  layer in a list, among single-combination roads, at the combination cap. On the second comb
-  revision, whose lanes issue any ready combination into a window written by index, the
-  simulator measured 174 cycles per event on a road of 16 on two lists and six singles,
-  repeated (``comb_throughput``), 171 and 175 on a road of 16 and 14 singles, repeated
-  (``comb_stream``), 187 and 190 on roads of 16 on two lists among runs of singles
-  (``comb_two_lists``) and 170 and 177 with such a road first and last in every event
-  (``comb_two_lists_ends``). That is slower than the first rebuild (152 to 159 on the first
-  two). These mixes keep up: a single, a road of 16 and four roads without combinations,
-  repeated (``comb_deal``, 143.9, while the small build's single, road of 16 and 12 singles
-  take 149.6 in ``comb_deal_small``), roads of 16 as 4 x 4 (``comb_four_by_four``, 144.0), roads
-  cut at the grant (``comb_cut``), leave-one-out roads (``comb_leave_one_out``) and roads of 8
-  on one list among roads of 16 (``comb_run_ahead``, 144.05). In the small build only the two
-  mixes of ``comb_deal_small`` and ``comb_two_lists_small`` fall behind (147 to 151). The
-  Verilator runs were not made on this revision.
+- comb keeps one event per 144 cycles on every mix of its unit tests with a window of 32
+  groups per lane (simulator, large and small builds, 143.6 to 144.4 cycles per event), where
+  16 groups gave 170 to 190 on heavy roads on one or two lists among singles. It does not yet
+  keep each event's latency in a stream within 8 cycles of its latency alone in
+  ``comb_two_lists``, ``comb_two_lists_small`` and seed 2 of ``comb_stream`` (up to 24 cycles
+  more). The top-level runs (``top_comb_light_heavy_large``) were not repeated with the deeper
+  window.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
