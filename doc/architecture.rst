@@ -505,9 +505,8 @@ both depths in the simulator on the large build:
 
 Every other mix of the comb unit tests keeps 143.9 to 144.1 cycles per event
 with 32 rows, in both builds. The events of ``comb_two_lists`` still end up to
-15 cycles later in the stream than alone, because the lanes of an event wait at
-the window's edge while the event before it sends its last groups (see the
-known issues).
+15 cycles later in the stream than alone, with 64 rows as well (see the known
+issues).
 
 The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
 which lies in group ``i_group``, and we show that the lane that holds it

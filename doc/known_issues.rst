@@ -19,8 +19,9 @@ Test                            Reason
 ``comb_two_lists``              Roads of 16 on two lists among singles keep the rate (143.7 and
                                 144.3 cycles per event, seeds 1 and 2, simulator), but events
                                 end up to 15 cycles later in the stream than alone, against a
-                                slack of 8. While the event before sends its last groups, the
-                                lanes of the next one stop at the window's edge of 32 groups.
+                                slack of 8. The cause was not traced. It is not the window: a
+                                copy with 64 groups still ends events 9 to 12 cycles late, and
+                                seed 2 falls to 144.4 cycles per event.
 ``comb_two_lists_small``        The same mix in the small build, seed 3 (simulator): 144.4
                                 cycles per event, and one event ends 12 cycles later in the
                                 stream than alone (179 against 167). Seed 4 passes (144.2).
