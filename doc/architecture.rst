@@ -406,9 +406,9 @@ event that still holds its slot. The deal stops when the queue lacks room.
 Lanes
 ~~~~~
 
-A lane holds 16 road buffers, taken in dealt order and freed in that order.
+A lane holds 32 road buffers, taken in dealt order and freed in that order.
 Each layer has its own walker, which fetches the road's usable stubs (at most
-the road's grant per layer) into a buffer RAM of 256 x 33 bits, one word per
+the road's grant per layer) into a buffer RAM of 512 x 33 bits, one word per
 buffer and position. A list step is the request register and the one-cycle
 read, whose returned pointer forms the next request, so each layer interleaves
 ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
@@ -445,6 +445,16 @@ grant can fetch stubs that none of its combinations uses, so the last walk can
 end after the last combination. ``o_pending`` counts the combinations of held
 roads not yet read. ``o_busy`` covers held roads, the two issue stages and the
 window's entries.
+
+Buffers are freed in order, so a road of 16 on a slow list holds every buffer
+dealt to its lane after it until its last combination is read. With 16 buffers
+a lane behind such a road filled up with single roads and refused the next road
+of the queue, which stalled the deal for every lane. Roads of 16 on two lists
+among singles then ended 9 to 15 cycles later in a stream than alone
+(``comb_two_lists``, simulator). With 32 buffers they end as they do alone. The
+cost per lane is 16 road descriptors of 358 bits and their written bits in
+flops (about 7,300 bits) and twice the buffer RAM, 24 register-file tiles in
+place of 12.
 
 Window
 ~~~~~~
@@ -759,7 +769,7 @@ Memories
      - 2
    * - road buffer
      - comb
-     - 256 x 33 bits (16 roads x 16 positions)
+     - 512 x 33 bits (32 roads x 16 positions)
      - 1 write (walker), 1 read (issue)
      - 6 per lane
    * - record buffer

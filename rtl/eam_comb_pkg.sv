@@ -19,11 +19,11 @@ package eam_comb_pkg;
   localparam int DISPATCH_W = 3;
 
   localparam int MAX_LANES = 4;
-  localparam int LANE_BUFFERS = 16;  // road buffers per lane
-  localparam int LANE_BUFFER_W = 4;
+  localparam int LANE_BUFFERS = 32;  // road buffers per lane
+  localparam int LANE_BUFFER_W = 5;
   localparam int LANE_CANDIDATES = 32;  // combinations of a lane waiting for their stubs
   localparam int LANE_CANDIDATE_W = 5;
-  localparam int PENDING_W = 9;  // combinations still to issue in a lane, up to 256
+  localparam int PENDING_W = 10;  // combinations still to issue in a lane, up to 512
 
   // A list step is the request register, the read and the returned pointer, so each layer of
   // a lane interleaves that many walks to keep its read port busy
