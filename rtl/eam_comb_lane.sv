@@ -73,6 +73,7 @@ module eam_comb_lane
 
   logic read_valid_r;
   logic [LANE_BUFFER_W-1:0] read_buffer_r;
+  logic [SLOTS-1:0] pending_abort_r;  // abort a cycle late, for the free and the pending sum
 
   assign tail_buffer = tail_r[LANE_BUFFER_W-1:0];
   assign free_buffer = free_r[LANE_BUFFER_W-1:0];
@@ -124,7 +125,8 @@ module eam_comb_lane
   // staged list of it is left
   always_comb begin
     logic quiet;
-    quiet = free_r != enum_r && (remaining_r[free_buffer] == '0 || buffer_aborted[free_buffer]);
+    quiet = free_r != enum_r && (remaining_r[free_buffer] == '0
+        || (buffer_aborted[free_buffer] && pending_abort_r[road_r[free_buffer].slot]));
     for (int layer = 0; layer < LAYERS; layer++) begin
       if (walk_pointer[layer] == free_r || free_held[layer]) begin
         quiet = 1'b0;
@@ -573,32 +575,38 @@ module eam_comb_lane
   // Pending counts the combinations of held roads not yet read from storage. Busy takes the
   // state of this cycle and the push, a superset of the next state, so it falls a cycle after
   // the last road or combination of the slot has gone.
+  //
+  // The pending sum takes the abort from a register, because the sum over every buffer does not
+  // fit behind the abort's input delay. An aborted road is then counted for one cycle more,
+  // which only moves one choice of the deal, and its buffer is freed a cycle later to match.
   logic ready_r;
   logic [PENDING_W-1:0] pending_r;
   logic [SLOTS-1:0] busy_r;
   logic push_live;
 
-  assign push_live = i_push && !i_abort[i_road.slot];
+  assign push_live = i_push && !pending_abort_r[i_road.slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
       pending_r <= '0;
       busy_r <= '0;
+      pending_abort_r <= '0;
     end else begin
       logic [SLOTS-1:0] busy;
       logic [SUM_PENDING_W-1:0] sum;
       ready_r <= tail_r + PTR_W'(i_push) - free_nxt != PTR_W'(LANE_BUFFERS);
+      pending_abort_r <= i_abort;
       sum = '0;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
-        if (held[buffer] && !buffer_aborted[buffer]) begin
+        if (held[buffer] && !pending_abort_r[road_r[buffer].slot]) begin
           sum += SUM_PENDING_W'(remaining_r[buffer]);
         end
       end
       if (push_live) begin
         sum += SUM_PENDING_W'(i_road.combs);
       end
-      if (read_valid_r && !buffer_aborted[read_r.buffer]) begin
+      if (read_valid_r && !pending_abort_r[read_r.slot]) begin
         sum -= SUM_PENDING_W'(1);
       end
       pending_r <= PENDING_W'(sum);
@@ -630,6 +638,7 @@ module eam_comb_lane
   // ==========================================================================
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] abort_r;
+  logic [SLOTS-1:0] abort_before_r;  // two cycles back, as the pending sum sees it
   logic [PENDING_W:0] pending_model;
   logic [SLOTS-1:0] held_slots;
   logic [LAYERS-1:0][RADIX_W-1:0] push_radix;
@@ -647,11 +656,13 @@ module eam_comb_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abort_r <= '0;
+      abort_before_r <= '0;
       read_done_r <= '0;
       enumerated_r <= '0;
       spot_wait_r <= '0;
     end else begin
       abort_r <= i_abort;
+      abort_before_r <= abort_r;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
         if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
           read_done_r[buffer]  <= '0;
@@ -711,7 +722,7 @@ module eam_comb_lane
     for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
       if (held[buffer]) begin
         held_slots[road_r[buffer].slot] = 1'b1;
-        if (!abort_r[road_r[buffer].slot]) begin
+        if (!abort_before_r[road_r[buffer].slot]) begin
           pending_model += (PENDING_W + 1)'(remaining_r[buffer]);
         end
       end
