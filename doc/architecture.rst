@@ -443,7 +443,9 @@ A buffer is freed once the enumerator has left it, every combination of its
 road has been read and no walk or staged list of it is left. A road cut at its
 grant can fetch stubs that none of its combinations uses, so the last walk can
 end after the last combination. ``o_pending`` counts the combinations of held
-roads not yet read. ``o_busy`` covers held roads, the two issue stages and the
+roads not yet read. It takes the abort from a register, because the sum over
+every buffer does not fit behind the abort's input delay, and an aborted
+buffer is freed a cycle later to match. ``o_busy`` covers held roads, the two issue stages and the
 window's entries.
 
 Buffers are freed in order, so a road of 16 on a slow list holds every buffer
@@ -452,9 +454,9 @@ a lane behind such a road filled up with single roads and refused the next road
 of the queue, which stalled the deal for every lane. Roads of 16 on two lists
 among singles then ended 9 to 15 cycles later in a stream than alone
 (``comb_two_lists``, simulator). With 32 buffers they end as they do alone. The
-cost per lane is 16 road descriptors of 358 bits and their written bits in
-flops (about 7,300 bits) and twice the buffer RAM, 24 register-file tiles in
-place of 12.
+cost per lane is 16 more road descriptors of 334 bits with their written bits
+and counts in flops (about 7,000 bits) and twice the buffer RAM, 24
+register-file tiles in place of 12.
 
 Window
 ~~~~~~
@@ -492,7 +494,8 @@ candidate stays inside the window until it is written.
 The depth sets how far a lane can run ahead of the merge. A road of 16 on a
 slow list holds ``i_group`` while the other lanes go on with the singles
 behind it, and with 16 rows they stopped at the window's edge. We measured
-both depths in the simulator on the large build:
+comb's rate in the simulator on the large build, with 16 road buffers per lane
+for the first two columns:
 
 .. list-table::
    :header-rows: 1
@@ -500,23 +503,26 @@ both depths in the simulator on the large build:
    * - test
      - 16 rows
      - 32 rows
+     - 32 rows, 32 buffers
    * - ``comb_throughput`` (heavy then light)
      - 174 cycles per event
+     - 144.0
      - 144.0
    * - ``comb_stream`` (a road of 16 and 14 singles, repeated)
      - 171 and 175
      - 144.0
+     - 144.0
    * - ``comb_two_lists`` (roads of 16 on two lists among singles)
      - 187 and 190
-     - 143.7 and 144.3
+     - 143.7 and 144.3, events up to 15 cycles late
+     - 144.0
    * - ``comb_two_lists_ends``
      - 170 and 177
-     - 143.6 and 143.6
+     - 143.6
+     - 143.6
 
 Every other mix of the comb unit tests keeps 143.9 to 144.1 cycles per event
-with 32 rows, in both builds. The events of ``comb_two_lists`` still end up to
-15 cycles later in the stream than alone, with 64 rows as well (see the known
-issues).
+with 32 rows and 32 buffers, in both builds (see Lanes for the buffers).
 
 The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
 which lies in group ``i_group``, and we show that the lane that holds it

@@ -9,28 +9,13 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``comb_stream``                 Seed 2 (simulator) keeps the rate on every mix (143.9 to 144.1
-                                cycles per event), but one random event at the caps ends 24
-                                cycles later in the stream than alone (185 against 161). The
-                                event before it takes 203 cycles alone and sends its marker 59
-                                cycles into the next event's period, and the merge sends one
-                                group per cycle, so the 497 combinations of the event need at
-                                least 125 cycles more. Seed 1 passes.
-``comb_two_lists``              Roads of 16 on two lists among singles keep the rate (143.7 and
-                                144.3 cycles per event, seeds 1 and 2, simulator), but events
-                                end up to 15 cycles later in the stream than alone, against a
-                                slack of 8. The cause was not traced. It is not the window: a
-                                copy with 64 groups still ends events 9 to 12 cycles late, and
-                                seed 2 falls to 144.4 cycles per event.
-``comb_two_lists_small``        The same mix in the small build, seed 3 (simulator): 144.4
-                                cycles per event, and one event ends 12 cycles later in the
-                                stream than alone (179 against 167). Seed 4 passes (144.2).
-``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
-                                road of 16 and 14 single roads take 175.0 comb cycles per event
-                                (simulator), comb's end marker moves from 266 to 452 cycles
-                                after the opening over seven events, four trailers are late and
-                                comb's deadline cuts one event (412 of 510 combinations). The
-                                two other mixes of the test keep up (143.5 and 144.0).
+``top_comb_light_heavy_large``  In the large build, 17 groups of a road of 16 and 14 single
+                                roads took 175.0 comb cycles per event (simulator, with 16
+                                window groups and 16 road buffers per lane, not run since).
+                                comb's end marker moved from 266 to 452 cycles after the
+                                opening over seven events, four trailers were late and comb's
+                                deadline cut one event (412 of 510 combinations). The two other
+                                mixes of the test kept up (143.5 and 144.0).
 ``top_comb_mix``                In Verilator on seed 1 (small build) the random events at the
                                 caps fall behind the stream until comb's deadline cuts events 9
                                 to 11 (236, 170 and 178 of 256 combinations sent, with the comb
@@ -48,13 +33,11 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb keeps one event per 144 cycles on every mix of its unit tests with a window of 32
-  groups per lane (simulator, large and small builds, 143.6 to 144.4 cycles per event), where
-  16 groups gave 170 to 190 on heavy roads on one or two lists among singles. It does not yet
-  keep each event's latency in a stream within 8 cycles of its latency alone in
-  ``comb_two_lists``, ``comb_two_lists_small`` and seed 2 of ``comb_stream`` (up to 24 cycles
-  more). The top-level runs (``top_comb_light_heavy_large``) were not repeated with the deeper
-  window.
+- comb's rate on heavy roads among singles has been measured only at comb's ports. With a window
+  of 32 groups and 32 road buffers per lane, every comb unit test passes in the simulator (143.6
+  to 144.4 cycles per event on every mix, large and small builds), where 16 groups and 16
+  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The top-level runs
+  (``top_comb_light_heavy_large``) were not repeated on these lanes.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
@@ -72,7 +55,9 @@ Missed targets
   the count stage's superstrip mask and stub-count sum. Its first layout routed with 75
   violations at the road buffers' register-file pins, which keeping M5 off the pin edges
   cleared. The head rows are now registered on entry to comb, a cycle more in the count stage, and the
-  layout has not been run again. The stub mapper
+  layout has not been run again. Since then each lane's window has grown to 32 groups (about
+  29,300 bits of flops) and its road buffers to 32, which doubles their register-file tiles, so
+  comb now has 128 macros. The stub mapper
   misses by 14 ps: its first layout on this RTL met setup (+88 ps) and missed hold at the fast
   corner by 7 ps, and the second, with 30 ps of hold margin, met hold and lost the setup.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
