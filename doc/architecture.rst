@@ -522,7 +522,10 @@ for the first two columns:
      - 143.6
 
 Every other mix of the comb unit tests keeps 143.9 to 144.1 cycles per event
-with 32 rows and 32 buffers, in both builds (see Lanes for the buffers).
+with 32 rows and 32 buffers, in both builds (see Lanes for the buffers), except
+the small build's roads of 16 on two lists among singles at 144.3 on seed 3
+(``comb_two_lists_small``). The tests allow 8 cycles over a stream of 24
+events for the jitter of its first and last marker, so that run passes.
 
 The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
 which lies in group ``i_group``, and we show that the lane that holds it
