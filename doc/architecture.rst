@@ -422,13 +422,25 @@ Combinations
 comb takes road beats and, per road, reads the six pattern words from one of
 its two pattern copies and the head rows of the superstrips, counts the usable
 stubs per layer and decides the road's combinations (see ``interface.rst``).
-comb takes a road beat only when its queue can hold every beat still in the
-count stage plus that one, and holds its road ready low in reset. The count
-stage takes two roads per cycle. Grants against the event cap happen
-in road order, and each granted road carries the event index of its first
-combination. Granted roads go into a queue of up to one event of roads (256
-entries). The grant also writes an end entry for every event, with the event's
-cap bits, whether or not any road was granted.
+The count stage takes two roads per cycle. The head rows are registered on
+entry to comb, a cycle more in the count stage, because the path from
+data_org's row read through the stub sums missed setup at the slow corner in
+comb's layout. comb takes a road beat only when its queue can hold every beat
+still in the count stage and the grant plus that one, and holds its road ready
+low in reset. Up to 14 beats are in flight between the road port and the queue
+write, and comb asserts that bound.
+
+Grants against the event cap happen in road order. Combinations are numbered
+by a running index of ``INDEX_W`` (12) bits that runs on across events and
+wraps. Each event starts at the group of ``LANES`` after the previous event's
+last group, so its first index is the previous event's stop index rounded up
+to a multiple of ``LANES``, and an event without combinations takes no group.
+The grant works with indices within the event and adds the event's base a
+register later, to keep the adds out of the cap chain. Each granted road
+carries the running index of its first combination (``first``). The event's
+last queue entry is marked ``last`` and carries the cap bits. It is the
+event's last granted road, or an entry of its own when no road was granted.
+Granted roads go into a queue of 256 entries.
 
 Head rows and stubs are read from data_org with ``head_read_t`` and
 ``stub_read_t``. A head row comes ``HEAD_READ_LATENCY`` (2) cycles after its
@@ -444,114 +456,251 @@ input's read-modify-write and two by comb, so the input never competes with
 comb for a read port. Row-valid bits per slot and layer are kept in flops and
 cleared when the event starts.
 
-From the queue the deal hands roads to ``LANES`` lanes, and an ordered merge
-puts the lanes' combinations back into event order for the fitters::
+From the queue the deal hands roads to ``LANES`` lanes. Each lane writes its
+combinations by running index into a window of its own, and the merge sends
+them from the windows to the fitters in running order::
 
    count -> grant -> queue (256) -> deal -> lane x LANES -> merge -> fit x LANES
                                      |                        ^
-                                     +-- road-order queue ----+
+                                     +--- end queue (8) ------+
 
 Deal
 ~~~~
 
 The queue keeps its four head entries in registers, so the deal starts at
-flops. The deal takes them in road order, at most one road per lane per cycle. The k-th road of a cycle goes to
-the ready lane of rank k. Lanes are ranked by the combinations they still have
-to issue (``o_pending``), the lower lane first on a tie. The rank order is a
-registered matrix of pairwise compares, so it lags the loads by a cycle and the
-picks of one cycle do not depend on each other. The choice of lane changes the
-timing of the combinations, not their order.
+flops. The deal takes them in road order, at most one road per lane per cycle,
+and nothing past an event end in the same cycle, so the heads of one cycle
+belong to one event. The roads taken in a cycle are matched to the ready lanes
+by size:
 
-Every road dealt is also written to the road-order queue, and an event end
-follows the event's last road. The deal stops when that queue lacks room, and
-it takes nothing past an event end in the same cycle, so the heads of one cycle
-belong to one event.
+- The ready lanes are ranked by the combinations they still have to issue
+  (``o_pending``), the lower lane first on a tie.
+- The roads are ranked by their grants, the largest first, the earlier road
+  first on a tie.
+- The road of rank ``r`` goes to the ready lane of rank ``r``.
 
-Lanes
-~~~~~
+Both ranks come from pairwise compares of registers (the lanes' ``o_pending``
+and the queue's heads) in the cycle of the deal. A rule that gave the first
+road of a cycle the lightest lane put every road of 16 that follows a single
+road on one lane. A single road, a road of 16 and 12 single roads, repeated,
+then took 176 cycles per event in the small build. The choice of lane changes
+the timing of the combinations, not their order.
 
-A lane holds eight road buffers. Each layer has its own walker, which fetches
-the road's usable stubs (at most the road's grant per layer) into a buffer RAM
-of 128 x 33 bits, one word per buffer and position. A list step is the request
-register and the one-cycle read, whose returned pointer forms the next request,
-so each layer interleaves ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
-list in a register, in buffer order over every held buffer, and a context that
-ends its list takes the staged one in the same cycle.
-
-The enumerator takes the next road in the cycle in which the previous one
-issues its last combination, and issues one combination per cycle in odometer
-order. A combination waits until every stub it uses is in the buffer, so a road
-is issued while its lists are still walked. A bit per buffer, layer and
-position marks the stubs written. The enumerator checks the positions of its
-next combination a cycle ahead, for both outcomes of the current cycle, and
-keeps the result in a register, so the check does not sit in front of the
-issue. A write counts in its own cycle, because the RAM holds the word by the
-read a cycle later.
-
-A road cut at its grant can fetch stubs that none of its combinations uses (up
-to the grant per layer), so a buffer is freed only once the enumerator has left
-it and no walk or staged list of it is left. A list of eight stubs takes 16
-cycles, so a heavy road that reaches the enumerator soon after it is dealt is
-issued at the pace of its first list, one combination per list step, until
-that list is in.
-
-The combinations of an event are cut into aligned groups of ``LANES``: group
-``k`` holds combinations ``k * LANES`` to ``k * LANES + LANES - 1``, and
-combination ``g`` sits at position ``g mod LANES``. A lane has one FIFO of
-eight combinations per position and writes combination ``g`` into the FIFO of
-position ``g mod LANES``, one combination per cycle. The positions advance
-independently, so a lane whose roads are single combinations uses one entry per
-combination and can run up to ``8 * LANES`` combinations ahead of the merge.
-The enumerator reserves the entry when it issues, a cycle before the write, and
-stalls only while the FIFO of its next combination's position is full.
-
-Merge
-~~~~~
-
-The road-order queue holds 64 entries in flops. The deal writes up to ``LANES``
-roads and an event end per cycle, and the merge reads a window of ``LANES + 1``
-entries at its head.
+When the deal takes an event's end, it writes the event's end entry into the
+end queue in the same cycle, behind the event's last dealt road. The end queue
+holds eight entries in flops, one per slot, because each entry belongs to an
+event that still holds its slot. The deal stops when the queue lacks room.
 
 .. list-table::
    :header-rows: 1
 
-   * - ``order_entry_t`` field
+   * - ``end_entry_t`` field
      - meaning
-   * - ``is_end``
-     - an event end, with the event's status bits ``road_comb_cap`` and ``comb_cap``
    * - ``slot``
      - the event
-   * - ``lane``
-     - the lane that holds the road
-   * - ``first``, ``last``
-     - event indices of the road's first and last combination
+   * - ``stop``
+     - running index after the event's last combination
+   * - ``next``
+     - the next event's first index, ``stop`` rounded up to a multiple of ``LANES``
+   * - ``road_comb_cap``, ``comb_cap``
+     - the event's cap status bits
 
-The merge works through the groups of the event at the window's head. The
-roads that overlap group ``k`` are at most ``LANES`` consecutive entries from
-the head, so the window always shows whether another road can still join the
-group. The group is complete once a road covers its last combination or an
-entry lies past it. For each position ``p`` the merge takes the lane of the
-road whose ``first`` and ``last`` hold combination ``k * LANES + p``. It sends
-the group once it is complete and each of these lanes shows a head at its
-position, then pops exactly those heads and the roads that end in the group. It
-sends one group per cycle. The fitter at position ``p`` takes combination
-``k * LANES + p``, so combination ``g`` goes to fitter ``g mod LANES`` as
-before, and only the event's last group can have positions with ``valid`` low.
+Lanes
+~~~~~
 
-The merge cannot deadlock on full FIFOs. A lane writes in event order, so a
-full FIFO holds only combinations below the one that waits for it, at the same
-position. For a combination of the current group these belong to groups already
-sent and popped, so the lane that holds the group's lowest unwritten
-combination always has room to write it and the combinations before it.
+A lane holds 32 road buffers, taken in dealt order and freed in that order.
+Each layer has its own walker, which fetches the road's usable stubs (at most
+the road's grant per layer) into a buffer RAM of 512 x 33 bits, one word per
+buffer and position. A list step is the request register and the one-cycle
+read, whose returned pointer forms the next request, so each layer interleaves
+``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
+list in a register, taking the next list of the oldest held road that has one
+left on the layer, across events, and a context that ends its list takes the
+staged one in the same cycle. A bit per buffer, layer and position marks the
+stubs written.
 
-At the event end entry the merge sends a beat with ``last`` set and ``valid``
-low on lane 0, in a cycle of its own, and reports the combinations sent and the
-event's status bits. Every output of comb to another unit leaves a register.
+The enumerator runs through the held roads in dealt order and turns each into
+candidates, one combination per cycle in the road's own order (full
+combinations with the highest present layer fastest, then the blocks that leave
+one layer out). A candidate holds the road's buffer, the combination's index
+in the road, its layers and the stub position on each layer. It is enumerated
+ahead of its stubs. The lane holds 32 candidates in a ring, in enumeration
+order, with a hole where one has issued. Each candidate keeps a bit per layer
+that is set when its stub is in the buffer, from the written bits when it is
+enumerated and from the walker's writes after that, so its ready bit is a
+register and no search of the written bits sits in front of the issue.
+
+Every cycle the lane issues the first ready candidate from the ring's head.
+This is the oldest held road that has a ready combination and, within it, the
+lowest such index. The pick is registered, the buffer RAMs are read in the next
+cycle at the candidate's positions, and a cycle later the combination is
+written into the window. The road's first index plus the candidate's index
+gives the combination's running index, which fixes its row and column. The
+head of the ring skips to the oldest valid candidate a cycle late, to keep the
+pick out of its path. Two lists of eight of one layer, walked side by side,
+thus give one combination per cycle, and while one road waits on a long list
+the candidates of later roads fill its steps.
+
+A buffer is freed once the enumerator has left it, every combination of its
+road has been read and no walk or staged list of it is left. A road cut at its
+grant can fetch stubs that none of its combinations uses, so the last walk can
+end after the last combination. ``o_pending`` counts the combinations of held
+roads not yet read. It takes the abort from a register, because the sum over
+every buffer does not fit behind the abort's input delay, and an aborted
+buffer is freed a cycle later to match. ``o_busy`` covers held roads, the two issue stages and the
+window's entries.
+
+Buffers are freed in order, so a road of 16 on a slow list holds every buffer
+dealt to its lane after it until its last combination is read. With 16 buffers
+a lane behind such a road filled up with single roads and refused the next road
+of the queue, which stalled the deal for every lane. Roads of 16 on two lists
+among singles then ended 9 to 15 cycles later in a stream than alone
+(``comb_two_lists``, simulator). With 32 buffers they end as they do alone. The
+cost per lane is 16 more road descriptors of 334 bits with their written bits
+and counts in flops (about 7,000 bits) and twice the buffer RAM, 24
+register-file tiles in place of 12.
+
+Window
+~~~~~~
+
+The combinations of an event are cut into aligned groups of ``LANES``: group
+``k`` holds running indices ``k * LANES`` to ``k * LANES + LANES - 1``, and
+combination ``g`` sits at position ``g mod LANES``. Each lane writes its
+combinations into a window of its own of ``WINDOW_DEPTH`` (32) rows of
+``LANES`` entries, row ``(g / LANES) mod 32`` and column ``g mod LANES``,
+with a valid bit per entry. The group number runs on across events and every
+event starts at a new group, so the rows of two events never alias. The window
+is in flops (32 x 4 x 229 bits per lane in the large build), with one write per
+cycle and the read of the merge's current row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - window
+   * - write of combination ``g``
+     - only while ``(g / LANES - i_group) mod 1024 < 32``, onto an empty entry
+   * - ``i_row_take``
+     - clears the valid bits of row ``i_group mod 32``
+   * - ``i_abort[s]``
+     - clears every entry of slot ``s``, and the lane writes nothing more of ``s``
+
+The lane keeps the window bound at the enumerator. Running indices increase
+along the lane, because roads are dealt in order and an event's indices follow
+the previous event's, so a combination past the window is followed only by
+others past it. The enumerator waits while its next combination lies past the
+window, and every candidate therefore lies inside it. ``i_group`` only moves
+forward and never passes a combination that is still to be written, so a
+candidate stays inside the window until it is written.
+
+The depth sets how far a lane can run ahead of the merge. A road of 16 on a
+slow list holds ``i_group`` while the other lanes go on with the singles
+behind it, and with 16 rows they stopped at the window's edge. We measured
+comb's rate in the simulator on the large build, with 16 road buffers per lane
+for the first two columns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - 16 rows
+     - 32 rows
+     - 32 rows, 32 buffers
+   * - ``comb_throughput`` (heavy then light)
+     - 174 cycles per event
+     - 144.0
+     - 144.0
+   * - ``comb_stream`` (a road of 16 and 14 singles, repeated)
+     - 171 and 175
+     - 144.0
+     - 144.0
+   * - ``comb_two_lists`` (roads of 16 on two lists among singles)
+     - 187 and 190
+     - 143.7 and 144.3, events up to 15 cycles late
+     - 144.0
+   * - ``comb_two_lists_ends``
+     - 170 and 177
+     - 143.6
+     - 143.6
+
+Every other mix of the comb unit tests keeps 143.9 to 144.1 cycles per event
+with 32 rows and 32 buffers, in both builds (see Lanes for the buffers), except
+the small build's roads of 16 on two lists among singles at 144.3 on seed 3
+(``comb_two_lists_small``). The tests allow 8 cycles over a stream of 24
+events for the jitter of its first and last marker, so that run passes.
+
+The merge cannot deadlock. It waits for the lowest unsent combination ``g``,
+which lies in group ``i_group``, and we show that the lane that holds it
+always writes it:
+
+- Storage. ``g``'s road is held, because the deal pushed it. The walkers walk
+  every held road's lists in dealt order and a walk waits for nothing but its
+  read port, so ``g``'s stubs reach the buffer in bounded time. A full lane
+  only refuses new roads.
+- Candidates. Every combination enumerated before ``g`` has a lower index, so
+  it is either written or in group ``i_group``. At most ``LANES - 1`` of them
+  can be candidates, so the ring has room for ``g``, and ``g`` is inside the
+  window.
+- Issue. Once its stubs are in, ``g`` is ready. Only older candidates go before
+  it, each once, so it issues within 32 cycles.
+- Window. ``g``'s entry is in row ``i_group mod 32``, which holds only entries
+  of group ``i_group``, so it is empty.
+
+The lane asserts these steps: the ring is never full while the enumerator's
+next combination is in group ``i_group``, a ready candidate is passed over for
+at most 32 cycles, every candidate lies inside the window, and every write lands
+inside the window on an empty entry.
+
+Merge
+~~~~~
+
+The merge keeps the current group number ``group_r`` (``INDEX_W - log2 LANES``
+bits, running across events) in a register, which drives every lane's
+``i_group``. Each lane shows the entries of its window row for that group on
+``o_row_valid`` and ``o_row_comb``, by position. A position counts as written
+when a lane shows it, and the merge asserts that no two lanes show one
+position. The merge sends the group once every position due is written:
+
+- all ``LANES`` positions, while the end entry at the head is not this event's
+  or the group is not the event's last,
+- the positions below ``stop mod LANES`` in the event's last group, when the
+  event does not fill it.
+
+It sends at most one group per cycle. In that cycle it raises ``o_row_take``,
+the lanes clear the row, and ``group_r`` steps by one. The fitter at position
+``p`` takes combination ``group_r * LANES + p``, so combination ``g`` goes to
+fitter ``g mod LANES`` as before, and only the event's last group can have
+positions with ``valid`` low. The group after ``group_r`` is kept in a register
+of its own, so the compare with the end entry has no adder in front of it.
+
+When ``group_r`` reaches the head end entry's ``next``, every group of the
+event has been sent. The merge then sends the event's marker, a beat with
+``last`` set and ``valid`` low on lane 0 in a cycle of its own, reports the
+combinations sent and the event's status bits, and pops the entry.
+``group_r`` is then already the next event's first group, and that event's
+groups wait behind the marker, because the merge sends nothing at ``next``
+while the ending event's entry is at the head.
+
+The merge cannot deadlock. The combination it waits for lies in group
+``group_r``, inside every lane's window, so the lane that holds it can always
+write it (see Lanes). Every output of comb to another unit leaves a register.
 The merge decides with dup's registered ``o_comb_ready`` of a cycle and drives
 ``o_comb`` and ``o_report`` from its registers in the next, so dup sees one
 cycle more between its ready and a combination than a combinational valid would
 give. dup's room covers it (see below). The pattern readback to cfg is
 registered as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - merge register
+     - meaning
+   * - ``group_r``
+     - the group that the merge waits for, ``i_group`` of every lane
+   * - ``group_after_r``
+     - ``group_r + 1``, compared with the end entry's ``next``
+   * - ``count_r``
+     - combinations sent of the event, reported at its marker
 
 Deadline and flush
 ~~~~~~~~~~~~~~~~~~
@@ -560,20 +709,24 @@ Deadline and flush
 that arrive after the abort, up to the event end:
 
 * The grant grants nothing to an aborted slot, and still writes the end entry.
-* The deal pops the slot's roads without a lane or a road-order entry, and
-  passes its end entry on. It takes the abort from a register, so a road dealt
-  in the abort's first cycle reaches a lane, which drops it.
-* A lane drops the slot's buffered roads and issues nothing more of the slot. A
-  combination issued just before the abort is still written, and the lane keeps
-  presenting what it has written. ``o_busy`` shows every slot of which the lane
-  holds a road or a FIFO entry.
-* The merge sends none of the event's groups. It pops the slot's FIFO heads and
-  road entries as they come, and once the end entry is at the head and no lane
-  is busy with the slot, it sends the marker and reports with the comb deadline
-  bit.
+  Roads granted before the abort keep their indices, so ``stop`` counts them.
+* The deal pops the slot's roads without a lane, and writes the end entry into
+  the end queue. It takes the abort from a register, so a road dealt in the
+  abort's first cycle reaches a lane, which drops it.
+* A lane drops the slot's held roads and candidates, also a road pushed in the
+  abort's first cycle, writes nothing more of the slot and clears its window
+  entries of the slot. ``o_busy`` shows every slot of which the lane holds a
+  road, a combination in flight or a window entry.
+* The merge sends nothing of an aborted slot. A group with an entry of an
+  aborted slot waits until the lanes have cleared it. Once the end entry is at
+  the head and no lane is busy with the slot, the merge sends the marker once,
+  reports with the comb deadline bit and moves ``group_r`` to the entry's
+  ``next``. The rows of the groups it skips are empty by then, because they
+  held only the aborted event's entries.
 
-Because a lane's FIFOs and the road-order queue are all in event order, none
-of the event's work reaches the next event's groups.
+Every event's combinations lie between its first index and its ``stop``, and
+the next event starts at ``next``, so none of an aborted event's work reaches
+the next event's groups.
 
 Fit, duplicates and output
 --------------------------
@@ -764,8 +917,8 @@ Memories
      - 2
    * - road buffer
      - comb
-     - 128 x 33 bits (8 roads x 16 positions)
-     - 1 write (walker), 1 read (enumerator)
+     - 512 x 33 bits (32 roads x 16 positions)
+     - 1 write (walker), 1 read (issue)
      - 6 per lane
    * - record buffer
      - out
@@ -780,10 +933,11 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination FIFOs are larger (per lane ``LANES`` FIFOs of 8 x 229 bits,
-1,832 bits each) but stay in flops, because the merge reads the head of every
-lane and position in the cycle in which it decides. The road-order queue
-(64 x 28 bits) is in flops as well.
+comb's combination windows are larger (per lane 32 rows of ``LANES`` entries
+of 229 bits, 29,312 bits in the large build) but stay in flops, because the
+merge reads the current row of every lane in the cycle in which it decides and
+the abort clears entries by slot. The end queue (8 x 29 bits) is in flops as
+well.
 
 Signals between units
 ---------------------
@@ -952,7 +1106,7 @@ Budgets
      - 256 roads, 512 combinations
      - 2 roads counted, 1 combination per lane and 1 group of ``LANES`` merged per cycle
      - at least 129 at the merge
-     - close + 165
+     - road_enc's end + about 85 (heavy roads last)
    * - fit
      - 512 combinations
      - 4 per cycle
@@ -975,8 +1129,16 @@ slack. comb's merge sends a group of ``LANES`` combinations per cycle from
 whichever lanes hold them, so an event of 239 single-combination roads and 17
 roads of 16 needs 128 groups and a marker at the merge, and 128 cycles at the
 count stage. The lanes keep up only if each issues close to one combination in
-every cycle, so the deal spreads the combinations evenly and every lane
-fetches the stubs of its next roads while it issues.
+every cycle, so the deal matches the roads of each cycle to the lanes by size
+and every lane fetches the stubs of its next roads while it issues.
+
+The worst road order puts the heavy roads last. With 239 single roads and then
+17 roads of 16, the heavy roads reach comb in road_enc's last cycles, and their
+272 combinations need about 80 cycles more on four lanes. comb then ends about
+85 cycles after road_enc's end, near close + 225. An event closed by the input
+deadline then ends in comb near opening + 480, and its records could end past
+the trailer time with 64 kept tracks. The stage deadlines bound that case (see
+``interface.rst``).
 
 Paths to watch at 360 MHz: the 18 x 18 multiply, the bank broadcast fan-out,
 the encoder's compare levels and dup's four-track resolution. Each has its own

@@ -9,25 +9,13 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``comb_throughput``             comb falls behind in a stream at one event per 144 cycles on 23
-                                heavy roads of 16, each followed by six single roads: 154
-                                cycles per event in the simulator, 159 in Verilator. The heavy
-                                roads have their 16 stubs of layer 0 in two superstrips of eight,
-                                so each yields its first eight combinations at one per list step
-                                of two cycles. The reverse mix keeps up (143).
-``comb_stream``                 comb falls behind on a road of 16 followed by 14 single roads,
-                                repeated (152 to 154 cycles per event), and in Verilator on the
-                                random events at the caps (147 to 157), for the same reason.
-                                Roads of 5, roads of 3, roads of 8 on one list, roads of 16 and
-                                239 single roads with 17 roads of 16, in either order, keep up.
-``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
-                                roads takes 144.3 to 144.4 cycles per event, and the random
-                                events at the caps in Verilator 154 to 157.
-``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
-                                road of 16 and 14 single roads take 153 (Verilator) to 158
-                                (simulator) comb cycles per event, and comb's end marker moves
-                                from about 270 to 320 to 357 cycles after the opening over seven
-                                events. The two other mixes of the test keep up (143 to 145).
+``top_comb_light_heavy_large``  In the large build, 17 groups of a road of 16 and 14 single
+                                roads took 175.0 comb cycles per event (simulator, with 16
+                                window groups and 16 road buffers per lane, not run since).
+                                comb's end marker moved from 266 to 452 cycles after the
+                                opening over seven events, four trailers were late and comb's
+                                deadline cut one event (412 of 510 combinations). The two other
+                                mixes of the test kept up (143.5 and 144.0).
 ``top_comb_mix``                In Verilator on seed 1 (small build) the random events at the
                                 caps fall behind the stream until comb's deadline cuts events 9
                                 to 11 (236, 170 and 178 of 256 combinations sent, with the comb
@@ -62,18 +50,11 @@ Test                            Reason
 Missed targets
 --------------
 
-- comb misses its rate of one event per 144 cycles on one road mix: heavy roads whose highest
-  present layer has eight or more stubs in one superstrip, among single-combination roads, at
-  the combination cap (``comb_throughput`` 154 cycles per event, ``comb_stream`` 152 to 154, and
-  up to 157 on random events at the caps in Verilator). Every other mix of the review keeps up,
-  in the unit tests and in the top-level streams of both builds. A lane writes its
-  combinations in event order, so a heavy road issues its first eight combinations at one per
-  list step of two cycles and its lane cannot fill the gap with later roads. We made two
-  attempts after the first version of the rebuilt comb (191 and 207 cycles per event on the two
-  worst mixes): per-position lane FIFOs with issue while the stubs arrive (163 and 169), and
-  stub entries straight from the stub store's RAM wrapper, which shortens the list step from
-  three cycles to two (154 and 153). The next step would be lane FIFOs written by combination index, so that a
-  lane can issue a later road while a heavy road waits for its list.
+- comb's rate on heavy roads among singles has been measured only at comb's ports. With a window
+  of 32 groups and 32 road buffers per lane, every comb unit test passes in the simulator (143.6
+  to 144.4 cycles per event on every mix, large and small builds), where 16 groups and 16
+  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The top-level runs
+  (``top_comb_light_heavy_large``) were not repeated on these lanes.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
@@ -85,12 +66,13 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb's layout on the RTL that ships misses setup at the slow corner after two attempts
-  (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591 cells,
-  80 macros), it misses by 57 ps (775 ps in total) on paths from its head-row input through the
-  count stage's superstrip mask and stub-count sum. Its first layout routed with 75 violations
-  at the road buffers' register-file pins, which keeping M5 off the pin edges cleared. The next
-  step is a register for the head rows on entry to comb.
+- comb's layout misses setup at the slow corner after two attempts on the RTL of the first
+  rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
+  cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
+  through the count stage's superstrip mask and stub-count sum. The head rows are now registered
+  on entry to comb, a cycle more in the count stage. Each lane's window has since grown to 32
+  groups and its road buffers to 32, which doubles their register-file tiles, so comb now has
+  128 macros. The layout has not been run on this RTL.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because

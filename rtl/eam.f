@@ -37,11 +37,11 @@ eam_comb_count.sv
 eam_comb_grant.sv
 eam_comb_queue.sv
 eam_comb_deal.sv
-eam_comb_order.sv
+eam_comb_ends.sv
 eam_comb_lane.sv
 eam_comb_merge.sv
 eam_comb_walk.sv
-eam_comb_rows.sv
+eam_comb_window.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv
