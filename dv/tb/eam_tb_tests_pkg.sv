@@ -117,6 +117,29 @@ package eam_tb_tests_pkg;
       for (int i = 0; i < count; i++) tracks.push_back(env.geometry.random_track());
     endfunction
 
+    // A module ID of the layer that the geometry does not use
+    function int free_module(int layer);
+      int id;
+      bit used;
+      do begin
+        id   = $urandom % MODULES;
+        used = 0;
+        foreach (env.geometry.module_id[layer][i])
+        if (env.geometry.module_id[layer][i] == id) used = 1;
+      end while (used);
+      return id;
+    endfunction
+
+    // One free module per layer whose superstrip is its strip, at a random place in the sector
+    function void free_modules(output int ids[LAYERS], ref logic [127:0] beats[$]);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        ids[layer] = free_module(layer);
+        beats.push_back(
+            map_beat(layer, ids[layer], map_entry(1, 0, 1023, 0, 0, 5, $urandom % 64, $urandom % 32)
+            ));
+      end
+    endfunction
+
     // Patterns of don't-care code 2 around one track, all matched by its stubs
     task load_flood(int count);
       logic [127:0] beats[$];
@@ -857,19 +880,7 @@ package eam_tb_tests_pkg;
       int first;
       start(8, 0, 0);
 
-      // One module per layer whose superstrip is its strip
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        bit used;
-        do begin
-          module_id[layer] = $urandom % MODULES;
-          used = 0;
-          foreach (env.geometry.module_id[layer][i])
-          if (env.geometry.module_id[layer][i] == module_id[layer]) used = 1;
-        end while (used);
-        beats.push_back(
-            map_beat(
-            layer, module_id[layer], map_entry(1, 0, 1023, 0, 0, 5, $urandom % 64, $urandom % 32)));
-      end
+      free_modules(module_id, beats);
 
       // Patterns
       for (int layer = 0; layer < LAYERS; layer++) begin
@@ -1865,13 +1876,7 @@ package eam_tb_tests_pkg;
 
       // One module per layer whose superstrip is its strip
       for (int layer = 0; layer < LAYERS; layer++) begin
-        bit used;
-        do begin
-          flood_module[layer] = $urandom % MODULES;
-          used = 0;
-          foreach (env.geometry.module_id[layer][i])
-          if (env.geometry.module_id[layer][i] == flood_module[layer]) used = 1;
-        end while (used);
+        flood_module[layer] = free_module(layer);
         beats.push_back(map_beat(layer, flood_module[layer], map_entry(1, 0, 1023, 0, 0, 5, 0, 0)));
       end
 
@@ -2448,19 +2453,7 @@ package eam_tb_tests_pkg;
     // One module per layer, apart from the sector's, whose superstrip is its strip
     task load_plan_modules();
       logic [127:0] beats[$];
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        bit used;
-        do begin
-          plan_module[layer] = $urandom % MODULES;
-          used = 0;
-          foreach (env.geometry.module_id[layer][i])
-          if (env.geometry.module_id[layer][i] == plan_module[layer]) used = 1;
-        end while (used);
-        beats.push_back(
-            map_beat(
-            layer, plan_module[layer], map_entry(1, 0, 1023, 0, 0, 5, $urandom % 64, $urandom % 32)
-            ));
-      end
+      free_modules(plan_module, beats);
       env.load(beats);
     endtask
 
