@@ -263,6 +263,7 @@ package eam_tb_env_pkg;
     int loader_gap_percent;
     bit check_counters_at_end;
     bit loose_stages;  // internal streams compared at the trailer, which tells of cuts
+    bit cut_at_defaults[int];  // serials of events that may reach a default stage deadline
     bit internal_streams;  // cleared for a netlist, which has no monitor inside
     int overflow_events[LAYERS];
 
@@ -277,6 +278,8 @@ package eam_tb_env_pkg;
     logic [66:0] out_held_beat;
     bit trailer_seen;
     longint trailer_first;
+    longint record_first;
+    longint record_last;
     logic [15:0] trailer_ids[$];
     int trailers_late;
     bit keep_taken;
@@ -653,6 +656,8 @@ package eam_tb_env_pkg;
           if (vif.trk_tuser != (out_beats.size() % 2 == 0 ? OUT_FIRST : OUT_SECOND)) begin
             fail($sformatf("record beat of type %0d out of order", vif.trk_tuser));
           end
+          if (out_beats.size() == 0) record_first = now;
+          record_last = now;
           out_beats.push_back(vif.trk_tdata);
         end
         OUT_TRAILER: begin
@@ -752,6 +757,8 @@ package eam_tb_env_pkg;
 
       // Timing
       ev.presented = trailer_first;
+      ev.records_first = out_beats.size() > 0 ? record_first : -1;
+      ev.records_last = out_beats.size() > 0 ? record_last : -1;
       ev.late_seen = late;
       ev.seen_records = out_beats;
       ev.seen_trailer = trailer;
@@ -984,7 +991,9 @@ package eam_tb_env_pkg;
       for (int stage = 0; stage < 3; stage++) begin
         // Without the timing checks the stream is held or runs above the event rate, and then
         // a stage can reach any deadline
-        bit may_cut = deadline[stage] < standard[stage] || !timing_checks;
+        bit may_cut = deadline[stage] < standard[stage] || !timing_checks || cut_at_defaults.exists(
+            ev.serial
+        );
         cut[stage] = trailer[48+ST_ENC_DEADLINE+stage];
         if (cut[stage] && !may_cut) begin
           fail($sformatf(

@@ -97,6 +97,8 @@ package eam_tb_model_pkg;
 
     // Seen at the port
     longint presented;
+    longint records_first;  // first and last record beat taken, -1 without records
+    longint records_last;
     bit late_seen;
     logic [63:0] seen_records[$];
     logic [63:0] seen_trailer;
@@ -107,6 +109,8 @@ package eam_tb_model_pkg;
     function new(int serial);
       this.serial = serial;
       status = '0;
+      records_first = -1;
+      records_last = -1;
       any_trailer = 0;
       flushed = 0;
       output_started = 0;

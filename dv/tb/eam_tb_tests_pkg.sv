@@ -1959,6 +1959,7 @@ package eam_tb_tests_pkg;
       env.axil_write(REG_DUP_THRESHOLD, 32'd5);
       env.set_run(1);
       dup_timing::passes.delete();
+      comb_timing::clear();
 
       first = env.model.serial;
       open  = env.now + LEAD_IN;
@@ -1973,9 +1974,17 @@ package eam_tb_tests_pkg;
         ref_event ev = env.model.all_events[k];
         int index = ev.serial - first;
         dup_pass_t pass;
+        comb_pass_t roads;
+        comb_pass_t combs;
         bit timed;
         if (index < 0) continue;
         timed = dup_timing::take(ev.slot, pass);
+        if (comb_timing::take(0, ev.slot, roads) && comb_timing::take(1, ev.slot, combs)) begin
+          $display(
+              "%s: last road into comb at %0d, comb end marker at %0d, records at %0d to %0d, trailer at %0d",
+              ev.name(), roads.last - ev.t_open, combs.last - ev.t_open,
+              ev.records_first - ev.t_open, ev.records_last - ev.t_open, ev.presented - ev.t_open);
+        end
         if (!timed) env.fail($sformatf("%s: no pass through duplicate removal seen", ev.name()));
         if (index % 2 == 0) begin
           int chain_last = 0;
