@@ -3224,4 +3224,310 @@ package eam_tb_tests_pkg;
     endtask
   endclass
 
+  // ==========================================================================
+  // COMB ROAD SHAPES, DEAL AND LATE CLOSE
+  // ==========================================================================
+  class tb_comb_shape_tests extends tb_comb_tests;
+    localparam int SHAPE_KINDS = 8;
+    localparam int BEFORE_CLOSE = 3;  // events of the stream ahead of the late-closed one
+    localparam int AFTER_CLOSE = 3;
+
+    function new(tb_env env);
+      super.new(env);
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_comb_pairs": pairs();
+        "top_comb_shapes": shapes();
+        "top_comb_grant_cut": grant_cut();
+        "top_comb_deal": deal();
+        "top_comb_late_close": late_close();
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // PLANS
+    // ------------------------------------------------------------------------
+    // The k-th layer in turn, passing over the wild layer
+    function int rotate(int k, int wild);
+      int layer = k % (wild < 0 ? LAYERS : LAYERS - 1);
+      return wild >= 0 && layer >= wild ? layer + 1 : layer;
+    endfunction
+
+    // Roads in the order given, one letter each:
+    //   S  single road
+    //   H  16 over two lists of eight on one layer
+    //   Q  16 as 4 x 4 over two layers of one list each
+    //   E  8 in one list on one layer
+    //   U  no combination (wild on layers 2 to 5)
+    //   A  six single layers, 7 with the left-out combinations
+    //   B  two stubs on one layer, 13 with the left-out combinations
+    //   C  four stubs on one layer, 25 with the left-out combinations, 16 granted
+    // A, B and C count the left-out combinations, so they need a majority below 6. The wild
+    // layer, if any, is a wildcard in every road and sends no stubs.
+    function road_plan shape_plan(string order, int region, int wild = -1);
+      road_plan plan = new();
+      int base = region * REGION_SS;
+      int common = base;
+      int single = base + 2;
+      int pair = base + 10;
+      int square = base + 22;
+      int eight = base + 24;
+      int unfit = base + 28;
+      int leave = base + 36;
+      int two = base + 44;
+      int four = base + 46;
+      int count[byte];
+      for (int j = 0; j < order.len(); j++) begin
+        byte kind = order[j];
+        int k = count.exists(kind) ? count[kind] : 0;
+        int heavy = rotate(k, wild);
+        int second = rotate(k + 1, wild);
+        int combs;
+        logic [71:0] words;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int ss = common;
+          int code = 0;
+          int stubs = 1;
+          case (kind)
+            "S": ss = single + k % SHAPE_KINDS;
+            "H":
+            if (layer == heavy) begin
+              ss = pair + 2 * heavy;
+              code = 1;
+              stubs = SS_CAP;
+            end
+            "Q":
+            if (layer == heavy || layer == second) begin
+              ss = square;
+              stubs = 4;
+            end
+            "E":
+            if (layer == heavy) begin
+              ss = eight + (k / LAYERS) % 4;
+              stubs = SS_CAP;
+            end
+            "U":
+            if (layer < 2) ss = unfit + k % SHAPE_KINDS;
+            else code = 3;
+            "A": ss = leave + k % SHAPE_KINDS;
+            "B":
+            if (layer == heavy) begin
+              ss = two;
+              stubs = 2;
+            end
+            "C":
+            if (layer == heavy) begin
+              ss = four;
+              stubs = 4;
+            end
+            default: env.fail($sformatf("stimulus: no road shape %c", kind));
+          endcase
+          if (layer == wild) code = 3;
+          words[12*layer+:12] = layer_word(code, code == 3 ? 0 : ss);
+          if (code == 1) begin
+            plan.stubs[layer][ss]   = stubs;
+            plan.stubs[layer][ss+1] = stubs;
+          end else if (code != 3) begin
+            plan.stubs[layer][ss] = stubs;
+          end
+        end
+        case (kind)
+          "S": combs = 1;
+          "H", "Q", "C": combs = ROAD_COMB_CAP;
+          "E": combs = SS_CAP;
+          "A": combs = 1 + LAYERS;
+          "B": combs = 2 + 1 + 2 * (LAYERS - 1);
+          default: combs = 0;
+        endcase
+        plan.add_road(region * REGION_ROADS + j, words, combs);
+        count[kind] = k + 1;
+      end
+      return plan;
+    endfunction
+
+    // The lead roads, then copies of a unit of roads as many as the combination cap and the road
+    // cap take. With spill set, one more unit passes the combination cap.
+    function string repeated(string lead, int lead_combs, string unit, int unit_combs,
+                             bit spill = 0);
+      string order = lead;
+      int total = lead_combs;
+      while (order.len() + unit.len() <= ROAD_CAP
+             && (total + unit_combs <= env.comb_cap || (spill && total < env.comb_cap))) begin
+        order = {order, unit};
+        total += unit_combs;
+      end
+      return order;
+    endfunction
+
+    function string letters(string letter, int count);
+      string text = "";
+      for (int i = 0; i < count; i++) text = {text, letter};
+      return text;
+    endfunction
+
+    task setup_stream(int majority);
+      env.axil_write(REG_MAJORITY, 32'(majority));
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RATE
+    // ------------------------------------------------------------------------
+    // Roads of 16 over two lists of eight among single roads, and such a road first and last
+    task pairs();
+      road_plan plans[2];
+      start(8, 0, 0);
+      load_plan_modules();
+      plans[0] = shape_plan(repeated("", 0, {"H", letters("S", 7)}, ROAD_COMB_CAP + 7), 0);
+      plans[1] = shape_plan(
+          repeated(
+              "H", ROAD_COMB_CAP, {letters("S", GROUP_SINGLES), "H"}, GROUP_SINGLES + ROAD_COMB_CAP
+          ),
+          1
+      );
+      foreach (plans[p]) load_plan(plans[p]);
+      setup_stream(6);
+      env.set_run(1);
+      plan_stream("a road of 16 on two lists among 7 single roads", plans[0], COMB_EVENTS);
+      plan_stream("a road of 16 on two lists first, last and after 14 single roads", plans[1],
+                  COMB_EVENTS);
+      env.check_counters();
+    endtask
+
+    // Roads of 16 as 4 x 4, roads of 8 on one list between single roads, and roads with their
+    // left-out combinations at majority 5, the last of them cut at the grant
+    task shapes();
+      road_plan plans[3];
+      start(8, 0, 0);
+      load_plan_modules();
+      plans[0] = shape_plan(repeated("", 0, "Q", ROAD_COMB_CAP), 0);
+      plans[1] = shape_plan(repeated("", 0, "ES", SS_CAP + 1), 1);
+      plans[2] = shape_plan(repeated("", 0, "ABC", 7 + 13 + ROAD_COMB_CAP, 1), 2);
+      foreach (plans[p]) load_plan(plans[p]);
+      setup_stream(6);
+      env.set_run(1);
+      plan_stream("roads of 16 as 4 x 4", plans[0], COMB_EVENTS);
+      plan_stream("roads of 8 on one list between single roads", plans[1], COMB_EVENTS);
+      setup_stream(5);
+      plan_stream("roads of 7, 13 and 16 with left-out combinations", plans[2], COMB_EVENTS);
+      env.check_counters();
+    endtask
+
+    // The combination cap reached inside a road of 16, over two lists and as 4 x 4, with roads
+    // after it that are granted nothing
+    task grant_cut();
+      road_plan plans[2];
+      start(8, 0, 0);
+      load_plan_modules();
+      plans[0] = shape_plan({repeated(letters("S", 7), 7, "H", ROAD_COMB_CAP, 1), "HH"}, 0);
+      plans[1] = shape_plan({repeated(letters("S", 5), 5, "Q", ROAD_COMB_CAP, 1), "QQ"}, 1);
+      foreach (plans[p]) load_plan(plans[p]);
+      setup_stream(6);
+      env.set_run(1);
+      plan_stream("cap inside a road of 16 on two lists", plans[0], COMB_EVENTS);
+      plan_stream("cap inside a road of 16 as 4 x 4", plans[1], COMB_EVENTS);
+      env.check_counters();
+    endtask
+
+    // The two mixes that put every heavy road on one lane when the deal gives the first road of a
+    // cycle the lightest lane
+    task deal();
+      road_plan plans[2];
+      start(8, 0, 0);
+      load_plan_modules();
+      plans[0] = shape_plan(repeated("", 0, {"SH", letters("S", 12)}, ROAD_COMB_CAP + 13), 0);
+      plans[1] = shape_plan(repeated("", 0, "SHUUUU", ROAD_COMB_CAP + 1), 1);
+      foreach (plans[p]) load_plan(plans[p]);
+      setup_stream(6);
+      env.set_run(1);
+      plan_stream("a single road, a road of 16 and 12 single roads", plans[0], COMB_EVENTS);
+      plan_stream("a single road, a road of 16 and 4 roads without combinations", plans[1],
+                  COMB_EVENTS);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LATE CLOSE
+    // ------------------------------------------------------------------------
+    // Single roads then roads of 16, with 64 tracks kept, in a stream. One event loses the
+    // trailer of a live layer and is closed by the input deadline. Its trailer must still leave
+    // on time, any cut must carry the bit of its stage, and the events after it must be exact
+    // and uncut. The lost layer is wild in every road, so the roads are the same whether it is
+    // valid or not, and the next event opens after the input deadline so that no header closes
+    // the layer first.
+    task late_close();
+      int heavies = env.comb_cap / (2 * ROAD_COMB_CAP) + 1;
+      int singles = env.comb_cap - 1 - ROAD_COMB_CAP * heavies;
+      int lost = LAYERS - 1;
+      int late = BEFORE_CLOSE;
+      regs_t defaults = reset_regs(env.banks);
+      road_plan plan;
+      ref_event ev;
+      comb_pass_t roads;
+      comb_pass_t combs;
+      dup_pass_t pass;
+      longint open;
+      int first;
+      start(8, 0, 0);
+      load_plan_modules();
+      plan = shape_plan({letters("S", singles), letters("H", heavies)}, 0, lost);
+      load_plan(plan);
+      setup_stream(5);
+      env.set_run(1);
+      env.loose_stages = 1;
+
+      comb_timing::clear();
+      dup_timing::passes.delete();
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      env.cut_at_defaults[first+late] = 1;
+      for (int i = 0; i <= BEFORE_CLOSE + AFTER_CLOSE; i++) begin
+        tb_event sent = plan_event(plan);
+        longint  at = open + i * PERIOD + (i > late ? PERIOD : 0);
+        if (i == late) sent.layer[lost].trailer_loss = 2;
+        env.send(sent, at);
+        env.wait_until(at + MIDWAY);
+      end
+      env.drain();
+
+      check_plan("late close", plan, first, BEFORE_CLOSE + AFTER_CLOSE + 1);
+      ev = find_event(first);
+      if (ev != null)
+        check_value({"tracks kept by the model in ", ev.name()}, ev.kept.size(), TRACK_CAP);
+      measure("before the late close", first, BEFORE_CLOSE, 1);
+
+      // The late-closed event
+      ev = find_event(first + late);
+      if (ev == null) begin
+        env.fail("late-closed event not accepted");
+      end else begin
+        bit timed = dup_timing::take(ev.slot, pass);
+        check_value({"input deadline bit of ", ev.name()}, ev.seen_trailer[48+ST_INPUT_DEADLINE],
+                    1);
+        check_value({"late bit of ", ev.name()}, ev.seen_trailer[48+ST_LATE], 0);
+        check_value({"trailer time of ", ev.name()}, ev.presented - ev.t_open,
+                    defaults.out_latency);
+        if (!timed) env.fail({ev.name(), ": no pass through duplicate removal seen"});
+        if (take_passes(ev, roads, combs) && timed) begin
+          $display(
+              "late close: %s, comb end marker at %0d, dup end at %0d, records at %0d to %0d, trailer at %0d, deadline bits %b, %0d of %0d records",
+              pass_text(ev, roads, combs), combs.last - ev.t_open, pass.end_out - ev.t_open,
+              ev.records_first - ev.t_open, ev.records_last - ev.t_open, ev.presented - ev.t_open,
+              ev.seen_trailer[48+ST_DUP_DEADLINE-:3], ev.seen_records.size() / 2, TRACK_CAP);
+        end
+      end
+
+      measure("after the late close", first + late + 1, AFTER_CLOSE, 1);
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+  endclass
+
 endpackage
