@@ -586,6 +586,14 @@ clear. The event's report to the event manager follows its last road beat.
      - 446
      - duplicate removal
 
+An event closed by the input deadline is the latest case for the stages after
+it. With the default registers such an event still presents its trailer at
+``T_open + 576`` without the late bit, also with its heavy roads last (239
+single roads followed by 17 roads of 16 in the large build) and 64 kept
+tracks. If its work cannot end in time, a stage deadline cuts it and that
+stage's deadline bit is set in the event's own trailer. The event that opens
+next is not cut.
+
 Soft flush
 ~~~~~~~~~~
 
