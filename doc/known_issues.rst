@@ -23,23 +23,55 @@ Test                            Reason
 ``comb_stream_small``           At the small build's size the road of 16 followed by 14 single
                                 roads takes 144.3 to 144.4 cycles per event, and the random
                                 events at the caps in Verilator 154 to 157.
-``top_comb_light_heavy_large``  The same mix at the top level in the large build: 17 groups of a
-                                road of 16 and 14 single roads take 153 (Verilator) to 158
-                                (simulator) comb cycles per event, and comb's end marker moves
-                                from about 270 to 320 to 357 cycles after the opening over seven
-                                events. The two other mixes of the test keep up (143 to 145).
-``top_comb_mix``                In Verilator on seed 1 (small build) the random events at the
-                                caps fall behind the stream until comb's deadline cuts events 9
-                                to 11 (236, 170 and 178 of 256 combinations sent, with the comb
-                                deadline bit), which the test does not expect at the default
-                                deadlines. The simulator's runs and the large build pass.
-``top_dup_flood_large``         Two of the six trailers in the large build's stream of road
-                                floods at the track cap leave 1 to 7 cycles late, in both
-                                simulators. The test passed before comb's rebuild. The cause
-                                was not traced. The likeliest is the rebuilt comb's slower issue
-                                of heavy roads, because the flood events reach the combination
-                                cap and dup works through them until close to the output time.
-                                The small build's run passes.
+``top_comb_light_heavy_large``  The same mix at the top level in the large build, on comb's
+                                second revision (lane windows and the deal by size): 17 groups
+                                of a road of 16 and 14 single roads take 175 comb cycles per
+                                event in the simulator (163 to 186 between end markers), and
+                                comb's end marker moves from 266 to 452 cycles after the opening
+                                over eight events. Events 20 to 23 of the run leave late (3 to
+                                89 cycles) and the comb deadline cuts the last one (412 of 510
+                                combinations). The two other mixes keep up (143.5 and 144.0).
+                                The small build's run keeps up (144.0 to 144.2).
+``top_comb_pairs``              A road of 16 on two lists first, then 8 groups of 14 single
+                                roads and a road of 16 (256 combinations) falls behind in the
+                                simulator on seed 1: 147.2 comb cycles per event, the end marker
+                                moving from 250 to 269 cycles after the opening. Seed 2 keeps up
+                                (144.3). The other mix of the test keeps up (144.0).
+``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
+                                its heavy roads last and 64 kept tracks, leaves its trailer late
+                                with the default deadlines (input 256, comb 436, dup 446). In
+                                the small build (111 single roads, then 9 roads of 16) its roads
+                                reach comb at 288 to 347 cycles after the opening, the comb
+                                deadline cuts it (end marker at 442, 232 of 255 combinations),
+                                dup ends at 522 with its deadline bit, and the 64 records take
+                                527 to 654. The trailer leaves at 655, 79 cycles late and 626
+                                cycles after the last input trailer. With 64 tracks kept, dup
+                                ends about 80 cycles after comb's end marker, also past its own
+                                deadline, and out starts the records 5 cycles after dup's end,
+                                so comb would have to end by about 363. Simulator, seeds 1 and
+                                2.
+``top_comb_late_close_large``   The same in the large build (239 single roads, then 17 roads of
+                                16): roads at 288 to 415, comb's end marker at 447 (240 of 511
+                                combinations), dup's end at 527, records at 532 to 659, trailer
+                                at 660 (84 cycles late, 631 after the last input trailer). The
+                                two events after it are late by 13 and 3 cycles. Simulator,
+                                seed 1.
+``top_comb_mix``                Passes in the simulator on seeds 1 to 4 on comb's second
+                                revision (end marker 217 to 238 cycles after the opening, 142.6
+                                to 144.2 cycles between end markers). Listed until the Verilator
+                                runs of seeds 1 to 4 pass. On the first revision Verilator's seed
+                                1 fell behind until comb's deadline cut events 9 to 11.
+``top_dup_flood_large``         Passes in the simulator on comb's second revision, listed until
+                                Verilator's run passes. On the first revision two of the six
+                                trailers left 6 and 7 cycles late in the simulator. Each flood
+                                event's last road reaches comb about 290 cycles after the
+                                opening (the road encoder is busy with the road-capped event
+                                before), comb's end marker followed 80 cycles later (369 and
+                                370), dup ended 80 cycles after that (449 and 450), and the 64
+                                records took the next 133 cycles (to 581 and 582). The chain
+                                roads are roads of 16 on two lists of eight. On the second
+                                revision comb's marker comes at 354 to 357, dup ends at 434 to
+                                437 and the records end at 566 to 569.
 ==============================  ================================================================
 
 Missed targets
