@@ -37,6 +37,20 @@ Test                            Reason
                                 simulator on seed 1: 147.2 comb cycles per event, the end marker
                                 moving from 250 to 269 cycles after the opening. Seed 2 keeps up
                                 (144.3). The other mix of the test keeps up (144.0).
+``top_comb_pairs_large``        In the large build comb falls behind on both mixes of the test.
+                                A road of 16 on two lists among 7 single roads (22 groups, 506
+                                combinations) takes 174.2 comb cycles per event, its end marker
+                                moving from 276 to 456 cycles after the opening. The comb
+                                deadline cuts events 5 to 7 of the stream (456, 364 and 348 of
+                                506 combinations, comb and dup deadline bits) and six trailers
+                                leave late. A road of 16 first, then 16 groups of 14 single roads
+                                and a road of 16, takes 165.0 (253 to 379). Simulator, seed 1.
+``top_comb_deal_large``         A single road, a road of 16 on two lists and 12 single roads,
+                                repeated (17 groups, 493 combinations), takes 154.5 comb cycles
+                                per event in the large build, the end marker moving from 249 to
+                                311 cycles after the opening. The other mix of the test (a
+                                single road, a road of 16 and four roads without combinations)
+                                keeps up (144.5). Simulator, seed 1.
 ``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
                                 its heavy roads last and 64 kept tracks, leaves its trailer late
                                 with the default deadlines (input 256, comb 436, dup 446). In
