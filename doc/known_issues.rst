@@ -33,10 +33,11 @@ Test                            Reason
                                 combinations). The two other mixes keep up (143.5 and 144.0).
                                 The small build's run keeps up (144.0 to 144.2).
 ``top_comb_pairs``              A road of 16 on two lists first, then 8 groups of 14 single
-                                roads and a road of 16 (256 combinations) falls behind in the
-                                simulator on seed 1: 147.2 comb cycles per event, the end marker
-                                moving from 250 to 269 cycles after the opening. Seed 2 keeps up
-                                (144.3). The other mix of the test keeps up (144.0).
+                                roads and a road of 16 (256 combinations) falls behind on seed 1
+                                in the simulator and on seed 2 in Verilator: 147.2 comb cycles
+                                per event, the end marker moving from 250 to 269 and 268 cycles
+                                after the opening. The two other runs keep up (144.3), and so
+                                does the other mix of the test in every run (144.0 to 144.3).
 ``top_comb_pairs_large``        In the large build comb falls behind on both mixes of the test.
                                 A road of 16 on two lists among 7 single roads (22 groups, 506
                                 combinations) takes 174.2 comb cycles per event, its end marker
@@ -62,19 +63,14 @@ Test                            Reason
                                 cycles after the last input trailer. With 64 tracks kept, dup
                                 ends about 80 cycles after comb's end marker, also past its own
                                 deadline, and out starts the records 5 cycles after dup's end,
-                                so comb would have to end by about 363. Simulator, seeds 1 and
-                                2.
+                                so comb would have to end by about 363. The same figures in
+                                both simulators, seeds 1 and 2.
 ``top_comb_late_close_large``   The same in the large build (239 single roads, then 17 roads of
                                 16): roads at 288 to 415, comb's end marker at 447 (240 of 511
                                 combinations), dup's end at 527, records at 532 to 659, trailer
                                 at 660 (84 cycles late, 631 after the last input trailer). The
                                 two events after it are late by 13 and 3 cycles. Simulator,
                                 seed 1.
-``top_comb_mix``                Passes in the simulator on seeds 1 to 4 on comb's second
-                                revision (end marker 217 to 238 cycles after the opening, 142.6
-                                to 144.2 cycles between end markers). Listed until the Verilator
-                                runs of seeds 1 to 4 pass. On the first revision Verilator's seed
-                                1 fell behind until comb's deadline cut events 9 to 11.
 ``top_dup_flood_large``         Passes in the simulator on comb's second revision, listed until
                                 Verilator's run passes. On the first revision two of the six
                                 trailers left 6 and 7 cycles late in the simulator. Each flood
