@@ -35,8 +35,9 @@ Test                            Reason
                                 comb's end marker moves from 266 to 452 cycles after the opening
                                 over eight events. Events 20 to 23 of the run leave late (3 to
                                 89 cycles) and the comb deadline cuts the last one (412 of 510
-                                combinations). The two other mixes keep up (143.5 and 144.0).
-                                The small build's run keeps up (144.0 to 144.2).
+                                combinations). In Verilator the same mix takes 166.7 (249 to
+                                385) and one trailer is late. The two other mixes keep up (143.5
+                                to 144.0). The small build's run keeps up (144.0 to 144.2).
 ``top_comb_pairs``              A road of 16 on two lists first, then 8 groups of 14 single
                                 roads and a road of 16 (256 combinations) falls behind on seed 1
                                 in the simulator and on seed 2 in Verilator: 147.2 comb cycles
@@ -50,13 +51,17 @@ Test                            Reason
                                 deadline cuts events 5 to 7 of the stream (456, 364 and 348 of
                                 506 combinations, comb and dup deadline bits) and six trailers
                                 leave late. A road of 16 first, then 16 groups of 14 single roads
-                                and a road of 16, takes 165.0 (253 to 379). Simulator, seed 1.
+                                and a road of 16, takes 165.0 (253 to 379). Verilator gives 174.2
+                                and 163.8 (276 to 457 and 253 to 372).
 ``top_comb_deal_large``         A single road, a road of 16 on two lists and 12 single roads,
                                 repeated (17 groups, 493 combinations), takes 154.5 comb cycles
                                 per event in the large build, the end marker moving from 249 to
                                 311 cycles after the opening. The other mix of the test (a
                                 single road, a road of 16 and four roads without combinations)
-                                keeps up (144.5). Simulator, seed 1.
+                                keeps up (144.5). Verilator gives 163.3 (245 to 361) on the RTL
+                                before the window's wrap fix, where comb's window assertion also
+                                fails (group 944, position 0 written twice). The simulator's
+                                figures hold on the RTL with the fix.
 ``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
                                 its heavy roads last and 64 kept tracks, leaves its trailer late
                                 with the default deadlines (input 256, comb 436, dup 446). In
@@ -74,19 +79,8 @@ Test                            Reason
                                 16): roads at 288 to 415, comb's end marker at 447 (240 of 511
                                 combinations), dup's end at 527, records at 532 to 659, trailer
                                 at 660 (84 cycles late, 631 after the last input trailer). The
-                                two events after it are late by 13 and 3 cycles. Simulator,
-                                seed 1.
-``top_dup_flood_large``         Passes in the simulator on comb's second revision, listed until
-                                Verilator's run passes. On the first revision two of the six
-                                trailers left 6 and 7 cycles late in the simulator. Each flood
-                                event's last road reaches comb about 290 cycles after the
-                                opening (the road encoder is busy with the road-capped event
-                                before), comb's end marker followed 80 cycles later (369 and
-                                370), dup ended 80 cycles after that (449 and 450), and the 64
-                                records took the next 133 cycles (to 581 and 582). The chain
-                                roads are roads of 16 on two lists of eight. On the second
-                                revision comb's marker comes at 354 to 357, dup ends at 434 to
-                                437 and the records end at 566 to 569.
+                                two events after it are late by 13 and 3 cycles. The same
+                                figures in both simulators.
 ==============================  ================================================================
 
 Missed targets
@@ -146,6 +140,12 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
+- The road flood events of ``top_dup_flood_large`` leave with little margin. Their last road
+  reaches comb about 290 cycles after the opening, because the road encoder is still busy with
+  the road-capped event before, and with 64 kept tracks dup ends about 80 cycles after comb's
+  end marker. On comb's second revision the records end at 566 to 573, 3 to 10 cycles before
+  the trailer time (both simulators). On the first revision comb's marker came 10 to 16 cycles
+  later and two trailers left 6 and 7 cycles late.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
