@@ -9,25 +9,59 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_comb_light_heavy_large``  In the large build, 17 groups of a road of 16 and 14 single
-                                roads took 175.0 comb cycles per event (simulator, with 16
-                                window groups and 16 road buffers per lane, not run since).
-                                comb's end marker moved from 266 to 452 cycles after the
-                                opening over seven events, four trailers were late and comb's
-                                deadline cut one event (412 of 510 combinations). The two other
-                                mixes of the test kept up (143.5 and 144.0).
-``top_comb_mix``                In Verilator on seed 1 (small build) the random events at the
-                                caps fall behind the stream until comb's deadline cuts events 9
-                                to 11 (236, 170 and 178 of 256 combinations sent, with the comb
-                                deadline bit), which the test does not expect at the default
-                                deadlines. The simulator's runs and the large build pass.
-``top_dup_flood_large``         Two of the six trailers in the large build's stream of road
-                                floods at the track cap leave 1 to 7 cycles late, in both
-                                simulators. The test passed before comb's rebuild. The cause
-                                was not traced. The likeliest is the rebuilt comb's slower issue
-                                of heavy roads, because the flood events reach the combination
-                                cap and dup works through them until close to the output time.
-                                The small build's run passes.
+``top_comb_light_heavy_large``  The same mix at the top level in the large build, on comb's
+                                second revision (lane windows and the deal by size): 17 groups
+                                of a road of 16 and 14 single roads take 175 comb cycles per
+                                event in the simulator (163 to 186 between end markers), and
+                                comb's end marker moves from 266 to 452 cycles after the opening
+                                over eight events. Events 20 to 23 of the run leave late (3 to
+                                89 cycles) and the comb deadline cuts the last one (412 of 510
+                                combinations). In Verilator the same mix takes 166.7 (249 to
+                                385) and one trailer is late. The two other mixes keep up (143.5
+                                to 144.0). The small build's run keeps up (144.0 to 144.2).
+``top_comb_pairs``              A road of 16 on two lists first, then 8 groups of 14 single
+                                roads and a road of 16 (256 combinations) falls behind on seed 1
+                                in the simulator and on seed 2 in Verilator: 147.2 comb cycles
+                                per event, the end marker moving from 250 to 269 and 268 cycles
+                                after the opening. The two other runs keep up (144.3), and so
+                                does the other mix of the test in every run (144.0 to 144.3).
+``top_comb_pairs_large``        In the large build comb falls behind on both mixes of the test.
+                                A road of 16 on two lists among 7 single roads (22 groups, 506
+                                combinations) takes 174.2 comb cycles per event, its end marker
+                                moving from 276 to 456 cycles after the opening. The comb
+                                deadline cuts events 5 to 7 of the stream (456, 364 and 348 of
+                                506 combinations, comb and dup deadline bits) and six trailers
+                                leave late. A road of 16 first, then 16 groups of 14 single roads
+                                and a road of 16, takes 165.0 (253 to 379). Verilator gives 174.2
+                                and 163.8 (276 to 457 and 253 to 372).
+``top_comb_deal_large``         A single road, a road of 16 on two lists and 12 single roads,
+                                repeated (17 groups, 493 combinations), takes 154.5 comb cycles
+                                per event in the large build, the end marker moving from 249 to
+                                311 cycles after the opening. The other mix of the test (a
+                                single road, a road of 16 and four roads without combinations)
+                                keeps up (144.5). Verilator gives 163.3 (245 to 361) on the RTL
+                                before the window's wrap fix, where comb's window assertion also
+                                fails (group 944, position 0 written twice). The simulator's
+                                figures hold on the RTL with the fix.
+``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
+                                its heavy roads last and 64 kept tracks, leaves its trailer late
+                                with the default deadlines (input 256, comb 436, dup 446). In
+                                the small build (111 single roads, then 9 roads of 16) its roads
+                                reach comb at 288 to 347 cycles after the opening, the comb
+                                deadline cuts it (end marker at 442, 232 of 255 combinations),
+                                dup ends at 522 with its deadline bit, and the 64 records take
+                                527 to 654. The trailer leaves at 655, 79 cycles late and 626
+                                cycles after the last input trailer. With 64 tracks kept, dup
+                                ends about 80 cycles after comb's end marker, also past its own
+                                deadline, and out starts the records 5 cycles after dup's end,
+                                so comb would have to end by about 363. The same figures in
+                                both simulators, seeds 1 and 2.
+``top_comb_late_close_large``   The same in the large build (239 single roads, then 17 roads of
+                                16): roads at 288 to 415, comb's end marker at 447 (240 of 511
+                                combinations), dup's end at 527, records at 532 to 659, trailer
+                                at 660 (84 cycles late, 631 after the last input trailer). The
+                                two events after it are late by 13 and 3 cycles. The same
+                                figures in both simulators.
 ``top_count_settings``          A USAGE_CTRL write that takes effect in the cycle an event
                                 opens (the cycle in which BVALID rises) reaches that event's
                                 snapshot, where the specification keeps the old freeze and clear
@@ -120,6 +154,12 @@ Weaknesses found by reasoning or in review
   Those tests place their flushes away from output starts. The usage tests apply a flush after
   the cycle's output and trailers and spare the event opened in the same cycle.
 
+- The road flood events of ``top_dup_flood_large`` leave with little margin. Their last road
+  reaches comb about 290 cycles after the opening, because the road encoder is still busy with
+  the road-capped event before, and with 64 kept tracks dup ends about 80 cycles after comb's
+  end marker. On comb's second revision the records end at 566 to 573, 3 to 10 cycles before
+  the trailer time (both simulators). On the first revision comb's marker came 10 to 16 cycles
+  later and two trailers left 6 and 7 cycles late.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
