@@ -9,8 +9,8 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_comb_light_heavy_large``  The same mix at the top level in the large build, on comb's
-                                second revision (lane windows and the deal by size): 17 groups
+``top_comb_light_heavy_large``  On comb's second revision with windows of 16 groups and 16 road
+                                buffers per lane, not run since they grew to 32: 17 groups
                                 of a road of 16 and 14 single roads take 175 comb cycles per
                                 event in the simulator (163 to 186 between end markers), and
                                 comb's end marker moves from 266 to 452 cycles after the opening
