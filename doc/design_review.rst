@@ -123,6 +123,34 @@ run that covers it. A test that has not landed yet is marked as such.
      - high
      - The grant writes an end entry for every event, also when no road was granted, and the merge sends the event's marker at that entry once. The comb deadline and a flush discard the event's work by slot up to its end entry, including roads that arrive after the abort.
      - comb unit tests ``comb_end``, ``comb_abort`` and ``comb_order``, each also at the small build's size; top-level tests ``top_comb_gaps`` (empty events, events of unfittable or wildcard roads), ``top_comb_deadline`` (deadline below, among and after the roads' arrival, then restored), ``top_comb_flush`` and ``top_comb_reset``, each also in the large build. Every top-level test fails on a road, combination or fitted track seen after its event's end marker.
+   * - Two roads reach the deal each cycle and a lane takes one. With a single road, a road of 16 and 12 singles, repeated in the small build, the single always took the lighter lane, so every road of 16 landed on lane 1 (about 176 cycles per event). In the large build a single and a road of 16 alternating, with roads without combinations between the pairs, gave about 163.
+     - high
+     - The roads of one cycle are matched to lanes by size: the largest goes to the lane with the fewest combinations left among the lanes with room, ties to the lower lane.
+     - comb unit tests ``comb_deal`` and ``comb_deal_small``; top-level tests ``top_comb_deal`` and ``top_comb_deal_large`` (the large build's run on the earlier lanes is listed in ``known_issues.rst``).
+   * - Window rows taken as the group within the event modulo the depth alias across events: with an event's groups 16 to 23 waiting and the next event's first road already in lane 0, the next event's group 0 falls in the current event's row 0. Written over, its combinations are fitted as the earlier event's; held back by the valid bit, the merge can wait forever.
+     - high
+     - Rows follow a group number that runs on across events, each event starting at the group after the previous event's last.
+     - comb unit tests ``comb_event_change`` and ``comb_event_change_small`` (an event ending in slow single-list roads followed at once by one whose first road is a road of 16, every combination against the model, under the cycle watchdog); the window's assertion that no entry is written twice.
+   * - 239 single roads then 17 roads of 16 reach comb in the encoder's last cycles and need about 80 cycles more on four lanes, so comb ends near 225 cycles after the input close. Closed by the input deadline at 256 cycles after the opening, with 64 kept tracks, the records end past the trailer time of 576.
+     - high
+     - Not fixed yet. The specification states that such an event leaves its trailer on time, cut by a stage deadline with its bit. With the present deadline defaults it leaves 79 cycles late (small build) and 84 (large), because dup ends about 80 cycles after comb's marker even past its own deadline. Listed in ``known_issues.rst``.
+     - top-level tests ``top_comb_late_close`` and ``top_comb_late_close_large`` (known failures).
+   * - The grant wrote the end entry when the event's last road passed it, but roads entered the road-order queue only when dealt, so a last road that waited a cycle for a lane landed behind the end entry and its combination followed the marker into the next event.
+     - high
+     - The end entry travels through the granted-road queue with the roads, and the deal writes it behind the event's last dealt road.
+     - comb unit tests ``comb_last_road`` and ``comb_last_road_small`` (the last road held back by full lanes; the test fails itself unless a last road was held).
+   * - A freeze written at 60 cycles after an event's opening acted at the bank's copy near 137 cycles, so whether the event was counted depended on its last trailer, the broadcast FIFO and the encoder's release, and banks reached a cycle apart could split on one event.
+     - high
+     - Freeze and clear are snapshotted into the slot at the opening, like the thresholds, and every bank's scan follows the snapshot of the event it scans. The settings line ahead of the snapshot holds the value from before the opening cycle, so a write in that cycle applies from the next opening.
+     - top-level tests ``top_count_settings`` and ``top_count_settings_large`` (writes at random points of events and between them) and ``top_snapshot_edge`` (writes one cycle before, in and after the opening cycle).
+   * - A clear made its event's scan write zeros, so the all-wildcard pattern read N - 1 after N events, and that event was not in the not-scanned counter either. A clear while the block was stopped did nothing until the next event, so readback showed the old bank's counts under new patterns.
+     - high
+     - The clearing scan writes each row's flags, so the counts restart with that event, counted once. A clear written while the run bit is clear sweeps zeros at once, and the run bit takes effect after the sweep.
+     - top-level test ``top_count_wildcard`` (clear then N events reads N, clear while stopped reads zero); bank unit test ``am_bank_count``.
+   * - Reset at row 64 of a scan left the event counted for patterns 0 to 511 only; the count RAM started random, and saturating adds kept an X. A flush that ended the scan as work on an unstarted event did the same.
+     - high
+     - Every bank writes zeros to all rows after reset before its first copy, and a scan always runs to its end, whatever flushes, deadlines and the bank mask do.
+     - top-level tests ``top_count_reset`` and ``top_count_flush``, each also in the large build; bank unit test ``am_bank_count_reset``.
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies
