@@ -36,8 +36,9 @@ Missed targets
 - comb's rate on heavy roads among singles has been measured only at comb's ports. With a window
   of 32 groups and 32 road buffers per lane, every comb unit test passes in the simulator (143.6
   to 144.4 cycles per event on every mix, large and small builds), where 16 groups and 16
-  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The top-level runs
-  (``top_comb_light_heavy_large``) were not repeated on these lanes.
+  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The Verilator
+  runs of the comb unit tests and the top-level runs (``top_comb_light_heavy_large``) were not
+  completed on these lanes.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
