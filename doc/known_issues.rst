@@ -50,6 +50,14 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) meets 2,777 ps
+  by the synthesis estimate by 7 ps (59 levels) and misses by 308 ps in the netlist's own timing
+  (63 levels), with 771,860 cells and 201,684 registers. Both paths end at a lane's pending
+  count (``pending_r``), from the buffer pointers through the held bits and the sum of the
+  remaining combinations of all 32 buffers. With 16 buffers the path started at the abort port
+  (-206 ps in the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken
+  from a register. The next step is a running pending count, or a sum split over two
+  registered halves, because the deal only ranks the lanes by it.
 - Two layouts on the RTL that ships miss setup at the slow corner, each after two attempts
   (``make pnr``, ``doc/layout.rst``). comb, laid out whole at its large-build size (383,591
   cells, 80 macros), misses by 57 ps (775 ps in total) on paths from its head-row input through
