@@ -87,8 +87,9 @@ Missed targets
 - comb's rate on heavy roads among singles has been measured only at comb's ports. With a window
   of 32 groups and 32 road buffers per lane, every comb unit test passes in the simulator (143.6
   to 144.4 cycles per event on every mix, large and small builds), where 16 groups and 16
-  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The top-level runs
-  (``top_comb_light_heavy_large``) were not repeated on these lanes.
+  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The Verilator
+  runs of the comb unit tests and the top-level runs (``top_comb_light_heavy_large``) were not
+  completed on these lanes.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
@@ -100,6 +101,14 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) meets 2,777 ps
+  by the synthesis estimate by 7 ps (59 levels) and misses by 308 ps in the netlist's own timing
+  (63 levels), with 771,860 cells and 201,684 registers, against about 300,000 cells that the microarchitecture sets for comb. The window of 32 groups and the 32 road buffers per lane, which the rate on heavy roads needs, hold most of the growth. Both paths end at a lane's pending
+  count (``pending_r``), from the buffer pointers through the held bits and the sum of the
+  remaining combinations of all 32 buffers. With 16 buffers the path started at the abort port
+  (-206 ps in the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken
+  from a register. The next step is a running pending count, or a sum split over two
+  registered halves, because the deal only ranks the lanes by it.
 - comb's layout misses setup at the slow corner after two attempts on the RTL of the first
   rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
   cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
