@@ -110,6 +110,7 @@ eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  1
 eam_comb           383,591  80      601 x 601  -57 / -775  31 / 0    504 / 0   1 / 0     0    0         2971   equal
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
 eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
+eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         2688   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 All but comb pass: all nets routed, no DRC violation, no negative slack at either corner, and
@@ -141,10 +142,10 @@ missed:
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
 
-fit and fit_const were laid out again on the RTL that ships and gave the figures of their
+fit, fit_const and dup were laid out again on the RTL that ships and gave the figures of their
 layouts of the earlier RTL. fit_const's first equivalence check ran out of its budget of 3,600 s
 undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
-equal in 398 s. The checks of fit and the stub mapper took 377 s and 111 s.
+equal in 398 s. The checks of fit, dup and the stub mapper took 377 s, 782 s and 111 s.
 
 The layouts below were made on the RTL before the rebuild of comb and the registers between
 units. Of the files that their tops read, only ``rtl/eam_pkg.sv`` has changed since, by the data
@@ -156,7 +157,6 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 eam_am_bank_p64    26,330   0       92 x 92    1472 / 0    39 / 0    1658 / 0  9 / 0     0    0         265    equal
 eam_am_bank_p256   104,288  0       177 x 177  1133 / 0    42 / 0    1513 / 0  9 / 0     0    0         2270   equal
-eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         1350   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These passed. The synthesis of each layout is part of ``make pnr`` and is not listed.

@@ -139,7 +139,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, whole small build | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank itself +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 of 13 layouts pass; comb misses WC setup by 57 ps after two attempts; every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; 0 DRC and 0 unrouted in all (table below) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 10 layouts of the shipped RTL proved equal, comb included (383,591 cells in 826 s); the 3 older ones proved equal to the RTL they were made from | `make equiv` |
+| routed netlists equal to their RTL | proved | the 11 layouts of the shipped RTL proved equal, comb included (383,591 cells in 826 s); the 2 older ones proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -177,11 +177,11 @@ and area wire loads. The ssid_map row is from its own target on the RTL that shi
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
-extracted layout. ssid_map, fit and fit_const were made again on their own, by
+extracted layout. ssid_map, fit, fit_const and dup were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout has every
-net routed and no router DRC violation. The first ten were made on the RTL that ships. The last
-three were made on the RTL before the rebuild of comb and the registers between units; of the
-files their tops read only `rtl/eam_pkg.sv` has changed since, by two constants that they do not
+net routed and no router DRC violation. The first eleven were made on the RTL that ships. The
+bank's two were made on the RTL before the rebuild of comb and the registers between units; of
+the files their top reads only `rtl/eam_pkg.sv` has changed since, by two constants that they do not
 use. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -196,9 +196,9 @@ use. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | comb | 383,591 | 601 x 601 | **-57** | 31 | 504 | 1 | 0 | equal |
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
+| dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
 | am_bank, 64 patterns | 26,330 | 92 x 92 | 1,472 | 39 | 1,658 | 9 | 0 | equal |
 | am_bank, 256 patterns | 104,288 | 177 x 177 | 1,133 | 42 | 1,513 | 9 | 0 | equal |
-| dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
 
 comb is laid out whole (80 macros). It misses by 57 ps on paths from its head-row input
 through the count stage. ssid_map passes with the usual hold margin since it registers the
