@@ -133,8 +133,13 @@ Not built yet
   attempt at two lanes had 29,704 before its third round. The whole unit has not been tried
   with the lane's floorplan (macro columns with channels on the pin side and M5 kept off the
   pin edges), which would need about six times the lane's die area.
-- The bank at its full 1,024 patterns (404,000 cells) is laid out only at 64 and 256 patterns,
-  and the road encoder at 16 banks (16,384 flag inputs) only at the small build's two banks.
+- The bank at its full 1,024 patterns (385,420 cells by synthesis, with its usage counts) is
+  laid out only at 64 and 256 patterns. Its one layout attempt at full size was stopped by the
+  kernel at clock-tree synthesis when the machine, shared with other runs, ran out of memory
+  (placement had met setup by 729 ps). The road encoder at 16 banks (16,384 flag inputs) is
+  laid out only at the small build's two banks.
+- comb is not laid out on the RTL that ships (about 772,000 cells by synthesis and 128
+  register-file tiles); its last layout is of the first rebuild.
 - No layout of the small build as a whole (2.7 million cells).
 
 Weaknesses found by reasoning or in review
@@ -225,7 +230,8 @@ Weaknesses found by reasoning or in review
   because each takes its width from its own ``LANES`` parameter.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
-- No mutant row falls in fit, ssid_map, am_bank or out: the draws did not land there, and
-  both rows drawn in out did not build.
+- No mutant row falls in fit, ssid_map or out: the draws did not land there, and both rows
+  drawn in out did not build. The bank's two rows are the usage counts' share, drawn from the
+  count module alone.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the
   runner's 120 s cut. Such a run counts as killed by its first logged failure, not by the cut.

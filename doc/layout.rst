@@ -24,6 +24,7 @@ Layout                 Top                    Parameters
 ``eam_cfg``            ``eam_cfg``            large-build size (16 banks of 1,024 patterns, 4 lanes)
 ``eam_am_bank_p64``    ``eam_am_bank``        64 patterns in place of 1,024
 ``eam_am_bank_p256``   ``eam_am_bank``        256 patterns in place of 1,024
+``eam_am_bank``        ``eam_am_bank``        large-build size (1,024 patterns, two ``fakeregfile_128x64`` for the counts)
 ``eam_road_enc_b2``    ``eam_road_enc``       small-build size (2 banks of 1,024 patterns)
 ``eam_out``            ``eam_out``            large-build size, four ``fakeregfile_128x64``
 ``eam_link_rx``        ``eam_link_rx``        large-build size
@@ -107,22 +108,23 @@ eam_out            5,596    4       63 x 63    704 / 0     49 / 0    823 / 0   7
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
-eam_comb           383,591  80      601 x 601  -57 / -775  31 / 0    504 / 0   1 / 0     0    0         2971   equal
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
 eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
 eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         2688   equal
+eam_am_bank_p64    31,304   0       100 x 100  1384 / 0    39 / 0    1629 / 0  9 / 0     0    0         148    equal
+eam_am_bank_p256   123,643  0       192 x 192  1122 / 0    43 / 0    1513 / 0  10 / 0    0    0         727    equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
-All but comb pass: all nets routed, no DRC violation, no negative slack at either corner, and
-the routed netlist proved equal to its RTL. comb is routed without DRC violations and proved
-equal (its check took 826 s), but misses by setup slack at the slow corner:
+These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
+routed netlist proved equal to its RTL. The bank's two layouts carry the usage counts (two
+register-file tiles of the count RAM at 1,024 patterns, flops at these sizes). The first run of
+the 256-pattern layout was stopped by the kernel at clock-tree synthesis when the machine ran
+out of memory, and the figures are of a second, complete run of the same flow.
 
-- ``eam_comb`` misses by 57 ps (775 ps in total over its failing endpoints), on paths from its head-row input
-  (``i_head_row``, with the constraints' 900 ps input delay) through the count stage's mask of
-  the pattern's superstrips and the sum of their stub counts into ``sum_r``. Hold, DRC and
-  routing pass. The first layout of the rebuilt comb had met setup after global routing but
-  routed with 75 violations at the register files' pins. The next step is to register the head
-  rows on entry to comb, which costs one cycle of the count stage.
+The bank at its full 1,024 patterns was tried once (``make build/pnr/eam_am_bank/layout.json``,
+PNR_THREADS=4, 385,420 cells by synthesis). Placement met setup with 729 ps to spare, and the
+run was stopped by the kernel at clock-tree synthesis when the machine ran out of memory, while
+other runs shared it. It has not been run again.
 
 The stub mapper passes with the usual hold margin, after two layouts of the RTL before it had
 missed:
@@ -147,19 +149,25 @@ layouts of the earlier RTL. fit_const's first equivalence check ran out of its b
 undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
 equal in 398 s. The checks of fit, dup and the stub mapper took 377 s, 782 s and 111 s.
 
-The layouts below were made on the RTL before the rebuild of comb and the registers between
-units. Of the files that their tops read, only ``rtl/eam_pkg.sv`` has changed since, by the data
-organizer's two read latencies, which these units do not use. The config changed only in
-settings of other layouts.
+The layout below was made on comb's first rebuild, before its second revision (lanes that
+issue any ready combination into a window, deal by size, registered head rows). It routed
+without DRC violations and was proved equal (its check took 826 s), but missed setup at the slow
+corner. comb has not been laid out on the RTL that ships, which has 128 register-file tiles and
+about 772,000 cells by synthesis.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_am_bank_p64    26,330   0       92 x 92    1472 / 0    39 / 0    1658 / 0  9 / 0     0    0         265    equal
-eam_am_bank_p256   104,288  0       177 x 177  1133 / 0    42 / 0    1513 / 0  9 / 0     0    0         2270   equal
+eam_comb           383,591  80      601 x 601  -57 / -775  31 / 0    504 / 0   1 / 0     0    0         2971   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
-These passed. The synthesis of each layout is part of ``make pnr`` and is not listed.
+- ``eam_comb`` missed by 57 ps (775 ps in total over its failing endpoints), on paths from its
+  head-row input (``i_head_row``, with the constraints' 900 ps input delay) through the count
+  stage's mask of the pattern's superstrips and the sum of their stub counts into ``sum_r``.
+  Hold, DRC and routing passed. The head rows are now registered on entry to comb, which costs
+  one cycle of the count stage.
+
+The synthesis of each layout is part of ``make pnr`` and is not listed.
 
 Notes
 -----
@@ -199,11 +207,11 @@ from the area, and is listed beside it. Figures are in ps.
 ==============  =========  =========  ========  ======  =============  ======
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
-eam_am_bank     403,980    88,412     +142      8       +947           176
+eam_am_bank     385,420    88,748     +228      8       +943           137
 eam_top_small   1,674,834  356,782    +137      72      -265           818
 eam_top_large   1,525,275  278,819    +60       67      -328           677
 eam_road_enc    134,567    24,298     +133      1       +474           42
-eam_comb        276,262    64,519     +1        4       +7             85
+eam_comb        771,860    201,684    +7        59      -308           559
 eam_cfg         23,475     5,012      +109      4       +523           10
 eam_data_org    118,272    24,988     +704      5       +649           81
 eam_ssid_map    142,959    34,413     +459      3       +1165          58
@@ -215,19 +223,24 @@ eam_link_rx     4,214      959        +356      2       +603           2
 eam_out         3,212      802        +667      4       +741           2
 ==============  =========  =========  ========  ======  =============  ======
 
-The ``eam_ssid_map`` row was taken again on the RTL that ships, by its own target
-(``make build/synth/eam_ssid_map/summary.json``), and the whole builds were not synthesized
-again after its change.
+The ``eam_ssid_map``, ``eam_am_bank`` and ``eam_comb`` rows were taken again on the RTL that
+ships, each by its own target (``make build/synth/<unit>/summary.json``). The whole builds were
+not synthesized again after the stub mapper's change, the usage counts and comb's second
+revision, so their rows are of the earlier RTL.
 
 Levels are those of the estimate's worst path. The whole large build's least slack is +60 ps,
 from a link receiver's registered header request through the event manager's header rules to
 ``jump_expected_r`` (67 levels). The bank's own least slack is +142 ps. In the whole small build
 the least slack is +137 ps. Synthesis trades spare time for area, so a unit's estimate near zero
-(comb +1 ps, evt_mgr +19 ps) says that the unit met the clock, not how deep its logic is. comb's
-worst estimate path runs from the reset port to its road ready, through the gate that holds the
-ready low in reset, with the constraints' input and output delays on both ends.
+(comb +7 ps, evt_mgr +19 ps) says that the unit met the clock, not how deep its logic is.
+
+comb on its second revision is +7 ps by the estimate and -308 ps in the netlist's own timing,
+both on a lane's pending count (``pending_r``), from the buffer pointers through the held bits
+and the sum of the combinations left in all 32 road buffers (59 and 63 levels). It has 771,860
+cells, against 276,262 on the first rebuild: the windows of 32 groups and the 32 road buffers
+per lane, which its rate on heavy roads needs, hold most of the growth. Both are listed in
+``doc/known_issues.rst``.
 
 The netlist's own timing is negative in the two whole builds, on paths inside the event manager:
 from its busy bits (large build, 70 levels) and from its age order (small build, 64 levels)
 through the header rules to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
-comb, which had -430 ps with its shared pool of road buffers, is now positive in both figures.

@@ -45,6 +45,9 @@ VERSION register reads 1.0.
 - Eight events in flight, header resynchronization, stage deadlines, soft
   flush, shadowed thresholds that switch at event boundaries.
 - AXI4-Lite registers, a loader with readback, error and occupancy counters.
+- Per-pattern usage counts in every bank (16-bit, saturating), with freeze and
+  clear taken into each event's snapshot, a count of events not scanned and
+  indirect readback by pattern address.
 
 The small build for outer sectors has 2 banks, two lanes and fitters, and a
 cap of 256 combinations, with the same ports and latency.
@@ -130,16 +133,19 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact, on time in the small build; in the large build two of six trailers 1 to 7 cycles late (known issue) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
-| threshold write takes effect at the next event boundary | exactly | exactly | `make test` (`top_threshold_switch`) |
+| threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
+| usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
+| usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
+| usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every point | 99.7% of lines (761 of 763), 99.2% of branches (972 of 980), 217 of 217 cover bins | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 26 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +1 ps, evt_mgr +19 ps, dup +47 ps) and in the netlist's own timing (least: comb +7 ps, evt_mgr +22 ps) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank itself +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 of 13 layouts pass; comb misses WC setup by 57 ps after two attempts; every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; 0 DRC and 0 unrouted in all (table below) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 11 layouts of the shipped RTL proved equal, comb included (383,591 cells in 826 s); the 2 older ones proved equal to the RTL they were made from | `make equiv` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +7 ps, evt_mgr +19 ps, dup +47 ps); in the netlist's own timing every unit but comb (least: evt_mgr +22 ps), which misses by 308 ps on a lane's pending count (known issue) | `make synth` |
+| clock at the slow corner, whole small build (RTL before comb's second revision and the usage counts) | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances (RTL before comb's second revision and the usage counts) | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank then +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps), and the bank at 1,024 patterns was stopped by the machine's memory (table below) | `make pnr` |
+| routed netlists equal to their RTL | proved | the 12 layouts of the shipped RTL proved equal; comb's layout of its first rebuild was proved equal to that RTL | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -155,15 +161,16 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 `make synth` at 2,777 ps at the slow corner, slack in ps. The estimate places the cells, adds
 the clock tree and buffers wide nets, and decides. The netlist's own timing takes an ideal clock
 and area wire loads. The ssid_map row is from its own target on the RTL that ships
-(`make build/synth/eam_ssid_map/summary.json`). `doc/layout.rst` gives cells, levels and run times.
+(`make build/synth/eam_ssid_map/summary.json`), and so are the am_bank and comb rows. The whole builds
+were not synthesized again on it. `doc/layout.rst` gives cells, levels and run times.
 
 | run | estimate | netlist's own |
 |---|---|---|
 | whole large build (bank's timing model for its 16 instances) | +60 | -328 |
 | whole small build | +137 | -265 |
-| am_bank (1,024 patterns) | +142 | +947 |
+| am_bank (1,024 patterns) | +228 | +943 |
 | road_enc | +133 | +474 |
-| comb | +1 | +7 |
+| comb | +7 | **-308** |
 | cfg | +109 | +523 |
 | data_org | +704 | +649 |
 | ssid_map | +459 | +1,165 |
@@ -177,12 +184,10 @@ and area wire loads. The ssid_map row is from its own target on the RTL that shi
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
-extracted layout. ssid_map, fit, fit_const and dup were made again on their own, by
-`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout has every
-net routed and no router DRC violation. The first eleven were made on the RTL that ships. The
-bank's two were made on the RTL before the rebuild of comb and the registers between units; of
-the files their top reads only `rtl/eam_pkg.sv` has changed since, by two constants that they do not
-use. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
+extracted layout. ssid_map, fit, fit_const, dup and the bank's two were made again on their own,
+by `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout has
+every net routed and no router DRC violation, and all were made on the RTL that ships. Sizes,
+total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -193,16 +198,18 @@ use. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
-| comb | 383,591 | 601 x 601 | **-57** | 31 | 504 | 1 | 0 | equal |
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
 | dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
-| am_bank, 64 patterns | 26,330 | 92 x 92 | 1,472 | 39 | 1,658 | 9 | 0 | equal |
-| am_bank, 256 patterns | 104,288 | 177 x 177 | 1,133 | 42 | 1,513 | 9 | 0 | equal |
+| am_bank, 64 patterns | 31,304 | 100 x 100 | 1,384 | 39 | 1,629 | 9 | 0 | equal |
+| am_bank, 256 patterns | 123,643 | 192 x 192 | 1,122 | 43 | 1,513 | 10 | 0 | equal |
 
-comb is laid out whole (80 macros). It misses by 57 ps on paths from its head-row input
-through the count stage. ssid_map passes with the usual hold margin since it registers the
-loader's writes and readback requests on entry.
+comb has not been laid out on the RTL that ships, whose windows and road buffers grew for the
+rate on heavy roads (128 register-file tiles, about 772,000 cells by synthesis). Its layout of the
+first rebuild (383,591 cells, 80 macros) missed WC setup by 57 ps on the head-row input, which is
+now registered. The bank at its full 1,024 patterns was tried once and stopped by the kernel at
+clock-tree synthesis when the shared machine ran out of memory. ssid_map passes with the usual
+hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
 25,359 violations at best). These are listed in `doc/known_issues.rst`.
