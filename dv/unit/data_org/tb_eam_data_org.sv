@@ -431,7 +431,9 @@ module tb_eam_data_org;
           input_deadline: RESET_INPUT_DEADLINE,
           enc_deadline: RESET_ENC_DEADLINE,
           comb_deadline: RESET_COMB_DEADLINE,
-          dup_deadline: RESET_DUP_DEADLINE
+          dup_deadline: RESET_DUP_DEADLINE,
+          count_freeze: 1'(next_random(RNG_OPENER)),
+          count_clear: 1'(next_random(RNG_OPENER))
       };
       slot_status[slot] <= '{
           event_id: 16'(phase_base + number),
@@ -585,6 +587,10 @@ module tb_eam_data_org;
               match_end.majority == snapshot[slot].majority && match_end.bank_enable
                 == snapshot[slot].bank_enable,
               $sformatf("slot %0d threshold or banks", slot));
+          check(
+              match_end.count_freeze == snapshot[slot].count_freeze && match_end.count_clear
+                == snapshot[slot].count_clear,
+              $sformatf("slot %0d usage settings", slot));
           for (int layer = 0; layer < LAYERS; layer++) begin
             check(same_list(observed[layer], exp_bcast[slot][layer], ev_abort_prefix[slot]),
                   $sformatf(
