@@ -342,9 +342,30 @@ def main():
             for sim in test.simulators:
                 if sim in build_commands and (test.shared, sim) not in builds:
                     builds[(test.shared, sim)] = pool.submit(build, test, sim)
-        # Builds are queued first, so a run waiting on its build never holds up that build
-        runs = [pool.submit(run, test, sim, seed, builds.get((test.shared, sim)))
-                for test in tests for sim in test.simulators for seed in test.seeds]
+        # A run is queued once its build has ended, so that no worker waits on a slow build
+        # while other runs could go
+        runs = []
+        queued = threading.Condition()
+
+        def queue_run(test, sim, seed, build_future):
+            with queued:
+                runs.append(pool.submit(run, test, sim, seed, build_future))
+                queued.notify()
+
+        total = 0
+        for test in tests:
+            for sim in test.simulators:
+                for seed in test.seeds:
+                    total += 1
+                    build_future = builds.get((test.shared, sim))
+                    if build_future is None:
+                        queue_run(test, sim, seed, None)
+                    else:
+                        build_future.add_done_callback(
+                            lambda done, test=test, sim=sim, seed=seed:
+                            queue_run(test, sim, seed, done))
+        with queued:
+            queued.wait_for(lambda: len(runs) == total)
         for future in runs:
             future.result()
 
