@@ -552,15 +552,9 @@ Deadlines
 Each stage after the input has a deadline measured from ``T_open``. When an
 event is still in a stage at its deadline, the stage drops the rest of the
 event's work and sets its deadline bit. An event that has not reached a stage
-by that stage's deadline passes through it with no work and with the bit set. The defaults are not reached in a
-stream of one event per 144 cycles at every cap, with one exception. A road
-whose highest present layer has eight or more usable stubs in one superstrip
-yields its first combinations no faster than one per two cycles, because each
-of those stubs is found by a read of the one before. Events at the combination
-cap that mix many such roads with single-combination roads take up to about
-157 cycles each in a stream, and a long enough run of them reaches the comb
-deadline. Those events carry the comb deadline bit, and every accepted event
-still sends its record.
+by that stage's deadline passes through it with no work and with the bit set.
+The defaults are not reached in a stream of one event per 144 cycles at every
+cap, on every road mix.
 
 An event leaves the encoder stage when its last road has been issued towards
 comb. Roads that wait for comb at the encoder deadline are not cut: they

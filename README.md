@@ -126,11 +126,12 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | one output record per accepted header, in order, under every link error | always | always, including `top_errors`, `top_errors_large` and `top_error_sweep` | `make test` |
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
-| comb cycles per event, heavy and light roads, in a stream | 144 | missed on heavy then light, 154 (159 in Verilator); 143 light then heavy | `make test` (`comb_throughput`) |
-| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | at most 145 at the top level on rows, light and heavy roads in both orders, long lists and roads of 16; missed on a road of 16 among 14 single roads (153 to 158 at the top level in the large build, 152 to 154 in the unit tests, small build 144.4) and on random mixes at the caps in Verilator (up to 157, and one small-build top-level run cut by the comb deadline) | `make test` (`top_comb_rows`, `top_comb_light_heavy`, `top_comb_lists`, `top_comb_mix`, `comb_stream`) |
+| comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
+| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
+| an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | missed: 79 (small build) and 84 (large) cycles late with the default deadlines (known issue) | `make test` (`top_comb_late_close`) |
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
-| road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact, on time in the small build; in the large build two of six trailers 1 to 7 cycles late (known issue) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
+| road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending 3 to 10 cycles before the trailer time | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
