@@ -9,40 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_comb_light_heavy_large``  On comb's second revision with windows of 16 groups and 16 road
-                                buffers per lane, not run since they grew to 32: 17 groups
-                                of a road of 16 and 14 single roads take 175 comb cycles per
-                                event in the simulator (163 to 186 between end markers), and
-                                comb's end marker moves from 266 to 452 cycles after the opening
-                                over eight events. Events 20 to 23 of the run leave late (3 to
-                                89 cycles) and the comb deadline cuts the last one (412 of 510
-                                combinations). In Verilator the same mix takes 166.7 (249 to
-                                385) and one trailer is late. The two other mixes keep up (143.5
-                                to 144.0). The small build's run keeps up (144.0 to 144.2).
-``top_comb_pairs``              A road of 16 on two lists first, then 8 groups of 14 single
-                                roads and a road of 16 (256 combinations) falls behind on seed 1
-                                in the simulator and on seed 2 in Verilator: 147.2 comb cycles
-                                per event, the end marker moving from 250 to 269 and 268 cycles
-                                after the opening. The two other runs keep up (144.3), and so
-                                does the other mix of the test in every run (144.0 to 144.3).
-``top_comb_pairs_large``        In the large build comb falls behind on both mixes of the test.
-                                A road of 16 on two lists among 7 single roads (22 groups, 506
-                                combinations) takes 174.2 comb cycles per event, its end marker
-                                moving from 276 to 456 cycles after the opening. The comb
-                                deadline cuts events 5 to 7 of the stream (456, 364 and 348 of
-                                506 combinations, comb and dup deadline bits) and six trailers
-                                leave late. A road of 16 first, then 16 groups of 14 single roads
-                                and a road of 16, takes 165.0 (253 to 379). Verilator gives 174.2
-                                and 163.8 (276 to 457 and 253 to 372).
-``top_comb_deal_large``         A single road, a road of 16 on two lists and 12 single roads,
-                                repeated (17 groups, 493 combinations), takes 154.5 comb cycles
-                                per event in the large build, the end marker moving from 249 to
-                                311 cycles after the opening. The other mix of the test (a
-                                single road, a road of 16 and four roads without combinations)
-                                keeps up (144.5). Verilator gives 163.3 (245 to 361) on the RTL
-                                before the window's wrap fix, where comb's window assertion also
-                                fails (group 944, position 0 written twice). The simulator's
-                                figures hold on the RTL with the fix.
 ``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
                                 its heavy roads last and 64 kept tracks, leaves its trailer late
                                 with the default deadlines (input 256, comb 436, dup 446). In
@@ -62,34 +28,11 @@ Test                            Reason
                                 at 660 (84 cycles late, 631 after the last input trailer). The
                                 two events after it are late by 13 and 3 cycles. The same
                                 figures in both simulators.
-``top_count_settings``          A USAGE_CTRL write that takes effect in the cycle an event
-                                opens (the cycle in which BVALID rises) reaches that event's
-                                snapshot, where the specification keeps the old freeze and clear
-                                bits for it. In the simulator, seed 2 froze the event opened at
-                                cycle 3882 by a write effective at 3882, so its patterns read one
-                                count short, and seed 3 scanned the event opened at 3596 that a
-                                write effective at 3596 had unfrozen (events not scanned 10,
-                                expected 11). Every seed fails in Verilator.
-``top_count_settings_large``    The same in the large build (the event opened at 3465 took the
-                                freeze written at 3465).
-``top_count_masked``            The same holds for the threshold registers, which share the
-                                snapshot. In the simulator, seed 2, the event opened at cycle
-                                2586 took the bank mask written at 2586 and sent 8 roads where
-                                the old mask gives none, and in Verilator, seed 1, the event
-                                opened at 2156 took the mask written at 2156.
-``top_count_masked_large``      The same in the large build (the event opened at 1160 took the
-                                mask written at 1160).
 ==============================  ================================================================
 
 Missed targets
 --------------
 
-- comb's rate on heavy roads among singles has been measured only at comb's ports. With a window
-  of 32 groups and 32 road buffers per lane, every comb unit test passes in the simulator (143.6
-  to 144.4 cycles per event on every mix, large and small builds), where 16 groups and 16
-  buffers gave 170 to 190 on heavy roads on one or two lists among singles. The Verilator
-  runs of the comb unit tests and the top-level runs (``top_comb_light_heavy_large``) were not
-  completed on these lanes.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
   -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
@@ -103,12 +46,14 @@ Missed targets
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) meets 2,777 ps
   by the synthesis estimate by 7 ps (59 levels) and misses by 308 ps in the netlist's own timing
-  (63 levels), with 771,860 cells and 201,684 registers, against about 300,000 cells that the microarchitecture sets for comb. The window of 32 groups and the 32 road buffers per lane, which the rate on heavy roads needs, hold most of the growth. Both paths end at a lane's pending
-  count (``pending_r``), from the buffer pointers through the held bits and the sum of the
-  remaining combinations of all 32 buffers. With 16 buffers the path started at the abort port
-  (-206 ps in the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken
-  from a register. The next step is a running pending count, or a sum split over two
-  registered halves, because the deal only ranks the lanes by it.
+  (63 levels), with 771,860 cells and 201,684 registers, against about 300,000 cells that the
+  microarchitecture sets for comb. The window of 32 groups and the 32 road buffers per lane, which
+  the rate on heavy roads needs, hold most of the growth. Both paths end at a lane's pending count
+  (``pending_r``), from the buffer pointers through the held bits and the sum of the remaining
+  combinations of all 32 buffers. With 16 buffers the path started at the abort port (-206 ps in
+  the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken from a register.
+  The next step is a running pending count, or a sum split over two registered halves, because the
+  deal only ranks the lanes by it.
 - comb's layout misses setup at the slow corner after two attempts on the RTL of the first
   rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
   cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
