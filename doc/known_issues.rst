@@ -173,6 +173,14 @@ Weaknesses found by reasoning or in review
   (9,600 s by default).
 - dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
   because each takes its width from its own ``LANES`` parameter.
+- 26 of the 283 cover bins are not hit, all in the usage counts' covergroups: reads of a
+  saturated count (saturation is tested only at the bank's unit), reads of counts of some event
+  kinds, reads that waited for a scan, and clear or clear with freeze crossed with five event
+  kinds (``make coverage``, 257 of 283). The coverage report counts the bins but does not fail on
+  them.
+- On two cores CI has not been run on this tree, which has 547 runs against 283 before. At the
+  earlier ratio of two-core to eight-core test time it would take about two hours, the limit of a
+  CI run.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in fit, ssid_map or out: the draws did not land there, and both rows
