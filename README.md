@@ -8,10 +8,12 @@ four linear fitters, cleaned of duplicates and sent out with one trailer per
 event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
 cycles. Every signal between units leaves a register, apart from the readies
-of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
+of valid-ready pairs and RAM read data. Synthesis of the whole large build met
 2,777 ps at the slow corner with 60 ps to spare by its estimate of the layout
-(`make synth`). The netlist's own timing without placement is still negative
-inside the event manager (see the results). This is release 1.0, and the
+(`make synth`) on the RTL before comb's second revision and the usage counts,
+and has not been run on the RTL that ships. The netlist's own timing without
+placement is negative inside the event manager and in comb's lanes (see the
+results). This is release 1.0, and the
 VERSION register reads 1.0.
 
 ```
