@@ -82,20 +82,25 @@ package eam_tb_env_pkg;
       setting_by_event: cross usage_setting, usage_event;
     endgroup
 
+    // A saturated count needs 65,535 events, about 9.4 million cycles, and the specification
+    // gives no preset, so saturation is left to the bank's unit test with narrow counts. A read
+    // right after reset or during a sweep returns zero by the specification, so only idle and
+    // busy reads are crossed with the value.
     covergroup usage_read_cg;
       coverpoint usage_read {bins kinds[] = {[USAGE_READ_IDLE : USAGE_READ_SWEEP]};}
+      counted_read: coverpoint usage_read {bins kinds[] = {[USAGE_READ_IDLE : USAGE_READ_BUSY]};}
       coverpoint usage_value {
         bins zero = {0};
         bins one = {1};
         bins some = {[2 : USAGE_MAX - 1]};
-        bins saturated = {USAGE_MAX};
+        ignore_bins saturated = {USAGE_MAX};
       }
       coverpoint usage_cycles {
         bins quick = {[0 : 15]};
         bins waited = {[16 : 63]};
         bins long_wait = {[64 : USAGE_READ_BOUND]};
       }
-      read_by_value: cross usage_read, usage_value;
+      read_by_value: cross counted_read, usage_value;
     endgroup
 
     function new();
@@ -133,15 +138,20 @@ package eam_tb_env_pkg;
       error_cg.sample();
     endfunction
 
+    // The first kind that applies, in this order
+    static function int usage_kind(ref_event ev, int banks);
+      if (ev.flushed) return USAGE_EVENT_FLUSHED;
+      if (ev.seen_trailer[48+ST_ENC_DEADLINE]) return USAGE_EVENT_ENC_DEADLINE;
+      if (ev.status[ST_INPUT_DEADLINE]) return USAGE_EVENT_INPUT_DEADLINE;
+      if (ev.flags_set > ROAD_CAP) return USAGE_EVENT_ROAD_CAP;
+      if (ev.snap.bank_enable != 16'((32'd1 << banks) - 1)) return USAGE_EVENT_MASKED;
+      if (ev.flags_set > 0) return USAGE_EVENT_FLAGS;
+      return USAGE_EVENT_NO_FLAGS;
+    endfunction
+
     function void sample_usage_scan(ref_event ev, int banks);
       usage_setting = {ev.snap.usage_clear, ev.snap.usage_freeze};
-      if (ev.flushed) usage_event = USAGE_EVENT_FLUSHED;
-      else if (ev.seen_trailer[48+ST_ENC_DEADLINE]) usage_event = USAGE_EVENT_ENC_DEADLINE;
-      else if (ev.status[ST_INPUT_DEADLINE]) usage_event = USAGE_EVENT_INPUT_DEADLINE;
-      else if (ev.flags_set > ROAD_CAP) usage_event = USAGE_EVENT_ROAD_CAP;
-      else if (ev.snap.bank_enable != 16'((32'd1 << banks) - 1)) usage_event = USAGE_EVENT_MASKED;
-      else if (ev.flags_set > 0) usage_event = USAGE_EVENT_FLAGS;
-      else usage_event = USAGE_EVENT_NO_FLAGS;
+      usage_event   = usage_kind(ev, banks);
       usage_scan_cg.sample();
     endfunction
 

@@ -3586,16 +3586,23 @@ package eam_tb_tests_pkg;
     localparam int SCAN_FIRST = 140;
     localparam int SCAN_LAST = 265;
     localparam int COUNT_RESET_LENGTH = 16;
+    localparam int LONG_WAIT = 64;  // read cycles that show a wait for a scan
+    // Offsets from the send of an event at which timed reads write their address
+    localparam int READ_FIRST = 70;
+    localparam int READ_STEP = 40;
+    localparam int READ_STEPS = 6;
 
     int wildcards[$];  // one all-wildcard pattern per bank
     int reads;
     int read_cycles_max;
+    int long_waits;
     bit read_all;
 
     function new(tb_env env);
       super.new(env);
       reads = 0;
       read_cycles_max = 0;
+      long_waits = 0;
       read_all = 0;
     endfunction
 
@@ -3615,6 +3622,7 @@ package eam_tb_tests_pkg;
         "top_count_reset": reset_in_scan();
         "top_count_masked": masked_banks();
         "top_count_busy_read": busy_reads();
+        "top_count_kinds": count_kinds();
         "top_snapshot_edge": snapshot_edge();
         default: begin
           super.run(name);
@@ -3625,6 +3633,8 @@ package eam_tb_tests_pkg;
         env.coverage.sample_usage_scan(env.model.scanned[i], env.banks);
       $display("%0d usage reads, the longest done at most %0d cycles after its address write",
                reads, read_cycles_max);
+      $display("%0d usage reads done %0d or more cycles after their address write", long_waits,
+               LONG_WAIT);
       env.finish();
     endtask
 
@@ -3746,6 +3756,7 @@ package eam_tb_tests_pkg;
       cycles = int'(taken - effect);
       reads++;
       if (cycles > read_cycles_max) read_cycles_max = cycles;
+      if (cycles >= LONG_WAIT) long_waits++;
       env.compared++;
       if (!data[USAGE_DONE]) begin
         env.fail($sformatf("usage read of pattern %0d never done", road));
@@ -4500,6 +4511,178 @@ package eam_tb_tests_pkg;
       check_one_trailer_each(first);
       foreach (wildcards[b]) expect_usage(wildcards[b], EVENTS, "wildcard after the stream");
       check_all_usage("after the stream");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // EVERY SETTING ON EVERY KIND OF EVENT
+    // ------------------------------------------------------------------------
+    // Each of the four USAGE_CTRL settings is taken by an event of each kind: with flags, with
+    // none (two layers of bad CRC), road-capped, closed by the input deadline, under a partial
+    // bank mask, flushed, and cut by the encoder deadline. Each such event runs alone and is
+    // followed by a plain event. The wildcards' counts are worked out here from the event
+    // records and compared with the model and the block. One count is read in each event, its
+    // address written at an offset that steps through the event, so that some reads meet a
+    // scan and wait for it.
+    task count_kinds();
+      localparam int SETTINGS = 4;
+      localparam int KINDS = USAGE_EVENT_ENC_DEADLINE + 1;
+      // A flush must come before the first record, which an event alone reaches early
+      localparam int FLUSH_FIRST = 40;
+      localparam int FLUSH_SPREAD = 120;
+      regs_t defaults = reset_regs(env.banks);
+      int all = (1 << env.banks) - 1;
+      tb_track tracks[$];
+      int roads[$];
+      int pool[$];
+      int plan[$];
+      int low[$];
+      int high[$];
+      int timed = 0;
+      int frozen = 0;
+      int first;
+      start(16, 0, 0);
+      random_tracks(40, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood(300);
+      load_wildcards();
+      env.set_run(1);
+      env.loose_stages = 1;
+      pool = wildcards;
+      foreach (roads[i]) pool.push_back(roads[i]);
+      foreach (wildcards[b]) begin
+        low.push_back(0);
+        high.push_back(0);
+      end
+
+      // Every setting with every kind, in random order
+      for (int i = 0; i < SETTINGS * KINDS; i++) plan.push_back(i);
+      plan.shuffle();
+
+      first = env.model.serial;
+      kinds_event(tracks_event(tracks, 5, 8, 4), pool, timed, low, high);
+      foreach (plan[p]) begin
+        int kind = plan[p] % KINDS;
+        bit freeze = (plan[p] / KINDS) % 2;
+        bit clear = plan[p] / KINDS / 2;
+        int mask = all;
+        int seen_kind;
+        longint effect;
+        longint open;
+        tb_event ev;
+        ref_event seen;
+
+        // Settings of the event, written with the block idle
+        usage_settings(freeze, clear);
+        case (kind)
+          USAGE_EVENT_MASKED: begin
+            mask = $urandom % all;
+            setting_write(REG_BANK_ENABLE, 32'(mask), effect);
+            $display("%0d: BANK_ENABLE %b", effect, 16'(mask));
+          end
+          USAGE_EVENT_ENC_DEADLINE: env.axil_write(REG_ENC_DEADLINE, 32'(ENC_LOW));
+          default: ;
+        endcase
+        case (kind)
+          USAGE_EVENT_ROAD_CAP: ev = capped_event(tracks, 0);
+          USAGE_EVENT_FLUSHED, USAGE_EVENT_ENC_DEADLINE: ev = busy_event(tracks);
+          default: ev = tracks_event(tracks, 5, 8, 4);
+        endcase
+        if (kind == USAGE_EVENT_NO_FLAGS) begin
+          int layer = $urandom % LAYERS;
+          inject(ev, ERR_BAD_CRC, layer);
+          inject(ev, ERR_BAD_CRC, (layer + 1 + $urandom % (LAYERS - 1)) % LAYERS);
+        end
+        if (kind == USAGE_EVENT_INPUT_DEADLINE) begin
+          int layer = $urandom % LAYERS;
+          ev.layer[layer].trailer_loss = 1 + $urandom % 2;
+          $display("layer %0d of ID 0x%04h loses its trailer", layer, ev.id);
+        end
+
+        // Settings back once the event has opened
+        open = env.now + LEAD_IN;
+        env.send(ev, open);
+        env.wait_until(open + MIDWAY);
+        usage_settings(0, 0);
+        if (kind == USAGE_EVENT_MASKED) setting_write(REG_BANK_ENABLE, 32'(all), effect);
+        if (kind == USAGE_EVENT_ENC_DEADLINE) begin
+          env.axil_write(REG_ENC_DEADLINE, 32'(defaults.enc_deadline));
+        end
+        if (kind == USAGE_EVENT_FLUSHED) begin
+          env.wait_until(open + FLUSH_FIRST + $urandom % FLUSH_SPREAD);
+          soft_flush_write();
+          $display("%0d: flush %0d cycles after the send", env.now, env.now - open);
+        end else begin
+          timed_usage_read(open, READ_FIRST + (timed % READ_STEPS) * READ_STEP, pool);
+          timed++;
+        end
+        env.drain();
+
+        // Stimulus check: the event is of its planned kind and took its settings
+        seen = env.model.all_events[$];
+        seen_kind = tb_coverage::usage_kind(seen, env.banks);
+        $display("%s: freeze %0d clear %0d, kind %0d, %0d flags, bank enable %b", seen.name(),
+                 seen.snap.usage_freeze, seen.snap.usage_clear, seen_kind, seen.flags_set,
+                 seen.snap.bank_enable);
+        if (seen_kind != kind || seen.snap.usage_freeze != freeze
+            || seen.snap.usage_clear != clear) begin
+          env.fail($sformatf("stimulus: %s planned as kind %0d with freeze %0d and clear %0d",
+                             seen.name(), kind, freeze, clear));
+        end
+        frozen += freeze;
+        kinds_count(seen, low, high);
+        kinds_event(tracks_event(tracks, 5, 8, 4), pool, timed, low, high);
+        check_not_scanned(seen.name());
+      end
+      check_one_trailer_each(first);
+      check_value("events not scanned", env.model.event_counter[EC_NOT_SCANNED], frozen);
+      check_all_usage("after every setting on every kind");
+      env.check_counters();
+    endtask
+
+    // A plain event alone, with a timed read, and the wildcards checked after it
+    task kinds_event(tb_event ev, int pool[$], ref int timed, ref int low[$], ref int high[$]);
+      longint open = env.now + LEAD_IN;
+      env.send(ev, open);
+      timed_usage_read(open, READ_FIRST + (timed % READ_STEPS) * READ_STEP, pool);
+      timed++;
+      env.drain();
+      kinds_count(env.model.all_events[$], low, high);
+      foreach (wildcards[b]) begin
+        string what = $sformatf("wildcard of bank %0d after %s", b, env.model.all_events[$].name());
+        int model_low;
+        int model_high;
+        env.model.usage_range(wildcards[b], model_low, model_high);
+        check_value({what, ": model count, least"}, model_low, low[b]);
+        check_value({what, ": model count, most"}, model_high, high[b]);
+        check_usage(wildcards[b], what);
+      end
+    endtask
+
+    // The wildcards' counts after one event, by its snapshot, its valid layers and whether its
+    // match may have been cut before the copy
+    function void kinds_count(ref_event ev, ref int low[$], ref int high[$]);
+      bit cut = ev.flushed || ev.seen_trailer[48+ST_FLUSHED] || ev.seen_trailer[48+ST_ENC_DEADLINE];
+      if (ev.snap.usage_freeze) return;
+      foreach (wildcards[b]) begin
+        bit flag = ev.snap.bank_enable[b] && $countones(ev.valid_mask) >= int'(ev.snap.majority);
+        if (ev.snap.usage_clear) begin
+          low[b]  = 0;
+          high[b] = 0;
+        end
+        if (cut) begin
+          if (ev.snap.bank_enable[b]) high[b]++;
+        end else if (flag) begin
+          low[b]++;
+          high[b]++;
+        end
+      end
+    endfunction
+
+    // A read whose address is written at the given cycle of an event, checked against the model
+    task timed_usage_read(longint open, int offset, int pool[$]);
+      int road = pool[$urandom%pool.size()];
+      env.wait_until(open + offset);
+      check_usage(road, $sformatf("read %0d cycles into an event", offset));
     endtask
   endclass
 
