@@ -102,7 +102,9 @@ def read_points(path, root):
         if source.startswith(str(root) + os.sep):
             source = os.path.relpath(source, root)
         if keys.get("t") == "covergroup":
-            key = (source, 0, 0, "covergroup", keys["h"])
+            # Ignored and illegal bins are listed apart and never count
+            kind = "covergroup" if keys.get("bin_type", "") in ("", "default") else "excluded bin"
+            key = (source, 0, 0, kind, keys["h"])
         else:
             key = (source, int(keys["l"]), int(keys.get("n", 0)), keys["t"], keys.get("o", ""))
         points[key] += int(match.group(2))
@@ -263,9 +265,11 @@ def report(args):
         verdicts.append(verdict)
         table.append(f"TOTAL {kind:7} {hit}/{total} {value:.1f}%  {verdict} (target {TARGET:.0f}%)")
 
-    # Cover points of the top-level testbench
+    # Cover points of the top-level testbench, every bin of which must be hit
     bins = {key[4]: count for key, count in points.items()
             if key[3] == "covergroup" and key[0].startswith(args.testbench)}
+    excluded_bins = sorted(key[4] for key in points
+                           if key[3] == "excluded bin" and key[0].startswith(args.testbench))
     groups = collections.defaultdict(lambda: [[], []])
     for name, count in sorted(bins.items()):
         group, _, bin_name = name.rpartition(".")
@@ -275,8 +279,13 @@ def report(args):
         cover.append(f"{group:28} {len(hit):3}/{len(hit) + len(missed):3}")
         if missed:
             cover.append(f"    not hit: {' '.join(missed)}")
+    if excluded_bins:
+        cover.append(f"excluded in the covergroups: {' '.join(excluded_bins)}")
     hit_bins = sum(1 for count in bins.values() if count)
-    cover.append(f"TOTAL bins {hit_bins}/{len(bins)} {percent(hit_bins, len(bins)):.1f}%")
+    bin_verdict = "PASS" if bins and hit_bins == len(bins) else "FAIL"
+    verdicts.append(bin_verdict)
+    cover.append(f"TOTAL bins {hit_bins}/{len(bins)} {percent(hit_bins, len(bins)):.1f}%  "
+                 f"{bin_verdict} (target every bin)")
     if not bins:
         problems.append("no cover-point bins in the coverage data")
 
