@@ -90,9 +90,15 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
-- Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with a
-  narrower count. The specification gives no way to preset a count at the top, and 65,535
-  events take about 9.4 million cycles.
+- Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with
+  three-bit counts (``am_bank_count_saturate``). The specification gives no way to preset a
+  count at the top, and 65,535 events take about 9.4 million cycles. The read covergroup of the
+  top-level testbench therefore ignores the saturated value (an ``ignore_bins`` with this
+  reason), and the report lists it as excluded.
+- The read covergroup crosses the value read with idle and busy reads only. A read issued
+  right after reset, or while STATUS bit 6 is set, returns zero by the specification, so the
+  bins of such a read with a count of one or more were removed. ``top_count_reset`` and
+  ``top_count_wildcard`` check that these reads return zero.
 - The specification leaves the flags of a flushed event, or of one with the encoder deadline
   bit, open even when the flush or the deadline comes after the bank's copy. The usage tests
   accept a rise of zero or one for every loaded pattern of an enabled bank in such an event,
@@ -173,11 +179,16 @@ Weaknesses found by reasoning or in review
   (9,600 s by default).
 - dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
   because each takes its width from its own ``LANES`` parameter.
-- 26 of the 283 cover bins are not hit, all in the usage counts' covergroups: reads of a
-  saturated count (saturation is tested only at the bank's unit), reads of counts of some event
-  kinds, reads that waited for a scan, and clear or clear with freeze crossed with five event
-  kinds (``make coverage``, 257 of 283). The coverage report counts the bins but does not fail on
-  them.
+- ``make coverage`` has not been run whole on this tree. The report now fails on any unhit
+  bin of the top-level testbench (274 bins, one more ignored). Under the machine's load at the
+  time (load average 56 to 108 on 8 cores) the Verilator build of the small top-level
+  testbench took about 25 minutes, the large one had not finished after 80, a run of
+  ``top_random_small`` passed its 1,200 s limit (seed 3, where seed 1 took 91 s), and the 276
+  Verilator runs that the target needs did not finish in the time we had. The usage
+  covergroups were measured on the new testbench from four Verilator runs of the small build
+  (``top_count_kinds`` seeds 1 and 2, ``top_count_reset`` and ``top_count_wildcard`` seed 1),
+  run by hand with the runner's command on the binary that ``make test`` built: all 57 of
+  their bins are hit. The other groups held all their bins in the last full run.
 - On two cores CI has not been run on this tree, which has 547 runs against 283 before. At the
   earlier ratio of two-core to eight-core test time it would take about two hours, the limit of a
   CI run.
