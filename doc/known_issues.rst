@@ -182,10 +182,12 @@ Weaknesses found by reasoning or in review
 - ``make coverage`` has not been run whole on this tree. The report now fails on any unhit
   bin of the top-level testbench (274 bins, one more ignored). Under the machine's load at the
   time (load average 56 to 108 on 8 cores) the Verilator build of the small top-level
-  testbench took about 25 minutes, the large one had not finished after 80, a run of
-  ``top_random_small`` passed its 1,200 s limit (seed 3, where seed 1 took 91 s), and the 276
-  Verilator runs that the target needs did not finish in the time we had. The usage
-  covergroups were measured on the new testbench from four Verilator runs of the small build
+  testbench took about 25 minutes and the large one had compiled 13 of its 200 files after
+  115 minutes, when we stopped it. Of the top-level Verilator runs, 32 passed and two passed
+  their 1,200 s limit (``top_random_small`` seed 3 and ``top_errors`` seed 2). Both passed
+  when run again by hand on the same binary, in 127 s and 143 s. The unit tests' Verilator
+  runs were stopped in their builds, and ``top_count_kinds_large`` has not run in Verilator.
+  The usage covergroups were measured on the new testbench from four Verilator runs of the small build
   (``top_count_kinds`` seeds 1 and 2, ``top_count_reset`` and ``top_count_wildcard`` seed 1),
   run by hand with the runner's command on the binary that ``make test`` built: all 57 of
   their bins are hit. The other groups held all their bins in the last full run.
