@@ -187,10 +187,11 @@ Weaknesses found by reasoning or in review
   their 1,200 s limit (``top_random_small`` seed 3 and ``top_errors`` seed 2). Both passed
   when run again by hand on the same binary, in 127 s and 143 s. The unit tests' Verilator
   runs were stopped in their builds, and ``top_count_kinds_large`` has not run in Verilator.
-  The usage covergroups were measured on the new testbench from four Verilator runs of the small build
-  (``top_count_kinds`` seeds 1 and 2, ``top_count_reset`` and ``top_count_wildcard`` seed 1),
-  run by hand with the runner's command on the binary that ``make test`` built: all 57 of
-  their bins are hit. The other groups held all their bins in the last full run.
+  The usage covergroups were measured on the new testbench from four Verilator runs of the
+  small build (``top_count_kinds`` seeds 1 and 2, ``top_count_reset`` and
+  ``top_count_wildcard`` seed 1), run by hand with the runner's command on the binary that
+  ``make test`` built: all 57 of their bins are hit. The other groups held all their bins in
+  the last full run.
 - On two cores CI has not been run on this tree, which has 547 runs against 283 before. At the
   earlier ratio of two-core to eight-core test time it would take about two hours, the limit of a
   CI run.

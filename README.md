@@ -140,7 +140,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
-| usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
+| usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles); the test of each setting on each kind of event in both simulators on the small build and in the simulator alone on the large build (known issue) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.6% of lines (797 of 800), 99.1% of branches (1,037 of 1,046) before the usage test of every setting and kind; cover bins: all 57 of the usage covergroups on the new testbench (four runs of the small build), the other 217 in the last full run; `make coverage` not run whole on this tree (known issue) | `make coverage` |
