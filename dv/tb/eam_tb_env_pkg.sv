@@ -450,7 +450,7 @@ package eam_tb_env_pkg;
         fail($sformatf("stub TREADY %b outside reset", vif.stub_tready));
       end
 
-      model.begin_cycle();
+      model.begin_cycle(now);
 
       // Loader
       if (vif.ld_tvalid && vif.ld_tready === 1'b1) begin

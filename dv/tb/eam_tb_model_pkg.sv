@@ -22,6 +22,12 @@ package eam_tb_model_pkg;
     RULE_REFUSED
   } rule_e;
 
+  typedef enum int {
+    SWEEP_CLEAR,
+    SWEEP_SET,
+    SWEEP_UNKNOWN
+  } sweep_e;
+
   class ref_stub;
     int number;
     int ss;
@@ -198,6 +204,15 @@ package eam_tb_model_pkg;
     int usage_high[int];
     bit sweep_pending;
     int usage_clears;  // clearing scans and sweeps so far
+
+    // STATUS bit 6 of the last clear written while stopped
+    bit sweep_window;
+    longint sweep_effect;
+    longint sweep_set_through;  // set at least through this cycle, -1 until the start is known
+    longint sweep_clear_from;  // clear from this cycle on, -1 until the start is known
+    longint cycle;
+    longint last_release;
+    longint usage_read_until;  // a usage read may be in flight up to this cycle
     ref_event scanned[$];
 
     function new(tb_tables tables, int banks, int patterns_per_bank, int lanes, int comb_cap);
@@ -236,6 +251,12 @@ package eam_tb_model_pkg;
       usage_high.delete();
       sweep_pending = 0;
       usage_clears  = 0;
+      sweep_window = 0;
+      sweep_effect = -1;
+      sweep_set_through = -1;
+      sweep_clear_from = -1;
+      last_release = -SWEEP_BOUND - 2;
+      usage_read_until = -1;
     endfunction
 
     function void clear_counters();
@@ -282,8 +303,24 @@ package eam_tb_model_pkg;
           regs.usage_freeze = data[USAGE_FREEZE];
           regs.usage_clear  = data[USAGE_CLEAR];
           if (data[USAGE_CLEAR] && !regs.run) begin
-            sweep_pending = 1;
-            usage_sweep();
+            case (sweep_state(now))
+              SWEEP_CLEAR: begin
+                sweep_window = 1;
+                sweep_effect = now;
+                sweep_set_through = -1;
+                sweep_clear_from = -1;
+                sweep_pending = 1;
+                usage_sweep();
+              end
+              SWEEP_SET: ;
+              default:
+              problems.push_back($sformatf(
+                                 "clear written at %0d while STATUS bit 6 may be set (set through %0d, clear from %0d)",
+                                 now,
+                                 sweep_set_through,
+                                 sweep_clear_from
+                                 ));
+            endcase
           end
         end
         default: ;
@@ -387,11 +424,13 @@ package eam_tb_model_pkg;
       ref_event ev = busy.pop_front();
       pending_release.push_back(ev.slot);
       event_counter[EC_TRAILERS]++;
+      last_release = cycle;
       usage_scan(ev);
       usage_sweep();
     endfunction
 
-    function void begin_cycle();
+    function void begin_cycle(longint now = -1);
+      cycle = now;
       while (pending_release.size() > 0) slot_event[pending_release.pop_front()] = null;
     endfunction
 
@@ -524,6 +563,19 @@ package eam_tb_model_pkg;
       bit refuse = !regs.run || slot_event[next_slot] != null;
       ref_event ev;
       if (refused_valid && id == last_refused) refuse = 1;
+      case (sweep_state(now))
+        SWEEP_SET: refuse = 1;
+        SWEEP_UNKNOWN: begin
+          problems.push_back($sformatf(
+                             "header at %0d while STATUS bit 6 may be set (set through %0d, clear from %0d)",
+                             now,
+                             sweep_set_through,
+                             sweep_clear_from
+                             ));
+          refuse = 1;
+        end
+        default: ;
+      endcase
       if (refuse) begin
         count(layer, LC_REFUSED);
         if (!refused_valid || id != last_refused) event_counter[EC_REFUSED]++;
@@ -1120,11 +1172,32 @@ package eam_tb_model_pkg;
 
     // A clear written while stopped sweeps once the last busy event is counted
     function void usage_sweep();
+      longint start;
       if (!sweep_pending || busy.size() > 0) return;
       sweep_pending = 0;
       usage_low.delete();
       usage_high.delete();
       usage_clears++;
+
+      // Bounds of STATUS bit 6. The sweep starts after the write and after the last busy
+      // cycle of a slot, and takes SWEEP_LENGTH cycles. The bound of SWEEP_BOUND cycles holds
+      // from the first cycle in which no slot has been busy for SWEEP_BOUND cycles and no
+      // usage read is in flight.
+      start = sweep_effect;
+      if (last_release + 1 > start) start = last_release + 1;
+      sweep_set_through = start + SWEEP_LENGTH - 1;
+      start = sweep_effect;
+      if (last_release + SWEEP_BOUND + 1 > start) start = last_release + SWEEP_BOUND + 1;
+      if (usage_read_until > start) start = usage_read_until;
+      sweep_clear_from = start + SWEEP_BOUND;
+    endfunction
+
+    // STATUS bit 6 in a cycle at or after the last clear written while stopped
+    function sweep_e sweep_state(longint now);
+      if (!sweep_window || now < sweep_effect) return SWEEP_CLEAR;
+      if (sweep_pending || now <= sweep_set_through) return SWEEP_SET;
+      if (now >= sweep_clear_from) return SWEEP_CLEAR;
+      return SWEEP_UNKNOWN;
     endfunction
 
     function void usage_range(int road, output int low, output int high);

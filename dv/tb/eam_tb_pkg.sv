@@ -171,6 +171,7 @@ package eam_tb_pkg;
   localparam int USAGE_MAX = 65535;
   localparam int USAGE_READ_BOUND = 140;  // cycles from the USAGE_ADDR write to the done bit
   localparam int SWEEP_BOUND = 140;  // cycles from a clear while stopped to STATUS bit 6 low
+  localparam int SWEEP_LENGTH = 128;  // cycles of a sweep once it starts
   localparam int USAGE_ADDR_W = 14;
 
   // Loader targets

@@ -3,6 +3,7 @@ module tb_eam_top;
   import eam_tb_pkg::*;
   import eam_tb_env_pkg::*;
   import eam_tb_tests_pkg::*;
+  import eam_tb_sweep_pkg::*;
   import eam_tb_probe_pkg::*;
 
   parameter int BANKS = 16;
@@ -189,7 +190,7 @@ module tb_eam_top;
   // ==========================================================================
   initial begin
     tb_env         env;
-    tb_count_tests tests;
+    tb_sweep_tests tests;
     string   name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
