@@ -230,30 +230,55 @@ package eam_tb_sweep_pkg;
     // ------------------------------------------------------------------------
     // SWEEP WAITING FOR BUSY SLOTS
     // ------------------------------------------------------------------------
-    // The run bit is cleared and the clear written while events are in the block. Bit 6 is set
-    // at once and the sweep waits for their trailers. Reads meanwhile return zero, the run bit
-    // written again opens nothing before the sweep ends, and the events' counts are swept.
+    // The run bit is cleared and the clear written while events are in the block, right after
+    // a read that the banks' scan may hold. The read returns a count from before the sweep. Bit
+    // 6 is set at once and the sweep waits for the trailers. Reads meanwhile return zero, the
+    // run bit written again opens nothing before the sweep ends, and the events' counts are
+    // swept.
     task sweep_busy();
+      localparam int BEFORE = 2;
       localparam int EVENTS = 4;
       localparam int AFTER = 3;
       tb_track tracks[$];
       int roads[$];
       logic [31:0] status;
+      logic [31:0] data;
       longint open;
       longint effect;
       longint run_effect;
+      longint read_effect;
+      longint taken;
       longint refused;
       int first;
+      int road;
+      int low;
+      int high;
+      int value;
+      int cycles;
       count_setup(tracks, roads);
+      send_events(tracks, BEFORE);
       first = env.model.serial;
       open  = env.now + LEAD_IN;
       for (int i = 0; i < EVENTS; i++) env.send(tracks_event(tracks, 5, 8, 4), open + i * PERIOD);
       env.wait_until(open + (EVENTS - 1) * PERIOD + MIDWAY);
       run_write(0, effect);
+      road = wildcards[$urandom%wildcards.size()];
+      env.model.usage_busy_range(road, low, high);
+      setting_write(REG_USAGE_ADDR, 32'(road), read_effect);
+      env.model.usage_read_until = read_effect + USAGE_READ_BOUND;
       setting_write(REG_USAGE_CTRL, 32'd1 << USAGE_CLEAR, effect);
       $display("%0d: clear written with the run bit clear and %0d events busy", effect,
                env.model.busy.size());
       if (env.model.busy.size() < 2) env.fail("stimulus: fewer than two events busy at the clear");
+      poll_read(REG_USAGE_DATA, data, taken);
+      $display("%0d: read written %0d cycles before the clear %s at %0d", env.now,
+               effect - read_effect, data[USAGE_DONE] ? "done" : "still in flight", taken);
+      wait_usage(road, read_effect, value, cycles);
+      if (value < low || value > high) begin
+        env.fail($sformatf("read written before the clear: pattern %0d is %0d, expected %0d to %0d",
+                           road, value, low, high));
+      end
+      env.compared++;
       setting_write(REG_USAGE_CTRL, 32'd0, run_effect);
       status_check("clear with events busy", status);
       check_value("STATUS bit 6 with events busy", status[STATUS_SWEEP], 1);
@@ -267,6 +292,7 @@ package eam_tb_sweep_pkg;
       if (env.model.busy.size() == 0) env.fail("stimulus: no event busy at the held headers");
       sweep_read(wildcards[env.banks-1], "read while the sweep waits");
       poll_sweep("clear with events busy");
+      env.model.usage_read_until = -1;
       expect_refused(refused, 1, "headers while the sweep waits");
       check_value("events opened during the sweep", env.model.serial - first, EVENTS);
       check_one_trailer_each(first);
