@@ -104,9 +104,21 @@ Weaknesses found by reasoning or in review
 - The read time is taken from polls of USAGE_DATA. A poll whose address moved more than 140
   cycles after the USAGE_ADDR write and still reads not done fails the test. The longest times
   reported are upper bounds, to within one poll of about three cycles.
-- No header is sent while the sweep of a clear written with the run bit clear runs, because
-  the model does not know the cycle in which STATUS bit 6 clears. The refusal of headers during
-  a sweep, a second clear during a sweep and loader beats during a sweep are not tested.
+- The model knows STATUS bit 6 of a sweep only within bounds. The bit is set at least until
+  128 cycles after the later of the clear and the last busy cycle of a slot, and clear from the
+  bound of 140 cycles on. The sweep tests send no header and write no clear in the cycles
+  between, and a stimulus that does fails, so those cycles are not tested. The sweep of the
+  small build clears the bit 129 to 134 cycles after the clear in both simulators.
+- The specification gives the bound of 140 cycles only for a clear written with no slot busy
+  for 140 cycles and no read in flight. For a clear written with events busy or right after a
+  usage read, the tests let the bound run from the first cycle in which both conditions hold,
+  taking a read to be in flight for its whole bound of 140 cycles.
+- A read written right before a clear is in flight at the clear only with events busy, where the
+  sweep waits for the trailers anyway. A read of an idle block is done within about two cycles,
+  so the wait of a sweep for a read in flight is not seen at the ports.
+- Loader beats during a sweep are tested with pattern writes only. The reset sweep's length of
+  at most 130 cycles has no mark at the ports. The tests check that counts read zero after it,
+  that events opened in it count normally and that bit 6 stays clear.
 - The older top-level tests apply a soft flush to the model in the cycle BVALID is seen, in no
   fixed order with the output monitor of that cycle. A flush in the cycle of an event's first
   record beat can then be modelled as flushing that event, which the specification does not.

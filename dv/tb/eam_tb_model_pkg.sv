@@ -250,7 +250,7 @@ package eam_tb_model_pkg;
       usage_low.delete();
       usage_high.delete();
       sweep_pending = 0;
-      usage_clears  = 0;
+      usage_clears = 0;
       sweep_window = 0;
       sweep_effect = -1;
       sweep_set_through = -1;
@@ -303,7 +303,8 @@ package eam_tb_model_pkg;
           regs.usage_freeze = data[USAGE_FREEZE];
           regs.usage_clear  = data[USAGE_CLEAR];
           if (data[USAGE_CLEAR] && !regs.run) begin
-            case (sweep_state(now))
+            sweep_e state = sweep_state(now);
+            case (state)
               SWEEP_CLEAR: begin
                 sweep_window = 1;
                 sweep_effect = now;
@@ -561,9 +562,10 @@ package eam_tb_model_pkg;
     local function void open_event(longint now, int layer, logic [31:0] header, bit jump);
       logic [15:0] id = header[15:0];
       bit refuse = !regs.run || slot_event[next_slot] != null;
+      sweep_e state = sweep_state(now);
       ref_event ev;
       if (refused_valid && id == last_refused) refuse = 1;
-      case (sweep_state(now))
+      case (state)
         SWEEP_SET: refuse = 1;
         SWEEP_UNKNOWN: begin
           problems.push_back($sformatf(
@@ -574,7 +576,7 @@ package eam_tb_model_pkg;
                              ));
           refuse = 1;
         end
-        default: ;
+        default:   ;
       endcase
       if (refuse) begin
         count(layer, LC_REFUSED);

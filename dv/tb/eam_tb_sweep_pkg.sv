@@ -97,13 +97,17 @@ package eam_tb_sweep_pkg;
       end while (status[STATUS_SWEEP] && env.now < limit && (stop_at < 0 || env.now < stop_at));
       if (stop_at >= 0) return;
       if (status[STATUS_SWEEP]) begin
-        env.fail($sformatf("%s: STATUS bit 6 still set %0d cycles after the clear at %0d", what,
-                           env.now - env.model.sweep_effect, env.model.sweep_effect));
+        env.fail($sformatf(
+                 "%s: STATUS bit 6 still set %0d cycles after the clear at %0d",
+                 what,
+                 env.now - env.model.sweep_effect,
+                 env.model.sweep_effect
+                 ));
       end
       $display(
           "%0d: %s: bit 6 last read set at %0d and first read clear at %0d, clear %0d, model set through %0d and clear from %0d",
-          env.now, what, set_seen, clear_seen, env.model.sweep_effect,
-          env.model.sweep_set_through, env.model.sweep_clear_from);
+          env.now, what, set_seen, clear_seen, env.model.sweep_effect, env.model.sweep_set_through,
+          env.model.sweep_clear_from);
     endtask
 
     // ------------------------------------------------------------------------
@@ -172,8 +176,10 @@ package eam_tb_sweep_pkg;
       if (!env.model.regs.run) run_write(1, effect);
       open = env.now + LEAD_IN;
       if (env.model.sweep_state(open) != SWEEP_CLEAR) begin
-        env.fail($sformatf("stimulus: events from %0d, bit 6 clear only from %0d", open,
-                           env.model.sweep_clear_from));
+        env.fail(
+            $sformatf(
+            "stimulus: events from %0d, bit 6 clear only from %0d", open, env.model.sweep_clear_from
+            ));
       end
       for (int i = 0; i < events; i++) env.send(tracks_event(tracks, 4, 8, 4), open + i * PERIOD);
       env.drain();
@@ -199,7 +205,7 @@ package eam_tb_sweep_pkg;
       send_events(tracks, BEFORE);
       expect_wildcards(BEFORE, "before the sweep");
       stop_idle();
-      first = env.model.serial;
+      first   = env.model.serial;
       refused = env.model.event_counter[EC_REFUSED];
 
       clear_stopped(effect);
@@ -275,10 +281,16 @@ package eam_tb_sweep_pkg;
                effect - read_effect, data[USAGE_DONE] ? "done" : "still in flight", taken);
       wait_usage(road, read_effect, value, cycles);
       if (value < low || value > high) begin
-        env.fail($sformatf("read written before the clear: pattern %0d is %0d, expected %0d to %0d",
-                           road, value, low, high));
+        env.fail($sformatf(
+                 "read written before the clear: pattern %0d is %0d, expected %0d to %0d",
+                 road,
+                 value,
+                 low,
+                 high
+                 ));
       end
       env.compared++;
+      env.coverage.sample_usage_read(USAGE_READ_BUSY, value, cycles);
       setting_write(REG_USAGE_CTRL, 32'd0, run_effect);
       status_check("clear with events busy", status);
       check_value("STATUS bit 6 with events busy", status[STATUS_SWEEP], 1);
@@ -337,8 +349,9 @@ package eam_tb_sweep_pkg;
       env.model.usage_read_until = read_effect + USAGE_READ_BOUND;
       clear_stopped(effect);
       wait_usage(road, read_effect, value, cycles);
-      $display("%0d: read written %0d cycles before the clear, done at most %0d cycles after its write",
-               env.now, effect - read_effect, cycles);
+      $display(
+          "%0d: read written %0d cycles before the clear, done at most %0d cycles after its write",
+          env.now, effect - read_effect, cycles);
       check_value("read written before the clear", value, BEFORE);
       sweep_read(road, "read after the read in flight");
       poll_sweep("clear with a read in flight");
@@ -356,7 +369,8 @@ package eam_tb_sweep_pkg;
         env.wait_until(effect + offset - 3);
         setting_write(REG_USAGE_CTRL, 32'd1 << USAGE_CLEAR, second);
         $display("%0d: second clear %0d cycles after the first", second, second - effect);
-        if (env.model.sweep_effect != effect) env.fail("stimulus: the second clear moved the sweep");
+        if (env.model.sweep_effect != effect)
+          env.fail("stimulus: the second clear moved the sweep");
         setting_write(REG_USAGE_CTRL, 32'd0, second);
         if (round == 0) sweep_read(road, "read after the second clear");
         poll_sweep($sformatf("second clear, round %0d", round));
@@ -414,10 +428,12 @@ package eam_tb_sweep_pkg;
       while (env.loader_queue.size() > 0) @(posedge env.vif.clk);
       done = env.now;
       $display("%0d: %0d loader beats written during the sweep", done, beats.size());
-      if (env.model.sweep_state(done) != SWEEP_SET) env.fail("stimulus: loader beats after the sweep");
+      if (env.model.sweep_state(done) != SWEEP_SET)
+        env.fail("stimulus: loader beats after the sweep");
       readback_check(0, loaded[0]);
       readback_check(0, roads[0]);
-      if (env.model.sweep_state(env.now) != SWEEP_SET) env.fail("stimulus: readback after the sweep");
+      if (env.model.sweep_state(env.now) != SWEEP_SET)
+        env.fail("stimulus: readback after the sweep");
 
       discards = env.model.event_counter[EC_LOADER_DISCARD];
       run_write(1, run_effect);
@@ -506,8 +522,7 @@ package eam_tb_sweep_pkg;
                      "%0d cycles into the reset sweep", env.now - ended), ended, read_effect);
       run_write(1, effect);
       open = env.now + 2;
-      for (int i = 0; i < IN_SWEEP; i++)
-        env.send(tracks_event(tracks, 5, 8, 0), open + i * PERIOD);
+      for (int i = 0; i < IN_SWEEP; i++) env.send(tracks_event(tracks, 5, 8, 0), open + i * PERIOD);
       read_after_reset(restored, read_effect, "reset in the reset sweep");
       env.drain();
       expect_usage(restored, IN_SWEEP, "wildcard after events opened in the reset sweep");
@@ -524,8 +539,7 @@ package eam_tb_sweep_pkg;
                      "%0d cycles into the sweep of a clear", env.now - effect), ended, read_effect);
       run_write(1, effect);
       open = env.now + 2;
-      for (int i = 0; i < IN_SWEEP; i++)
-        env.send(tracks_event(tracks, 5, 8, 0), open + i * PERIOD);
+      for (int i = 0; i < IN_SWEEP; i++) env.send(tracks_event(tracks, 5, 8, 0), open + i * PERIOD);
       read_after_reset(restored, read_effect, "reset in the sweep of a clear");
       env.drain();
       expect_usage(restored, IN_SWEEP, "wildcard after reset in the sweep of a clear");
