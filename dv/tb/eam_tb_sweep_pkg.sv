@@ -13,7 +13,6 @@ package eam_tb_sweep_pkg;
     localparam int HEADER_STOPPED = 24;  // headers after the clear, with the run bit clear
     localparam int RUN_AT = 36;  // run bit written during the sweep
     localparam int HEADER_HELD = 72;  // headers after the run bit, bit 6 still set
-    localparam int READ_MARGIN = 8;
 
     longint sweep_polls;
     longint set_seen;
@@ -359,8 +358,8 @@ package eam_tb_sweep_pkg;
       env.wait_until(env.model.sweep_clear_from);
       expect_wildcards(0, "after the sweep with a read in flight");
 
-      // Second clear at a random point of the sweep, a later one than a second sweep could end
-      // within the bound
+      // A second clear at a random point of the sweep, late enough that a second sweep would
+      // hold bit 6 past the bound of the first
       for (int round = 0; round < ROUNDS; round++) begin
         int offset = SWEEP_BOUND - SWEEP_LENGTH + 8 + $urandom % 80;
         send_events(tracks, 1);
