@@ -107,8 +107,12 @@ Weaknesses found by reasoning or in review
 - The model knows STATUS bit 6 of a sweep only within bounds. The bit is set at least until
   128 cycles after the later of the clear and the last busy cycle of a slot, and clear from the
   bound of 140 cycles on. The sweep tests send no header and write no clear in the cycles
-  between, and a stimulus that does fails, so those cycles are not tested. The sweep of the
-  small build clears the bit 129 to 134 cycles after the clear in both simulators.
+  between, and a stimulus that does fails, so those cycles are not tested. In the simulator the
+  last read that shows the bit set returns its data 129 to 133 cycles after a clear written
+  with the block idle, and the next read, 2 cycles later, shows it clear, in both builds
+  (``top_sweep_headers``, ``top_sweep_clear_twice``, ``top_sweep_loader``). After a clear
+  written with events busy it is last read set 132 to 133 cycles after the last trailer
+  (``top_sweep_busy``).
 - The specification gives the bound of 140 cycles only for a clear written with no slot busy
   for 140 cycles and no read in flight. For a clear written with events busy or right after a
   usage read, the tests let the bound run from the first cycle in which both conditions hold,
