@@ -111,7 +111,7 @@ Weaknesses found by reasoning or in review
   last read that shows the bit set returns its data 129 to 133 cycles after a clear written
   with the block idle, and the next read, 2 cycles later, shows it clear, in both builds
   (``top_sweep_headers``, ``top_sweep_clear_twice``, ``top_sweep_loader``). After a clear
-  written with events busy it is last read set 132 to 133 cycles after the last trailer
+  written with events busy it is last read set 132 to 136 cycles after the last trailer
   (``top_sweep_busy``).
 - The specification gives the bound of 140 cycles only for a clear written with no slot busy
   for 140 cycles and no read in flight. For a clear written with events busy or right after a
