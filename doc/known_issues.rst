@@ -107,12 +107,13 @@ Weaknesses found by reasoning or in review
 - The model knows STATUS bit 6 of a sweep only within bounds. The bit is set at least until
   128 cycles after the later of the clear and the last busy cycle of a slot, and clear from the
   bound of 140 cycles on. The sweep tests send no header and write no clear in the cycles
-  between, and a stimulus that does fails, so those cycles are not tested. In the simulator the
-  last read that shows the bit set returns its data 129 to 133 cycles after a clear written
-  with the block idle, and the next read, 2 cycles later, shows it clear, in both builds
-  (``top_sweep_headers``, ``top_sweep_clear_twice``, ``top_sweep_loader``). After a clear
-  written with events busy it is last read set 132 to 136 cycles after the last trailer
-  (``top_sweep_busy``).
+  between, and a stimulus that does fails, so those cycles are not tested. The last read that
+  shows the bit set returns its data 129 to 133 cycles after a clear written with the block
+  idle, and the next read, 2 cycles later, shows it clear (``top_sweep_headers``,
+  ``top_sweep_clear_twice``, ``top_sweep_loader``). After a clear written with events busy the
+  bit is last read set 132 to 136 cycles after the last trailer (``top_sweep_busy``). These
+  figures are from the simulator on both builds and from Verilator on the small build. The
+  large build's sweep tests have not been run in Verilator.
 - The specification gives the bound of 140 cycles only for a clear written with no slot busy
   for 140 cycles and no read in flight. For a clear written with events busy or right after a
   usage read, the tests let the bound run from the first cycle in which both conditions hold,
