@@ -49,7 +49,10 @@ def write_manifest(args):
         lines.append("  ".join(words + options))
 
     run_names = set(re.findall(r"\bargs=\S*\+TEST=(\w+)", "\n".join(lines + tagged)))
-    missing = sorted(set(CASE_ITEM.findall(args.testbench.read_text())) - run_names)
+    cases = set()
+    for name in args.testbench:
+        cases |= set(CASE_ITEM.findall(name.read_text()))
+    missing = sorted(cases - run_names)
     if missing:
         print(f"FAIL  top-level tests that no Verilator test of {args.tests} runs: "
               f"{', '.join(missing)}")
@@ -313,7 +316,8 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     manifest = commands.add_parser("manifest")
     manifest.add_argument("--tests", type=Path, required=True)
-    manifest.add_argument("--testbench", type=Path, required=True)
+    manifest.add_argument("--testbench", type=Path, nargs="+", required=True,
+                          help="files of the top-level test cases")
     manifest.add_argument("--out", type=Path, required=True)
     redo = commands.add_parser("stale")
     redo.add_argument("--manifest", type=Path, required=True)
