@@ -322,6 +322,11 @@ package eam_tb_env_pkg;
     int failures;
     int compared;
     int backpressure_percent;
+    longint ready_low_first[$];  // track ready low from each first cycle to its last
+    longint ready_low_last[$];
+    int hold_for[int];  // by serial, cycles of low ready from the event's first presented record
+    int hold_past_due[int];  // by serial, low ready from that record to this far past the due cycle
+    int hold_at_due[int];  // by serial, low ready from the cycle before the due cycle to this far past it
     bit timing_checks;
     bit hold_in_reset;
     int loader_gap_percent;
@@ -484,6 +489,7 @@ package eam_tb_env_pkg;
       end
       while (model.problems.size() > 0) fail({"stimulus: ", model.problems.pop_front()});
 
+      start_holds();
       drain_streams();
     endfunction
 
@@ -523,8 +529,42 @@ package eam_tb_env_pkg;
         vif.ld_tvalid = 1'b0;
       end
       vif.trk_tready = vif.rst_n
-          && (backpressure_percent == 0 || ($urandom % 100) >= backpressure_percent);
+          && (backpressure_percent == 0 || ($urandom % 100) >= backpressure_percent)
+          && !ready_held(now + 1);
     endtask
+
+    function bit ready_held(longint cycle);
+      foreach (ready_low_first[i]) begin
+        if (cycle >= ready_low_first[i] && cycle <= ready_low_last[i]) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void hold_ready(longint first, longint last);
+      ready_low_first.push_back(first);
+      ready_low_last.push_back(last);
+      $display("%0d: track ready low from %0d to %0d", now, first, last);
+    endfunction
+
+    // Stretches of low track ready tied to events, started from the monitor of each cycle
+    function void start_holds();
+      foreach (model.busy[i]) begin
+        ref_event ev = model.busy[i];
+        if (hold_at_due.exists(ev.serial)) begin
+          hold_ready(ev.due() - 1, ev.due() + hold_at_due[ev.serial]);
+          hold_at_due.delete(ev.serial);
+        end
+      end
+      if (vif.trk_tvalid !== 1'b1 || vif.trk_tuser == OUT_TRAILER || model.busy.size() == 0) return;
+      if (hold_for.exists(model.busy[0].serial)) begin
+        hold_ready(now + 1, now + hold_for[model.busy[0].serial]);
+        hold_for.delete(model.busy[0].serial);
+      end
+      if (hold_past_due.exists(model.busy[0].serial)) begin
+        hold_ready(now + 1, model.busy[0].due() + hold_past_due[model.busy[0].serial]);
+        hold_past_due.delete(model.busy[0].serial);
+      end
+    endfunction
 
     // ------------------------------------------------------------------------
     // RESET
@@ -826,6 +866,7 @@ package eam_tb_env_pkg;
       ev.late_seen = late;
       ev.seen_records = out_beats;
       ev.seen_trailer = trailer;
+      ev.taken = now;
       if (late) trailers_late++;
       if (timing_checks) begin
         if (late) fail({ev.name(), ": late bit set"});

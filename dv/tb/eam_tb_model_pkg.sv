@@ -98,6 +98,7 @@ package eam_tb_model_pkg;
 
     // Seen at the port
     longint presented;
+    longint taken;
     longint records_first;  // first and last record beat taken, -1 without records
     longint records_last;
     bit late_seen;
@@ -112,6 +113,7 @@ package eam_tb_model_pkg;
       status = '0;
       records_first = -1;
       records_last = -1;
+      taken = -1;
       any_trailer = 0;
       flushed = 0;
       output_started = 0;

@@ -4504,4 +4504,667 @@ package eam_tb_tests_pkg;
   endclass
 
 
+
+  // ==========================================================================
+  // LATE-CLOSED EVENTS AND STAGE DEADLINES
+  // ==========================================================================
+  // One event of a schedule, opened gap cycles after the one before it
+  class planned_event;
+    int mix;
+    int loss;  // 0 whole, 1 the lost layer sends no trailer, 2 the lost layer is silent
+    int gap;
+    int lost_skew;  // start of the lost layer after the opening, -1 for the usual skew
+    bit lost_dead;  // the lost layer is dead in the event's snapshot and sends nothing
+    int kept;  // tracks that pass the chi-square cut, -1 for the default cut
+    int comb_deadline;  // -1 for the default
+    int dup_deadline;
+
+    function new(int mix, int loss, int gap, int kept = -1);
+      this.mix = mix;
+      this.loss = loss;
+      this.gap = gap;
+      this.kept = kept;
+      lost_skew = -1;
+      lost_dead = 0;
+      comb_deadline = -1;
+      dup_deadline = -1;
+    endfunction
+  endclass
+
+  class tb_deadline_tests extends tb_count_tests;
+    localparam int MIXES = 3;
+    localparam int MIX_LAST = 0;  // single roads, then roads of 16
+    localparam int MIX_FIRST = 1;  // roads of 16, then single roads
+    localparam int MIX_LIGHT = 2;  // single roads only
+    localparam int LOST = LAYERS - 1;  // the layer closed by the input deadline, wild in every road
+    localparam int LOST_SET = 1 + LOST;  // constant set of every combination
+    localparam int MIX_SS = 128;  // superstrips of one mix, its modules' superstrip base
+    localparam int MIX_ROADS = 256;
+    localparam int LIST_STRIP = 0;  // two lists of eight at strips 0 and 1 on a heavy layer
+    localparam int COMMON_STRIP = 2;  // one shared stub on layers 2 to 4
+    localparam int LIST_LAYER = 2;  // heavy layers are 2 to 4 in turn
+    localparam int LATE_MARGIN = 8;  // cycles past the input deadline of a delayed lost layer
+    localparam int PAIR_GAP = 100;  // openings of two late-closed events in a row
+    localparam int KEPT_CASES = 6;
+    localparam int ALL_PASS = -1;
+
+    // Kept tracks of the late-closed events: the lowest chi-square values pass, apart from the
+    // last case, where every track passes and the list fills from the first combinations
+    int kept_case[KEPT_CASES] = '{0, 1, 32, 63, 64, ALL_PASS};
+    string mix_name[MIXES] = '{"heavy roads last", "heavy roads first", "light roads only"};
+    int mix_module[MIXES][LAYERS];
+    road_plan mix_plan[MIXES];
+    int phi_pos[LAYERS];
+    int z_pos[LAYERS];
+    int calib_serial[MIXES];
+    regs_t defaults;
+
+    function new(tb_env env);
+      super.new(env);
+      defaults = reset_regs(env.banks);
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_late_close_tracks": late_tracks(0, 0);
+        "top_late_close_stream": late_tracks(1, 0);
+        "top_late_close_join": late_tracks(1, 1);
+        "top_late_close_pair": late_pair_and_flush();
+        "top_late_close_backpressure": late_backpressure();
+        "top_deadline_cut": deadline_cut();
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ROAD MIXES
+    // ------------------------------------------------------------------------
+    function int heavy_roads();
+      return env.comb_cap / (2 * ROAD_COMB_CAP) + 1;
+    endfunction
+
+    function string mix_order(int mix);
+      int heavies = heavy_roads();
+      int singles = env.comb_cap - 1 - ROAD_COMB_CAP * heavies;
+      case (mix)
+        MIX_LAST: return {letters("S", singles), letters("H", heavies)};
+        MIX_FIRST: return {letters("H", heavies), letters("S", singles)};
+        default: return letters("S", ROAD_CAP - 1);
+      endcase
+    endfunction
+
+    // Single roads (S) and roads of 16 (H) in the order given. Every road has its own pair of
+    // strips on layers 0 and 1, a road of 16 has its two lists of eight on one of layers 2 to 4,
+    // the other layers hold one shared stub, and the lost layer is wild. Layer 1 sets chi-square
+    // row 4 and the stubs of layers 0 and 2 to 4 row 5 (load_chi2_constants), so that the
+    // combinations differ in chi-square and the last roads have the lowest.
+    function road_plan mix_roads(string order, int mix);
+      road_plan plan = new();
+      int base = mix * MIX_SS;
+      int heavies = 0;
+      int singles = 0;
+      int heavy_count = 0;
+      int single_count;
+      int single_strip;
+      for (int j = 0; j < order.len(); j++) heavy_count += int'(order[j] == "H");
+      single_count = order.len() - heavy_count;
+      single_strip = heavy_count + 2;
+      for (int j = 0; j < order.len(); j++) begin
+        logic [71:0] words;
+        bit heavy = order[j] == "H";
+        int list_layer = LIST_LAYER + heavies % (LOST - LIST_LAYER);
+        int strip[LAYERS];
+        for (int layer = 0; layer < LAYERS; layer++) strip[layer] = COMMON_STRIP;
+        if (heavy) begin
+          strip[0] = 0;
+          strip[1] = 1 + heavy_count - 1 - heavies;
+          strip[list_layer] = LIST_STRIP;
+        end else begin
+          strip[0] = singles % 16;
+          strip[1] = single_strip + (single_count - 1 - singles) / 16;
+        end
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int ss = base + strip[layer];
+          if (layer == LOST) begin
+            words[12*layer+:12] = layer_word(3, 0);
+          end else if (heavy && layer == list_layer) begin
+            words[12*layer+:12] = layer_word(1, ss);
+            plan.stubs[layer][ss] = SS_CAP;
+            plan.stubs[layer][ss+1] = SS_CAP;
+          end else begin
+            words[12*layer+:12] = layer_word(0, ss);
+            plan.stubs[layer][ss] = 1;
+          end
+        end
+        plan.add_road(mix * MIX_ROADS + j, words, heavy ? ROAD_COMB_CAP : 1);
+        if (heavy) heavies++;
+        else singles++;
+      end
+      return plan;
+    endfunction
+
+    // One module per mix and layer, whose superstrip is the mix's base plus the strip. The
+    // modules of a layer share their phi and z positions, so one constant set serves all mixes.
+    task load_mixes();
+      logic [127:0] beats[$];
+      bit used[LAYERS][int];
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        phi_pos[layer] = $urandom % 64;
+        z_pos[layer]   = $urandom % 32;
+        for (int mix = 0; mix < MIXES; mix++) begin
+          int id;
+          do id = free_module(layer); while (used[layer].exists(id));
+          used[layer][id] = 1;
+          mix_module[mix][layer] = id;
+          beats.push_back(map_beat(
+                          layer, id, map_entry(1, 0, 1023, mix * MIX_SS, 0, 5, phi_pos[layer],
+                                               z_pos[layer])));
+        end
+      end
+      env.load(beats);
+      for (int mix = 0; mix < MIXES; mix++) begin
+        mix_plan[mix] = mix_roads(mix_order(mix), mix);
+        beats.delete();
+        foreach (mix_plan[mix].ids[r]) begin
+          env.road_taken[mix_plan[mix].ids[r]] = 1;
+          beats.push_back(pattern_beat(mix_plan[mix].ids[r], mix_plan[mix].words[r], 1'b1));
+        end
+        env.load(beats);
+      end
+      load_chi2_constants();
+    endtask
+
+    // Rows 4 and 5 of the lost layer's set, the other chi-square rows zero:
+    //   v4 = 16 * strip of layer 1
+    //   v5 = strip of layer 0 + sum over layers 2 to 4 of (8 * (strip - COMMON_STRIP) + z strip)
+    // The offsets take out the module positions. v5 lies in 0 to 15 for a single road and in
+    // -16 to -1 for a road of 16, so that no two combinations of a mix share a chi-square below
+    // the top of its range.
+    task load_chi2_constants();
+      logic [127:0] beats[$];
+      for (int row = FIT_PARAMS; row < FIT_ROWS; row++) begin
+        longint coef[FIT_COORDS];
+        longint offset = 0;
+        foreach (coef[j]) coef[j] = 0;
+        if (row == FIT_PARAMS) begin
+          coef[2] = 16 << FIT_SHIFT;
+          offset  = -coef[2] * phi_pos[1] * 1024;
+        end else if (row == FIT_PARAMS + 1) begin
+          coef[0] = 1 << FIT_SHIFT;
+          offset  = -coef[0] * phi_pos[0] * 1024;
+          for (int layer = LIST_LAYER; layer < LOST; layer++) begin
+            coef[2*layer] = 8 << FIT_SHIFT;
+            coef[2*layer+1] = 1 << FIT_SHIFT;
+            offset -= coef[2*layer] * (phi_pos[layer] * 1024 + COMMON_STRIP)
+                + coef[2*layer+1] * z_pos[layer] * 32;
+          end
+        end
+        for (int group = 0; group < FIT_GROUPS; group++) begin
+          logic [95:0] data = '0;
+          if (group == FIT_GROUPS - 1) begin
+            data[35:0] = 36'(offset);
+          end else begin
+            for (int i = 0; i < GROUP_COEFS; i++) begin
+              data[18*i+:18] = 18'(coef[GROUP_COEFS*group+i]);
+            end
+          end
+          beats.push_back(const_beat(LOST_SET, row, group, data));
+        end
+      end
+      env.load(beats);
+    endtask
+
+    function tb_event mix_event(int mix);
+      road_plan plan = mix_plan[mix];
+      tb_event ev = new(next_id++);
+      int base = mix * MIX_SS;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int ss = base; ss < base + MIX_SS; ss++) begin
+          for (int z = 0; z < plan.stubs[layer][ss]; z++) begin
+            ev.layer[layer].stubs.push_back(stub_word(mix_module[mix][layer], ss - base, z,
+                                                      $urandom % 32));
+          end
+        end
+        ev.skew[layer] = $urandom % 4;
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
+    // Chi-square cut under which exactly the given number of the event's combinations pass;
+    // returns 0 when ties leave no such cut
+    function bit cut_for(ref_event ev, int kept, output logic [17:0] cut);
+      longint chi2[$];
+      cut = defaults.chi2_cut;
+      if (kept == ALL_PASS) return 1;
+      foreach (ev.combs[c]) chi2.push_back(ev.combs[c].chi2);
+      chi2.sort();
+      if (chi2.size() <= kept) return 0;
+      if (kept == 0) begin
+        if (chi2[0] == 0) return 0;
+        cut = 18'(chi2[0] - 1);
+        return 1;
+      end
+      if (chi2[kept-1] == chi2[kept]) return 0;
+      cut = 18'(chi2[kept-1]);
+      return 1;
+    endfunction
+
+    task mix_setup();
+      start(8, 0, 0);
+      load_mixes();
+      env.axil_write(REG_MAJORITY, 32'(defaults.majority));
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+      env.set_run(1);
+      env.loose_stages = 1;
+      comb_timing::clear();
+      dup_timing::passes.delete();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // SCHEDULES
+    // ------------------------------------------------------------------------
+    function planned_event late_event(int mix, int loss, int gap, int kept);
+      planned_event p = new(mix, loss, gap, kept);
+      return p;
+    endfunction
+
+    // The event after a late-closed one. A header of the lost layer before the late event's
+    // input deadline would close that layer first, so in a stream the lost layer of the event
+    // after is dead in its snapshot and sends nothing, or with rejoin set it sends after that
+    // deadline.
+    function planned_event after_late(int mix, int gap, bit rejoin = 0);
+      planned_event p = new(mix, 0, gap);
+      if (gap < int'(defaults.input_deadline)) begin
+        if (rejoin) p.lost_skew = int'(defaults.input_deadline) - gap + LATE_MARGIN;
+        else p.lost_dead = 1;
+      end
+      return p;
+    endfunction
+
+    // Writes the settings an event needs midway after the opening before it, queues each event
+    // ahead of its opening, and returns the serial of the first. Every event must be accepted,
+    // so event k of the schedule has serial first + k.
+    task run_schedule(planned_event plan[$], output int first, input bit drain = 1);
+      longint at = env.now + LEAD_IN;
+      logic [31:0] current[4];
+      logic [11:0] address[4] = '{
+          REG_CHI2_CUT,
+          REG_COMB_DEADLINE,
+          REG_DUP_DEADLINE,
+          REG_DEAD_LAYERS
+      };
+      current[0] = 32'(env.model.regs.chi2_cut);
+      current[1] = 32'(env.model.regs.comb_deadline);
+      current[2] = 32'(env.model.regs.dup_deadline);
+      current[3] = 32'(env.model.regs.dead);
+      first = env.model.serial;
+      foreach (plan[k]) begin
+        planned_event p = plan[k];
+        tb_event sent = mix_event(p.mix);
+        logic [31:0] wanted[4];
+        logic [17:0] cut = defaults.chi2_cut;
+        if (k > 0) begin
+          env.wait_until(at + MIDWAY);
+          at += p.gap;
+        end
+        if (p.kept != ALL_PASS) begin
+          ref_event calib = find_event(calib_serial[p.mix]);
+          if (calib == null || !calib.computed) begin
+            env.fail($sformatf("stimulus: no calibration event of the %s", mix_name[p.mix]));
+          end else if (!cut_for(calib, p.kept, cut)) begin
+            env.fail($sformatf("stimulus: no chi-square cut passes %0d tracks of the %s", p.kept,
+                               mix_name[p.mix]));
+          end
+        end
+        wanted[0] = 32'(cut);
+        wanted[1] = p.comb_deadline < 0 ? 32'(defaults.comb_deadline) : 32'(p.comb_deadline);
+        wanted[2] = p.dup_deadline < 0 ? 32'(defaults.dup_deadline) : 32'(p.dup_deadline);
+        wanted[3] = p.lost_dead ? 32'd1 << LOST : 32'(defaults.dead);
+        for (int i = 0; i < 4; i++) begin
+          if (wanted[i] != current[i]) begin
+            env.axil_write(address[i], wanted[i]);
+            current[i] = wanted[i];
+          end
+        end
+        if (env.now >= at) env.fail($sformatf("stimulus: event %0d of the schedule sent late", k));
+        if (p.loss == 1) sent.layer[LOST].trailer_loss = 2;
+        if (p.loss == 2 || p.lost_dead) sent.layer[LOST] = null;
+        if (p.lost_skew >= 0) sent.skew[LOST] = p.lost_skew;
+        if (p.loss > 0) env.cut_at_defaults[first+k] = 1;
+        env.send(sent, at);
+      end
+      if (!drain) return;
+      env.drain();
+      check_value("events accepted of the schedule", env.model.serial - first, plan.size());
+    endtask
+
+    // The first whole event of each mix sets the chi-square cuts of the mix
+    function void mark_calibration(planned_event plan[$], int first);
+      bit seen[int];
+      foreach (plan[k]) begin
+        if (!seen.exists(plan[k].mix) && plan[k].loss == 0 && plan[k].kept == ALL_PASS) begin
+          seen[plan[k].mix] = 1;
+          calib_serial[plan[k].mix] = first + k;
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // CHECKS
+    // ------------------------------------------------------------------------
+    function string timing_text(ref_event ev);
+      comb_pass_t roads;
+      comb_pass_t combs;
+      dup_pass_t  pass;
+      bit road_seen = comb_timing::take(0, ev.slot, roads);
+      bit comb_seen = comb_timing::take(1, ev.slot, combs);
+      bit dup_seen = dup_timing::take(ev.slot, pass);
+      string text = $sformatf("%s:", ev.name());
+      if (road_seen) text = {text, $sformatf(" roads at %0d to %0d,", roads.first - ev.t_open,
+                                             roads.last - ev.t_open)};
+      if (comb_seen) text = {text, $sformatf(" comb end at %0d,", combs.last - ev.t_open)};
+      if (dup_seen) text = {text, $sformatf(" dup end at %0d,", pass.end_out - ev.t_open)};
+      if (ev.records_first >= 0) begin
+        text = {
+          text,
+          $sformatf(
+              " %0d records at %0d to %0d,",
+              ev.seen_records.size() / 2,
+              ev.records_first - ev.t_open,
+              ev.records_last - ev.t_open
+          )
+        };
+      end else begin
+        text = {text, " no records,"};
+      end
+      return {
+        text,
+        $sformatf(
+            " trailer at %0d, late %0d, deadline bits %b",
+            ev.presented - ev.t_open,
+            ev.seen_trailer[48+ST_LATE],
+            ev.seen_trailer[48+ST_DUP_DEADLINE-:3]
+        )
+      };
+    endfunction
+
+    // Every event of a schedule: whole events carry no deadline bit and pass the model exactly
+    // (the environment's trailer check), late-closed ones carry the input deadline bit. The
+    // trailer times are checked by the environment when its timing checks are on.
+    function void check_schedule(string label, planned_event plan[$], int first);
+      foreach (plan[k]) begin
+        ref_event ev = find_event(first + k);
+        if (ev == null) continue;
+        $display("%s: %s", label, timing_text(ev));
+        if (ev.presented == 0) begin
+          env.fail({ev.name(), ": no trailer taken"});
+          continue;
+        end
+        if (ev.flushed) continue;
+        check_value({"input deadline bit of ", ev.name()}, ev.seen_trailer[48+ST_INPUT_DEADLINE],
+                    plan[k].loss > 0);
+        check_value({"invalid lost layer of ", ev.name()}, ev.seen_trailer[42+LOST],
+                    plan[k].loss > 0);
+        if (plan[k].loss == 0 && plan[k].comb_deadline < 0 && plan[k].dup_deadline < 0) begin
+          check_value({"deadline bits of ", ev.name()}, ev.seen_trailer[48+ST_DUP_DEADLINE-:3], 0);
+        end
+        if (plan[k].loss > 0 && env.timing_checks) begin
+          check_value({"late bit of ", ev.name()}, ev.seen_trailer[48+ST_LATE], 0);
+          check_value({"trailer time of ", ev.name()}, ev.presented - ev.t_open,
+                      defaults.out_latency);
+        end
+        if (plan[k].kept != ALL_PASS && ev.seen_trailer[48+ST_DUP_DEADLINE-:3] == 0) begin
+          check_value({"tracks of ", ev.name()}, ev.seen_trailer[22:16],
+                      plan[k].kept > TRACK_CAP ? TRACK_CAP : plan[k].kept);
+        end
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // LATE-CLOSED EVENTS AT EVERY TRACK COUNT
+    // ------------------------------------------------------------------------
+    // For each mix, a whole event and then, for each track count, a late-closed event followed
+    // by a whole one. The lost layer loses its trailer or stays silent, in turn. In a stream the
+    // whole event after a late one opens 144 cycles after it, so the late event lies between
+    // two whole events at the caps; otherwise it opens after the late event's input deadline.
+    task late_tracks(bit stream, bit rejoin);
+      planned_event plan[$];
+      int first;
+      string label = !stream ? "late close" : rejoin ? "late join" : "late close in a stream";
+      mix_setup();
+      for (int mix = 0; mix < MIXES; mix++) begin
+        planned_event whole = new(mix, 0, plan.size() == 0 ? 0 : PERIOD);
+        plan.push_back(whole);
+        for (int n = 0; n < KEPT_CASES; n++) begin
+          plan.push_back(late_event(mix, 1 + n % 2, PERIOD, kept_case[n]));
+          plan.push_back(stream ? after_late(mix, PERIOD, rejoin) : after_late(
+                         mix, int'(defaults.input_deadline) + 2 * LATE_MARGIN));
+        end
+      end
+      mark_calibration(plan, env.model.serial);
+      run_schedule(plan, first);
+      for (int mix = 0; mix < MIXES; mix++) begin
+        check_plan({label, ", ", mix_name[mix]}, mix_plan[mix], calib_serial[mix], 1);
+      end
+      check_schedule(label, plan, first);
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+  
+    // ------------------------------------------------------------------------
+    // TWO IN A ROW, AND A FLUSH AFTER ONE
+    // ------------------------------------------------------------------------
+    // Two late-closed events opened 100 cycles apart at the caps, the second's lost layer
+    // joining after the first's input deadline, then a whole event 144 cycles after the second
+    // and another after a gap. Then a late-closed event and a whole one 144 cycles after it,
+    // flushed once the late event's output has started, and two whole events opened after the
+    // flush.
+    task late_pair_and_flush();
+      localparam int FLUSH_LATE = 5;
+      localparam int FLUSHED = 6;
+      localparam int WAIT_LIMIT = 2000;
+      planned_event plan[$];
+      planned_event tail[$];
+      planned_event second;
+      planned_event whole;
+      ref_event late;
+      ref_event flushed;
+      int first;
+      int rest;
+      int waited = 0;
+      mix_setup();
+      whole = new(MIX_LAST, 0, 0);
+      plan.push_back(whole);
+      plan.push_back(late_event(MIX_LAST, 1, PERIOD, ALL_PASS));
+      second = late_event(MIX_LAST, 1, PAIR_GAP, ALL_PASS);
+      second.lost_skew = int'(defaults.input_deadline) - PAIR_GAP + LATE_MARGIN;
+      plan.push_back(second);
+      plan.push_back(after_late(MIX_LAST, PERIOD));
+      whole = new(MIX_LAST, 0, 2 * PERIOD);
+      plan.push_back(whole);
+      plan.push_back(late_event(MIX_LAST, 1, PERIOD, ALL_PASS));
+      plan.push_back(after_late(MIX_LAST, PERIOD));
+      mark_calibration(plan, env.model.serial);
+      run_schedule(plan, first, 0);
+
+      do begin
+        @(posedge env.vif.clk);
+        late = find_event(first + FLUSH_LATE);
+      end while ((late == null || !late.output_started) && ++waited < WAIT_LIMIT);
+      if (late == null || !late.output_started) env.fail("the late event's output never started");
+      soft_flush_write();
+      flushed = find_event(first + FLUSHED);
+      if (flushed == null) env.fail("the event after the late one was not open at the flush");
+      else check_value({"flush of ", flushed.name()}, flushed.flushed, 1);
+      if (late != null) check_value({"flush of ", late.name()}, late.flushed, 0);
+
+      whole = new(MIX_LAST, 0, 0);
+      tail.push_back(whole);
+      whole = new(MIX_LAST, 0, PERIOD);
+      tail.push_back(whole);
+      run_schedule(tail, rest);
+      check_schedule("late pair", plan, first);
+      check_schedule("after the flush", tail, rest);
+      if (flushed != null) begin
+        check_value({"flushed bit of ", flushed.name()}, flushed.seen_trailer[48+ST_FLUSHED], 1);
+        check_value({"tracks of ", flushed.name()}, flushed.seen_trailer[22:16], 0);
+        check_value({"late bit of ", flushed.name()}, flushed.seen_trailer[48+ST_LATE], 0);
+        check_value({"trailer time of ", flushed.name()}, flushed.presented - flushed.t_open,
+                    defaults.out_latency);
+      end
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // OUTPUT BACKPRESSURE
+    // ------------------------------------------------------------------------
+    // Three late-closed events at the caps with 64 kept tracks, each followed by a whole event
+    // after its input deadline. Track ready goes low for 12 cycles from the first record of the
+    // first, from the first record of the second to 16 cycles past its due cycle, and from the
+    // cycle before the third's due cycle to 12 past it. A trailer is presented in its due cycle
+    // once its records are sent, or else as soon as they are, in the cycle after the last
+    // record moves, with the late bit. The records of an event follow the previous trailer.
+    task late_backpressure();
+      localparam int SHORT_HOLD = 12;
+      localparam int PAST_DUE = 16;
+      localparam int AT_DUE = 12;
+      planned_event plan[$];
+      planned_event whole;
+      int first;
+      int after = int'(defaults.input_deadline) + 2 * LATE_MARGIN;
+      mix_setup();
+      env.timing_checks = 0;
+      whole = new(MIX_LAST, 0, 0);
+      plan.push_back(whole);
+      for (int n = 0; n < 3; n++) begin
+        plan.push_back(late_event(MIX_LAST, 1, PERIOD, ALL_PASS));
+        plan.push_back(after_late(MIX_LAST, after));
+      end
+      whole = new(MIX_LAST, 0, PERIOD);
+      plan.push_back(whole);
+      mark_calibration(plan, env.model.serial);
+      first = env.model.serial;
+      env.hold_for[first+1] = SHORT_HOLD;
+      env.hold_past_due[first+3] = PAST_DUE;
+      env.hold_at_due[first+5] = AT_DUE;
+      run_schedule(plan, first);
+      check_schedule("backpressure", plan, first);
+
+      foreach (plan[k]) begin
+        ref_event ev = find_event(first + k);
+        ref_event previous = find_event(first + k - 1);
+        longint expected;
+        if (ev == null || ev.presented == 0) continue;
+        expected = ev.due();
+        if (ev.records_last >= expected) expected = ev.records_last + 1;
+        if (previous != null && previous.taken >= expected) expected = previous.taken + 1;
+        check_value({"trailer presentation of ", ev.name()}, ev.presented, expected);
+        check_value({"late bit of ", ev.name()}, ev.seen_trailer[48+ST_LATE],
+                    ev.presented > ev.due());
+        if (previous != null && ev.records_first >= 0 && ev.records_first <= previous.taken) begin
+          env.fail({ev.name(), ": a record moved before the previous trailer"});
+        end
+        if (k == 3) check_value({"late bit of ", ev.name(), ", held past due"},
+                                ev.seen_trailer[48+ST_LATE], 1);
+        if (k == 5 && ev.records_last < ev.due() - 1) begin
+          check_value({"trailer taken after the stretch, ", ev.name()}, ev.taken,
+                      ev.due() + AT_DUE + 1);
+        end
+      end
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LOWERED STAGE DEADLINES
+    // ------------------------------------------------------------------------
+    // Comb's and dup's timing of a whole event, in cycles after its opening: first and last
+    // road into comb, comb's end marker, first track and last end marker into dup
+    function bit stage_times(ref_event ev, output int times[5]);
+      comb_pass_t roads;
+      comb_pass_t combs;
+      dup_pass_t  pass;
+      bit road_seen = comb_timing::take(0, ev.slot, roads);
+      bit comb_seen = comb_timing::take(1, ev.slot, combs);
+      bit dup_seen = dup_timing::take(ev.slot, pass);
+      times[0] = int'(roads.first - ev.t_open);
+      times[1] = int'(roads.last - ev.t_open);
+      times[2] = int'(combs.last - ev.t_open);
+      times[3] = int'(pass.first_in - ev.t_open);
+      times[4] = int'(pass.last_in - ev.t_open);
+      return road_seen && comb_seen && dup_seen;
+    endfunction
+
+    // Heavy events at the caps whose 64 lowest chi-square values, the last combinations, pass.
+    // The comb deadline is lowered for one event among its roads and for one after its last
+    // road, and the dup deadline for one while comb still sends and for one just before the
+    // last end marker enters dup. Each is restored for the event after it.
+    task deadline_cut();
+      localparam int CALIBRATION = 3;
+      planned_event plan[$];
+      planned_event p;
+      int first;
+      int times[5];
+      int low[4];
+      string where[4] = '{"among the roads", "after the last road", "while comb sends",
+                          "before dup's last input"};
+      mix_setup();
+      for (int k = 0; k < CALIBRATION; k++) begin
+        p = new(MIX_LAST, 0, k == 0 ? 0 : PERIOD, k == 0 ? ALL_PASS : TRACK_CAP);
+        plan.push_back(p);
+      end
+      mark_calibration(plan, env.model.serial);
+      run_schedule(plan, first);
+      for (int k = 0; k < CALIBRATION; k++) begin
+        ref_event ev = find_event(first + k);
+        if (ev == null || !stage_times(ev, times)) env.fail("no stage timing of a whole event");
+      end
+      $display("whole event: roads at %0d to %0d, comb end at %0d, dup input from %0d to %0d",
+               times[0], times[1], times[2], times[3], times[4]);
+      low[0] = (times[0] + times[1]) / 2;
+      low[1] = (times[1] + times[2]) / 2;
+      low[2] = (times[3] + times[2]) / 2;
+      low[3] = times[4] - 2;
+      if (low[0] <= times[0] || low[1] <= times[1] + 1 || low[1] >= times[2] - 1
+          || low[2] <= times[3] || low[2] >= times[2] || low[3] <= low[2]) begin
+        env.fail("stimulus: the stages' timing leaves no room for the lowered deadlines");
+      end
+
+      plan.delete();
+      p = new(MIX_LAST, 0, 0, TRACK_CAP);
+      plan.push_back(p);
+      for (int c = 0; c < 4; c++) begin
+        p = new(MIX_LAST, 0, PERIOD, TRACK_CAP);
+        if (c < 2) p.comb_deadline = low[c];
+        else p.dup_deadline = low[c];
+        plan.push_back(p);
+        p = new(MIX_LAST, 0, PERIOD, TRACK_CAP);
+        plan.push_back(p);
+      end
+      run_schedule(plan, first);
+      check_schedule("lowered deadlines", plan, first);
+      for (int c = 0; c < 4; c++) begin
+        ref_event ev = find_event(first + 1 + 2 * c);
+        int stage = c < 2 ? 1 : 2;
+        if (ev == null || ev.presented == 0) continue;
+        $display("%s deadline %0d %s: %0d records", c < 2 ? "comb" : "dup", low[c], where[c],
+                 ev.seen_records.size() / 2);
+        for (int s = 0; s < 3; s++) begin
+          check_value($sformatf("deadline bit %0d of %s", ST_ENC_DEADLINE + s, ev.name()),
+                      ev.seen_trailer[48+ST_ENC_DEADLINE+s], s == stage);
+        end
+        check_value({"input deadline bit of ", ev.name()}, ev.seen_trailer[48+ST_INPUT_DEADLINE],
+                    0);
+      end
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+  endclass
+
 endpackage

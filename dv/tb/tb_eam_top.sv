@@ -189,7 +189,7 @@ module tb_eam_top;
   // ==========================================================================
   initial begin
     tb_env         env;
-    tb_count_tests tests;
+    tb_deadline_tests tests;
     string   name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
