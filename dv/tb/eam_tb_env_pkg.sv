@@ -326,7 +326,7 @@ package eam_tb_env_pkg;
     longint ready_low_last[$];
     int hold_for[int];  // by serial, cycles of low ready from the event's first presented record
     int hold_past_due[int];  // by serial, low ready from that record to this far past the due cycle
-    int hold_at_due[int];  // by serial, low ready from the cycle before the due cycle to this far past it
+    int hold_at_due[int];  // by serial, low ready from the due cycle to this far past it
     bit timing_checks;
     bit hold_in_reset;
     int loader_gap_percent;
@@ -551,7 +551,7 @@ package eam_tb_env_pkg;
       foreach (model.busy[i]) begin
         ref_event ev = model.busy[i];
         if (hold_at_due.exists(ev.serial)) begin
-          hold_ready(ev.due() - 1, ev.due() + hold_at_due[ev.serial]);
+          hold_ready(ev.due(), ev.due() + hold_at_due[ev.serial]);
           hold_at_due.delete(ev.serial);
         end
       end

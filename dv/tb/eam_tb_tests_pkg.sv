@@ -4864,7 +4864,7 @@ package eam_tb_tests_pkg;
       bit road_seen = comb_timing::take(0, ev.slot, roads);
       bit comb_seen = comb_timing::take(1, ev.slot, combs);
       bit dup_seen = dup_timing::take(ev.slot, pass);
-      string text = $sformatf("%s:", ev.name());
+      string text = $sformatf("%s%s:", ev.name(), ev.status[ST_INPUT_DEADLINE] ? ", late-closed" : "");
       if (road_seen) text = {text, $sformatf(" roads at %0d to %0d,", roads.first - ev.t_open,
                                              roads.last - ev.t_open)};
       if (comb_seen) text = {text, $sformatf(" comb end at %0d,", combs.last - ev.t_open)};
@@ -5027,9 +5027,10 @@ package eam_tb_tests_pkg;
     // Three late-closed events at the caps with 64 kept tracks, each followed by a whole event
     // after its input deadline. Track ready goes low for 12 cycles from the first record of the
     // first, from the first record of the second to 16 cycles past its due cycle, and from the
-    // cycle before the third's due cycle to 12 past it. A trailer is presented in its due cycle
-    // once its records are sent, or else as soon as they are, in the cycle after the last
-    // record moves, with the late bit. The records of an event follow the previous trailer.
+    // third's due cycle to 12 past it. A trailer is presented in its due cycle once its records
+    // are sent, or else as soon as they are, in the cycle after the last record moves, with the
+    // late bit. The records of an event follow the previous trailer. The third must present its
+    // trailer on time and hold it through the stretch.
     task late_backpressure();
       localparam int SHORT_HOLD = 12;
       localparam int PAST_DUE = 16;
@@ -5072,9 +5073,11 @@ package eam_tb_tests_pkg;
         end
         if (k == 3) check_value({"late bit of ", ev.name(), ", held past due"},
                                 ev.seen_trailer[48+ST_LATE], 1);
-        if (k == 5 && ev.records_last < ev.due() - 1) begin
-          check_value({"trailer taken after the stretch, ", ev.name()}, ev.taken,
-                      ev.due() + AT_DUE + 1);
+        if (k == 5) begin
+          check_value({"trailer time of ", ev.name(), ", held at due"}, ev.presented - ev.t_open,
+                      defaults.out_latency);
+          check_value({"trailer taken after the stretch, ", ev.name()}, ev.taken - ev.t_open,
+                      defaults.out_latency + AT_DUE + 1);
         end
       end
       check_one_trailer_each(first);
