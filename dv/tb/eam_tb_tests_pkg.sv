@@ -4591,9 +4591,9 @@ package eam_tb_tests_pkg;
       int heavies = heavy_roads();
       int singles = env.comb_cap - 1 - ROAD_COMB_CAP * heavies;
       case (mix)
-        MIX_LAST: return {letters("S", singles), letters("H", heavies)};
+        MIX_LAST:  return {letters("S", singles), letters("H", heavies)};
         MIX_FIRST: return {letters("H", heavies), letters("S", singles)};
-        default: return letters("S", ROAD_CAP - 1);
+        default:   return letters("S", ROAD_CAP - 1);
       endcase
     endfunction
 
@@ -4636,7 +4636,7 @@ package eam_tb_tests_pkg;
             plan.stubs[layer][ss] = SS_CAP;
             plan.stubs[layer][ss+1] = SS_CAP;
           end else begin
-            words[12*layer+:12] = layer_word(0, ss);
+            words[12*layer+:12]   = layer_word(0, ss);
             plan.stubs[layer][ss] = 1;
           end
         end
@@ -4660,9 +4660,9 @@ package eam_tb_tests_pkg;
           do id = free_module(layer); while (used[layer].exists(id));
           used[layer][id] = 1;
           mix_module[mix][layer] = id;
-          beats.push_back(map_beat(
-                          layer, id, map_entry(1, 0, 1023, mix * MIX_SS, 0, 5, phi_pos[layer],
-                                               z_pos[layer])));
+          beats.push_back(
+              map_beat(
+              layer, id, map_entry(1, 0, 1023, mix * MIX_SS, 0, 5, phi_pos[layer], z_pos[layer])));
         end
       end
       env.load(beats);
@@ -4697,7 +4697,7 @@ package eam_tb_tests_pkg;
           coef[0] = 1 << FIT_SHIFT;
           offset  = -coef[0] * phi_pos[0] * 1024;
           for (int layer = LIST_LAYER; layer < LOST; layer++) begin
-            coef[2*layer] = 8 << FIT_SHIFT;
+            coef[2*layer]   = 8 << FIT_SHIFT;
             coef[2*layer+1] = 1 << FIT_SHIFT;
             offset -= coef[2*layer] * (phi_pos[layer] * 1024 + COMMON_STRIP)
                 + coef[2*layer+1] * z_pos[layer] * 32;
@@ -4725,8 +4725,8 @@ package eam_tb_tests_pkg;
       for (int layer = 0; layer < LAYERS; layer++) begin
         for (int ss = base; ss < base + MIX_SS; ss++) begin
           for (int z = 0; z < plan.stubs[layer][ss]; z++) begin
-            ev.layer[layer].stubs.push_back(stub_word(mix_module[mix][layer], ss - base, z,
-                                                      $urandom % 32));
+            ev.layer[layer].stubs.push_back(stub_word(
+                                            mix_module[mix][layer], ss - base, z, $urandom % 32));
           end
         end
         ev.skew[layer] = $urandom % 4;
@@ -4817,8 +4817,10 @@ package eam_tb_tests_pkg;
           if (calib == null || !calib.computed) begin
             env.fail($sformatf("stimulus: no calibration event of the %s", mix_name[p.mix]));
           end else if (!cut_for(calib, p.kept, cut)) begin
-            env.fail($sformatf("stimulus: no chi-square cut passes %0d tracks of the %s", p.kept,
-                               mix_name[p.mix]));
+            env.fail(
+                $sformatf(
+                "stimulus: no chi-square cut passes %0d tracks of the %s", p.kept, mix_name[p.mix]
+                ));
           end
         end
         wanted[0] = 32'(cut);
@@ -4860,13 +4862,17 @@ package eam_tb_tests_pkg;
     function string timing_text(ref_event ev);
       comb_pass_t roads;
       comb_pass_t combs;
-      dup_pass_t  pass;
+      dup_pass_t pass;
       bit road_seen = comb_timing::take(0, ev.slot, roads);
       bit comb_seen = comb_timing::take(1, ev.slot, combs);
       bit dup_seen = dup_timing::take(ev.slot, pass);
-      string text = $sformatf("%s%s:", ev.name(), ev.status[ST_INPUT_DEADLINE] ? ", late-closed" : "");
-      if (road_seen) text = {text, $sformatf(" roads at %0d to %0d,", roads.first - ev.t_open,
-                                             roads.last - ev.t_open)};
+      string text = $sformatf(
+          "%s%s:", ev.name(), ev.status[ST_INPUT_DEADLINE] ? ", late-closed" : ""
+      );
+      if (road_seen)
+        text = {
+          text, $sformatf(" roads at %0d to %0d,", roads.first - ev.t_open, roads.last - ev.t_open)
+        };
       if (comb_seen) text = {text, $sformatf(" comb end at %0d,", combs.last - ev.t_open)};
       if (dup_seen) text = {text, $sformatf(" dup end at %0d,", pass.end_out - ev.t_open)};
       if (ev.records_first >= 0) begin
@@ -4955,7 +4961,7 @@ package eam_tb_tests_pkg;
       check_one_trailer_each(first);
       env.check_counters();
     endtask
-  
+
     // ------------------------------------------------------------------------
     // TWO IN A ROW, AND A FLUSH AFTER ONE
     // ------------------------------------------------------------------------
@@ -4992,10 +4998,12 @@ package eam_tb_tests_pkg;
       mark_calibration(plan, env.model.serial);
       run_schedule(plan, first, 0);
 
-      do begin
+      late = find_event(first + FLUSH_LATE);
+      while ((late == null || !late.output_started) && waited < WAIT_LIMIT) begin
         @(posedge env.vif.clk);
         late = find_event(first + FLUSH_LATE);
-      end while ((late == null || !late.output_started) && ++waited < WAIT_LIMIT);
+        waited++;
+      end
       if (late == null || !late.output_started) env.fail("the late event's output never started");
       soft_flush_write();
       flushed = find_event(first + FLUSHED);
@@ -5060,7 +5068,7 @@ package eam_tb_tests_pkg;
       foreach (plan[k]) begin
         ref_event ev = find_event(first + k);
         ref_event previous = find_event(first + k - 1);
-        longint expected;
+        longint   expected;
         if (ev == null || ev.presented == 0) continue;
         expected = ev.due();
         if (ev.records_last >= expected) expected = ev.records_last + 1;
@@ -5071,8 +5079,9 @@ package eam_tb_tests_pkg;
         if (previous != null && ev.records_first >= 0 && ev.records_first <= previous.taken) begin
           env.fail({ev.name(), ": a record moved before the previous trailer"});
         end
-        if (k == 3) check_value({"late bit of ", ev.name(), ", held past due"},
-                                ev.seen_trailer[48+ST_LATE], 1);
+        if (k == 3)
+          check_value({"late bit of ", ev.name(), ", held past due"}, ev.seen_trailer[48+ST_LATE],
+                      1);
         if (k == 5) begin
           check_value({"trailer time of ", ev.name(), ", held at due"}, ev.presented - ev.t_open,
                       defaults.out_latency);
@@ -5092,7 +5101,7 @@ package eam_tb_tests_pkg;
     function bit stage_times(ref_event ev, output int times[5]);
       comb_pass_t roads;
       comb_pass_t combs;
-      dup_pass_t  pass;
+      dup_pass_t pass;
       bit road_seen = comb_timing::take(0, ev.slot, roads);
       bit comb_seen = comb_timing::take(1, ev.slot, combs);
       bit dup_seen = dup_timing::take(ev.slot, pass);
@@ -5115,8 +5124,12 @@ package eam_tb_tests_pkg;
       int first;
       int times[5];
       int low[4];
-      string where[4] = '{"among the roads", "after the last road", "while comb sends",
-                          "before dup's last input"};
+      string where[4] = '{
+          "among the roads",
+          "after the last road",
+          "while comb sends",
+          "before dup's last input"
+      };
       mix_setup();
       for (int k = 0; k < CALIBRATION; k++) begin
         p = new(MIX_LAST, 0, k == 0 ? 0 : PERIOD, k == 0 ? ALL_PASS : TRACK_CAP);
