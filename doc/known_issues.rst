@@ -6,29 +6,78 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-==============================  ================================================================
-Test                            Reason
-==============================  ================================================================
-``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
-                                its heavy roads last and 64 kept tracks, leaves its trailer late
-                                with the default deadlines (input 256, comb 436, dup 446). In
-                                the small build (111 single roads, then 9 roads of 16) its roads
-                                reach comb at 288 to 347 cycles after the opening, the comb
-                                deadline cuts it (end marker at 442, 232 of 255 combinations),
-                                dup ends at 522 with its deadline bit, and the 64 records take
-                                527 to 654. The trailer leaves at 655, 79 cycles late and 626
-                                cycles after the last input trailer. With 64 tracks kept, dup
-                                ends about 80 cycles after comb's end marker, also past its own
-                                deadline, and out starts the records 5 cycles after dup's end,
-                                so comb would have to end by about 363. The same figures in
-                                both simulators, seeds 1 and 2.
-``top_comb_late_close_large``   The same in the large build (239 single roads, then 17 roads of
-                                16): roads at 288 to 415, comb's end marker at 447 (240 of 511
-                                combinations), dup's end at 527, records at 532 to 659, trailer
-                                at 660 (84 cycles late, 631 after the last input trailer). The
-                                two events after it are late by 13 and 3 cycles. The same
-                                figures in both simulators.
-==============================  ================================================================
+=====================================  ================================================================
+Test                                   Reason
+=====================================  ================================================================
+``top_comb_late_close``                An event closed by the input deadline at ``T_open + 256``, with
+                                       its heavy roads last and 64 kept tracks, leaves its trailer late
+                                       with the default deadlines (input 256, comb 436, dup 446). In
+                                       the small build (111 single roads, then 9 roads of 16) its roads
+                                       reach comb at 288 to 347 cycles after the opening, the comb
+                                       deadline cuts it (end marker at 442, 232 of 255 combinations),
+                                       dup ends at 522 with its deadline bit, and the 64 records take
+                                       527 to 654. The trailer leaves at 655, 79 cycles late and 626
+                                       cycles after the last input trailer. With 64 tracks kept, dup
+                                       ends about 80 cycles after comb's end marker, also past its own
+                                       deadline, and out starts the records 5 cycles after dup's end,
+                                       so comb would have to end by about 363. The same figures in
+                                       both simulators, seeds 1 and 2.
+``top_comb_late_close_large``          The same in the large build (239 single roads, then 17 roads of
+                                       16): roads at 288 to 415, comb's end marker at 447 (240 of 511
+                                       combinations), dup's end at 527, records at 532 to 659, trailer
+                                       at 660 (84 cycles late, 631 after the last input trailer). The
+                                       two events after it are late by 13 and 3 cycles. The same
+                                       figures in both simulators.
+``top_late_close_tracks``              Events closed by the input deadline at ``T_open + 256`` leave
+                                       late with the default deadlines once 63 or 64 tracks are kept,
+                                       on every road mix. In the small build the trailer leaves at 637
+                                       to 649 with heavy roads last, 647 to 657 with heavy roads first
+                                       and 615 to 639 with light roads only. With light roads only and
+                                       63 or 64 tracks all passing, no deadline bit is set (trailer at
+                                       636 and 639), although dup's end marker leaves at 505 and 506,
+                                       past the dup deadline of 446. Events with 0, 1 or 32 kept
+                                       tracks, and those whose passing tracks comb's deadline cut,
+                                       leave on time. The whole events that open 272 cycles after them
+                                       are whole and on time.
+``top_late_close_tracks_large``        The same in the large build: 651 to 658 with heavy roads and 609
+                                       to 639 with light roads only, again with no deadline bit on the
+                                       light events at 636 and 639. With heavy roads last, the whole
+                                       event opened 272 cycles after a late-closed one leaves 6 to 21
+                                       cycles late without a deadline bit (582 to 597).
+``top_late_close_stream``              As ``top_late_close_tracks``, with the whole event after each
+                                       late-closed one opened 144 cycles after it (its lost layer dead
+                                       in its snapshot, its input closed about 20 cycles after its
+                                       opening). Its roads reach comb only 249 to 286 cycles after its
+                                       opening, behind the late event's, and it is cut by the comb or
+                                       dup deadline or leaves late, at 626 to 657 in the small build.
+                                       The specification says the event that opens next is not cut.
+``top_late_close_stream_large``        The same in the large build: every whole event of the heavy
+                                       mixes after the first late-closed one is cut by comb and dup and
+                                       leaves at 644 to 660.
+``top_late_close_join``                As ``top_late_close_stream``, with the lost layer of the whole
+                                       event after each late-closed one joining it 8 cycles after the
+                                       late event's input deadline instead of being dead. The figures
+                                       are those of ``top_late_close_stream``.
+``top_late_close_join_large``          The same in the large build.
+``top_late_close_pair``                Two late-closed events at the caps 100 cycles apart leave at 655
+                                       and 689 (small build), and the whole event that opens 144 cycles
+                                       after the second is cut by comb and dup and leaves at 678. A
+                                       single late-closed event leaves at 655 as in
+                                       ``top_comb_late_close``. The event flushed after it leaves on
+                                       time with the flushed bit, and the events after the flush and
+                                       after a 288-cycle gap are whole.
+``top_late_close_pair_large``          In the large build the pair leaves at 660 and 692, and the
+                                       second and the whole event after it carry the encoder deadline
+                                       bit as well (roads cut). The whole event after a 288-cycle gap
+                                       leaves at 600.
+``top_late_close_backpressure``        The late-closed event whose track ready is low from its due
+                                       cycle for 12 cycles must present its trailer in the due cycle
+                                       and hold it. Its records still run past 576 as in
+                                       ``top_comb_late_close``, so the trailer is presented late. The
+                                       records and trailers are held and none is lost, and the late bit
+                                       follows the presentation in every event.
+``top_late_close_backpressure_large``  The same in the large build.
+=====================================  ================================================================
 
 Missed targets
 --------------
