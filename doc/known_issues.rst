@@ -48,16 +48,17 @@ Test                                   Reason
                                        late-closed one opened 144 cycles after it (its lost layer dead
                                        in its snapshot, its input closed about 20 cycles after its
                                        opening). Its roads reach comb only 249 to 286 cycles after its
-                                       opening, behind the late event's, and it is cut by the comb or
-                                       dup deadline or leaves late, at 626 to 657 in the small build.
-                                       The specification says the event that opens next is not cut.
-``top_late_close_stream_large``        The same in the large build: every whole event of the heavy
-                                       mixes after the first late-closed one is cut by comb and dup and
-                                       leaves at 644 to 660.
+                                       opening, behind the late event's. In the small build 20 of the
+                                       21 whole events leave late, at 626 to 654, and 9 of them are
+                                       also cut by comb's or dup's deadline. The specification says the
+                                       event that opens next is not cut. The late-closed events leave
+                                       as in ``top_late_close_tracks``.
+``top_late_close_stream_large``        The same in the large build: 20 of the 21 whole events leave at
+                                       641 to 660, and 16 are cut by comb and dup.
 ``top_late_close_join``                As ``top_late_close_stream``, with the lost layer of the whole
                                        event after each late-closed one joining it 8 cycles after the
-                                       late event's input deadline instead of being dead. The figures
-                                       are those of ``top_late_close_stream``.
+                                       late event's input deadline instead of being dead, and the same
+                                       figures to within 3 cycles.
 ``top_late_close_join_large``          The same in the large build.
 ``top_late_close_pair``                Two late-closed events at the caps 100 cycles apart leave at 655
                                        and 689 (small build), and the whole event that opens 144 cycles
