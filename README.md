@@ -134,11 +134,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
 | comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
 | an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | missed: 79 (small build) and 84 (large) cycles late with the default deadlines (known issue) | `make test` (`top_comb_late_close`) |
-| events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | on time with 0, 1 and 32 tracks; missed with 63 and 64 on every mix, by up to 81 cycles (small build) and 82 (large), the light events with no deadline bit; the next event whole, but 6 to 21 cycles late in the large build (known issue) | `make test` (`top_late_close_tracks`) |
-| the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | missed: the whole events after the late-closed ones are late by up to 84 cycles and most are cut by comb and dup (known issue) | `make test` (`top_late_close_stream`, `top_late_close_join`) |
-| two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | missed: the pair 79 and 113 cycles late (small build), the next event cut and late; the flushed event and the events after the flush as required (known issue) | `make test` (`top_late_close_pair`) |
-| track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records and trailers held and none lost, the late bit exactly when the trailer is first presented after its due cycle | held, none lost and the late bit as presented in every event; the trailer that should be held from its due cycle is presented at 668 (small build) and 673 (large), because the records run past 576 (known issue) | `make test` (`top_late_close_backpressure`) |
-| comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required, both builds | `make test` (`top_deadline_cut`) |
+| events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | on time with 0, 1 and 32 tracks; missed with 63 and 64 on every mix, by up to 81 cycles (small build) and 82 (large), the light events with no deadline bit; the next event whole, but 6 to 21 cycles late in the large build (known issue, simulator; not run in Verilator) | `make test` (`top_late_close_tracks`) |
+| the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | missed: the whole events after the late-closed ones are late by up to 84 cycles and most are cut by comb and dup (known issue, simulator; not run in Verilator) | `make test` (`top_late_close_stream`, `top_late_close_join`) |
+| two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | missed: the pair 79 and 113 cycles late (small build), the next event cut and late; the flushed event and the events after the flush as required (known issue, simulator; not run in Verilator) | `make test` (`top_late_close_pair`) |
+| track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records and trailers held and none lost, the late bit exactly when the trailer is first presented after its due cycle | held, none lost and the late bit as presented in every event; the trailer that should be held from its due cycle is presented at 668 (small build) and 673 (large), because the records run past 576 (known issue, simulator; not run in Verilator) | `make test` (`top_late_close_backpressure`) |
+| comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds, the comb-cut events and the first dup cut with no records left and the cut before dup's last input with 53 (small build) and 41 (large) of 64 (simulator; not run in Verilator) | `make test` (`top_deadline_cut`) |
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending 3 to 10 cycles before the trailer time | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
