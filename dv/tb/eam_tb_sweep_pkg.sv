@@ -8,7 +8,7 @@ package eam_tb_sweep_pkg;
   localparam int STATUS_RUN = 4;
   localparam int STATUS_LOADER = 5;
 
-  class tb_sweep_tests extends tb_count_tests;
+  class tb_sweep_tests extends tb_deadline_tests;
     localparam int SWEEP_POLL_LIMIT = 2000;  // cycles of STATUS polls after a clear
     localparam int HEADER_STOPPED = 24;  // headers after the clear, with the run bit clear
     localparam int RUN_AT = 36;  // run bit written during the sweep
