@@ -128,11 +128,8 @@ Not built yet
   attempt at two lanes had 29,704 before its third round. The whole unit has not been tried
   with the lane's floorplan (macro columns with channels on the pin side and M5 kept off the
   pin edges), which would need about six times the lane's die area.
-- The bank at its full 1,024 patterns (385,420 cells by synthesis, with its usage counts) is
-  laid out only at 64 and 256 patterns. Its one layout attempt at full size was stopped by the
-  kernel at clock-tree synthesis when the machine, shared with other runs, ran out of memory
-  (placement had met setup by 729 ps). The road encoder at 16 banks (16,384 flag inputs) is
-  laid out only at the small build's two banks.
+- The road encoder at 16 banks (16,384 flag inputs) is laid out only at the small build's two
+  banks.
 - comb is not laid out on the RTL that ships (about 772,000 cells by synthesis and 128
   register-file tiles); its last layout is of the first rebuild.
 - No layout of the small build as a whole (2.7 million cells).

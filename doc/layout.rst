@@ -12,9 +12,9 @@ netlist equal to its RTL at the same parameters.
 What is laid out
 ----------------
 
-The large build is far past what one layout run takes (one bank alone has 404,000 cells), so we
-lay out every unit on its own. A unit is laid out at its large-build size where the flow
-completes on it, which holds for every unit but the bank, the road encoder and the data
+The large build is far past what one layout run takes (one bank alone has 431,000 cells after
+routing), so we lay out every unit on its own. A unit is laid out at its large-build size where
+the flow completes on it, which holds for every unit but the road encoder and the data
 organizer, whose layer lane is laid out in its place.
 
 =====================  =====================  =====================================================================
@@ -36,8 +36,9 @@ Layout                 Top                    Parameters
 ``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 80 macros
 =====================  =====================  =====================================================================
 
-The bank at 1,024 patterns (404,000 cells) is laid out at 64 and 256 patterns, which keep its
-compare-and-latch path and its majority logic whole. The road encoder at 16 banks has 16,384
+The bank is laid out at its full 1,024 patterns, and at 64 and 256 patterns, which keep its
+compare-and-latch path and its majority logic whole and take minutes rather than two hours. The
+road encoder at 16 banks has 16,384
 flag inputs, more pins than a die of its area holds, so it takes the small build's two banks.
 comb is laid out whole since its road storage moved into the lanes (276,262 cells after
 synthesis, where the shared pool of road buffers had 1.8 million). It holds 80 macros: the two
@@ -113,18 +114,20 @@ eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  2
 eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         2688   equal
 eam_am_bank_p64    31,304   0       100 x 100  1384 / 0    39 / 0    1629 / 0  9 / 0     0    0         148    equal
 eam_am_bank_p256   123,643  0       192 x 192  1122 / 0    43 / 0    1513 / 0  10 / 0    0    0         727    equal
+eam_am_bank        431,313  2       354 x 354  727 / 0     47 / 0    1303 / 0  13 / 0    0    0         7455   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
-routed netlist proved equal to its RTL. The bank's two layouts carry the usage counts (two
-register-file tiles of the count RAM at 1,024 patterns, flops at these sizes). The first run of
+routed netlist proved equal to its RTL. The bank's three layouts carry the usage counts (two
+register-file tiles of the count RAM at 1,024 patterns, flops at the smaller sizes). The first run of
 the 256-pattern layout was stopped by the kernel at clock-tree synthesis when the machine ran
 out of memory, and the figures are of a second, complete run of the same flow.
 
-The bank at its full 1,024 patterns was tried once (``make build/pnr/eam_am_bank/layout.json``,
-PNR_THREADS=4, 385,420 cells by synthesis). Placement met setup with 729 ps to spare, and the
-run was stopped by the kernel at clock-tree synthesis when the machine ran out of memory, while
-other runs shared it. It has not been run again.
+The bank at its full 1,024 patterns (``make build/pnr/eam_am_bank/layout.json
+build/pnr/eam_am_bank/equivalence.done``, PNR_THREADS=4, 385,420 cells by synthesis) passes on
+its second attempt. The first was stopped by the kernel at clock-tree synthesis when the machine
+ran out of memory. The second ran while test builds filled the machine's memory for an hour, so
+its 7,455 s say little about the flow itself. The equivalence check took 785 s.
 
 The stub mapper passes with the usual hold margin, after two layouts of the RTL before it had
 missed:

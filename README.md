@@ -155,8 +155,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +7 ps, evt_mgr +19 ps, dup +47 ps); in the netlist's own timing every unit but comb (least: evt_mgr +22 ps), which misses by 308 ps on a lane's pending count (known issue) | `make synth` |
 | clock at the slow corner, whole small build (RTL before comb's second revision and the usage counts) | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances (RTL before comb's second revision and the usage counts) | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank then +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), the bank at 64 and 256 patterns and road_enc at 2 banks; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps), and the bank at 1,024 patterns was stopped by the machine's memory (table below) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 12 layouts of the shipped RTL proved equal; comb's layout of its first rebuild was proved equal to that RTL | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps) | `make pnr` |
+| routed netlists equal to their RTL | proved | the 13 layouts of the shipped RTL proved equal; comb's layout of its first rebuild was proved equal to that RTL | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -214,12 +214,12 @@ total slack, run times and reasons are in `doc/layout.rst`.
 | dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
 | am_bank, 64 patterns | 31,304 | 100 x 100 | 1,384 | 39 | 1,629 | 9 | 0 | equal |
 | am_bank, 256 patterns | 123,643 | 192 x 192 | 1,122 | 43 | 1,513 | 10 | 0 | equal |
+| am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
 
 comb has not been laid out on the RTL that ships, whose windows and road buffers grew for the
 rate on heavy roads (128 register-file tiles, about 772,000 cells by synthesis). Its layout of the
 first rebuild (383,591 cells, 80 macros) missed WC setup by 57 ps on the head-row input, which is
-now registered. The bank at its full 1,024 patterns was tried once and stopped by the kernel at
-clock-tree synthesis when the shared machine ran out of memory. ssid_map passes with the usual
+now registered. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
