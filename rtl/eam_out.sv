@@ -155,14 +155,17 @@ module eam_out
   out_state_e state_nxt;
   logic [SLOT_W-1:0] slot_r;
   logic [SLOT_W-1:0] slot_nxt;
-  logic [TRACKS_W-1:0] to_read_r;
-  logic [TRACKS_W-1:0] to_read_nxt;
-  logic [TRACKS_W-1:0] to_send_r;
-  logic [TRACKS_W-1:0] to_send_nxt;
+  logic [TRACKS_W-1:0] read_r;  // records of the event read or freed
+  logic [TRACKS_W-1:0] read_nxt;
   logic [TRACKS_W-1:0] sent_r;
   logic [TRACKS_W-1:0] sent_nxt;
   logic [PTR_W-1:0] read_ptr_r;
   logic [PTR_W-1:0] read_ptr_nxt;
+  logic [SLOT_W-1:0] open_slot_r;  // slot of the records written since the last event end
+  logic open_ready;
+  logic ended;
+  logic [TRACKS_W-1:0] written;  // records of the current event in the buffer so far
+  logic [TRACKS_W-1:0] unread;
   logic start_event;
   logic discard;
   logic drop;
@@ -174,17 +177,32 @@ module eam_out
   logic read_inflight_r;
   logic [STAGE_COUNT_W-1:0] stage_count_r;
 
-  assign start_event = state_r == SEQ_IDLE && event_ready;
-  assign discard = start_event && (i_flushed[event_head.slot] || recent_flush);
-  assign record_read = state_r == SEQ_RECORDS && to_read_r != '0 && !drop
+  // An event starts with its first record while dup still drains the rest, so
+  // that the drain overlaps the two beats of every record. A flushed event
+  // waits for its end instead and is discarded.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_slot_r <= '0;
+    end else if (record_write) begin
+      open_slot_r <= i_track.track.slot;
+    end
+  end
+
+  assign open_ready = !event_ready && in_count_r != '0 && !i_flushed[open_slot_r] && !recent_flush;
+  assign ended = event_ready;
+  assign written = event_ready ? event_head.count : in_count_r;
+  assign unread = written - read_r;
+
+  assign start_event = state_r == SEQ_IDLE && (event_ready || open_ready);
+  assign discard = start_event && event_ready && (i_flushed[event_head.slot] || recent_flush);
+  assign record_read = state_r == SEQ_RECORDS && unread != '0 && !drop
       && 32'(stage_count_r) + 32'(read_inflight_r) < STAGE_DEPTH;
   assign event_pop = trailer_taken;
 
   always_comb begin
     state_nxt = state_r;
     slot_nxt = slot_r;
-    to_read_nxt = to_read_r;
-    to_send_nxt = to_send_r;
+    read_nxt = read_r;
     sent_nxt = sent_r;
     read_ptr_nxt = read_ptr_r;
     used_nxt = used_r;
@@ -196,7 +214,8 @@ module eam_out
     case (state_r)
       SEQ_IDLE: begin
         if (start_event) begin
-          slot_nxt = event_head.slot;
+          slot_nxt = event_ready ? event_head.slot : open_slot_r;
+          read_nxt = '0;
           sent_nxt = '0;
           // A flushed event frees its records at once and sends only its trailer
           if (discard) begin
@@ -204,33 +223,31 @@ module eam_out
             used_nxt = used_nxt - USED_W'(event_head.count);
             state_nxt = SEQ_TRAILER;
           end else begin
-            to_read_nxt = event_head.count;
-            to_send_nxt = event_head.count;
-            state_nxt   = event_head.count == '0 ? SEQ_TRAILER : SEQ_RECORDS;
+            state_nxt = event_ready && event_head.count == '0 ? SEQ_TRAILER : SEQ_RECORDS;
           end
         end
       end
       SEQ_RECORDS: begin
-        // A flush before the first beat frees the records that are left and empties the stage
+        // A flush before the first beat frees the records written so far, and
+        // those that still arrive, and empties the stage
         if (drop) begin
-          to_read_nxt  = '0;
-          read_ptr_nxt = read_ptr_r + PTR_W'(to_read_r);
-          used_nxt     = used_nxt - USED_W'(to_read_r);
-          if (to_read_r == '0 && stage_count_r == '0 && !read_inflight_r) begin
+          read_nxt = written;
+          read_ptr_nxt = read_ptr_r + PTR_W'(unread);
+          used_nxt = used_nxt - USED_W'(unread);
+          if (ended && unread == '0 && stage_count_r == '0 && !read_inflight_r) begin
             state_nxt = SEQ_TRAILER;
           end
         end
         if (record_read) begin
-          to_read_nxt = to_read_r - TRACKS_W'(1);
+          read_nxt = read_r + TRACKS_W'(1);
           read_ptr_nxt = read_ptr_r + PTR_W'(1);
           used_nxt = used_nxt - USED_W'(1);
         end
         if (record_done) begin
-          to_send_nxt = to_send_r - TRACKS_W'(1);
           sent_nxt = sent_r + TRACKS_W'(1);
-          if (to_send_r == TRACKS_W'(1)) begin
-            state_nxt = SEQ_TRAILER;
-          end
+        end
+        if (ended && !drop && sent_nxt == event_head.count) begin
+          state_nxt = SEQ_TRAILER;
         end
       end
       default: begin
@@ -245,16 +262,14 @@ module eam_out
     if (!i_rst_n) begin
       state_r <= SEQ_IDLE;
       slot_r <= '0;
-      to_read_r <= '0;
-      to_send_r <= '0;
+      read_r <= '0;
       sent_r <= '0;
       read_ptr_r <= '0;
       used_r <= '0;
     end else begin
       state_r <= state_nxt;
       slot_r <= slot_nxt;
-      to_read_r <= to_read_nxt;
-      to_send_r <= to_send_nxt;
+      read_r <= read_nxt;
       sent_r <= sent_nxt;
       read_ptr_r <= read_ptr_nxt;
       used_r <= used_nxt;
@@ -531,6 +546,21 @@ module eam_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start && !trailer_r |-> !i_flushed[slot_r])
   else $error("records of flushed slot %0d started", slot_r);
+
+  a_open_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      record_write && in_count_r != '0 |-> i_track.track.slot == open_slot_r)
+  else $error("records of one event from two slots");
+
+  a_open_is_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_RECORDS && !event_ready |-> slot_r == open_slot_r)
+  else $error("records of slot %0d sent before its end while slot %0d fills", slot_r, open_slot_r);
+
+  a_read_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_RECORDS |-> read_r <= written)
+  else $error("record read before it was written");
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)
