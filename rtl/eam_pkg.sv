@@ -247,9 +247,9 @@ package eam_pkg;
   localparam logic [2:0] RESET_DUP_THRESHOLD = 3'd3;
   localparam logic [9:0] RESET_OUT_LATENCY = 10'd576;
   localparam logic [9:0] RESET_INPUT_DEADLINE = 10'd256;
-  localparam logic [9:0] RESET_ENC_DEADLINE = 10'd420;
-  localparam logic [9:0] RESET_COMB_DEADLINE = 10'd436;
-  localparam logic [9:0] RESET_DUP_DEADLINE = 10'd446;
+  localparam logic [9:0] RESET_ENC_DEADLINE = 10'd384;
+  localparam logic [9:0] RESET_COMB_DEADLINE = 10'd404;
+  localparam logic [9:0] RESET_DUP_DEADLINE = 10'd438;
 
   // ==========================================================================
   // COUNTERS
