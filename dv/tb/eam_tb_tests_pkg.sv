@@ -3539,10 +3539,14 @@ package eam_tb_tests_pkg;
         if (i == late) sent.layer[lost].trailer_loss = 2;
         env.send(sent, at);
         env.wait_until(at + MIDWAY);
+        // The late-closed event's roads are checked against the plan once its input has closed
+        // and before its trailer, where a cut replaces them by those that were sent
+        if (i == late + 1) check_plan("late close", plan, first + late, 1);
       end
       env.drain();
 
-      check_plan("late close", plan, first, BEFORE_CLOSE + AFTER_CLOSE + 1);
+      check_plan("late close", plan, first, late);
+      check_plan("late close", plan, first + late + 1, AFTER_CLOSE);
       ev = find_event(first);
       if (ev != null)
         check_value({"tracks kept by the model in ", ev.name()}, ev.kept.size(), TRACK_CAP);
