@@ -286,6 +286,7 @@ module eam_dup
   logic [ENTRIES-1:0] res_removed;
   logic res_close;
   logic [SLOT_W-1:0] res_slot;
+  logic [SLOTS-1:0] res_skip;
   logic [ENTRIES-1:0] fill_valid;
   logic [LANES-1:0][ENTRIES-1:0] free;
   logic drain_busy;
@@ -317,6 +318,7 @@ module eam_dup
       .o_removed     (res_removed),
       .o_close       (res_close),
       .o_slot        (res_slot),
+      .o_skip        (res_skip),
       .i_abort       (i_abort),
       .o_report      (o_report),
       .o_event_strobe(o_event_strobe)
@@ -334,6 +336,7 @@ module eam_dup
       .i_removed    (res_removed),
       .i_close      (res_close),
       .i_close_slot (res_slot),
+      .i_skip       (res_skip),
       .o_fill_entry (fill_entry),
       .o_fill_valid (fill_valid),
       .o_free       (free),

@@ -14,6 +14,7 @@ module eam_dup_list
     input  logic        [ENTRIES-1:0]              i_removed,
     input  logic                                   i_close,
     input  logic        [ SLOT_W-1:0]              i_close_slot,
+    input  logic        [  SLOTS-1:0]              i_skip,
     output cand_t       [ENTRIES-1:0]              o_fill_entry,
     output logic        [ENTRIES-1:0]              o_fill_valid,
     output logic        [  LANES-1:0][ENTRIES-1:0] o_free,
@@ -210,8 +211,10 @@ module eam_dup_list
     end
   end
 
+  // The end of an event closed at its deadline waits for the event's marker,
+  // so that its slot is released only once comb and the fitters are done with it
   assign drain_take = drain_busy_r && out_free && drain_valid_r != '0;
-  assign drain_end  = drain_busy_r && out_free && drain_valid_r == '0;
+  assign drain_end  = drain_busy_r && out_free && drain_valid_r == '0 && !i_skip[drain_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -31,6 +31,7 @@ module eam_dup_resolve
     output logic          [   ENTRIES-1:0]              o_removed,
     output logic                                        o_close,
     output logic          [    SLOT_W-1:0]              o_slot,
+    output logic          [     SLOTS-1:0]              o_skip,
     // Event state
     input  logic          [     SLOTS-1:0]              i_abort,
     output stage_report_t                               o_report,
@@ -58,17 +59,64 @@ module eam_dup_resolve
 
   logic advance;
   logic close;
+  logic marker_close;
+  logic early_close;
   logic abort_now;
+  logic skip_now;
+  logic cut_now;
 
-  assign close     = valid_r && last_r && !i_drain_busy;
-  assign advance   = !valid_r || !last_r || close;
+  // ==========================================================================
+  // CLOSE
+  // ==========================================================================
+  // An event still open at its deadline is closed at once rather than at its
+  // end marker, so that its kept tracks reach out in time however late comb
+  // ends it. Its later groups and its marker are then skipped. Only an event
+  // that has reached this stage is closed early, because the slot of an event
+  // that has not is not known here yet.
+  logic [SLOTS-1:0] abort_r;
+  logic [SLOTS-1:0] skip_r;  // slots closed early whose marker has not passed
+  logic [SLOTS-1:0] skip_nxt;
+  logic started_r;  // a group of the open event has reached the stage
+  logic stage_open;
+
   assign abort_now = i_abort[slot_r];
+  assign skip_now = valid_r && skip_r[slot_r];
+  assign cut_now = abort_now || skip_now;
+  assign stage_open = valid_r && !skip_r[slot_r];
+  assign marker_close = stage_open && last_r && !i_drain_busy;
+  assign early_close = (started_r || stage_open) && !(stage_open && last_r) && abort_r[slot_r]
+      && !i_drain_busy;
+  assign close = marker_close || early_close;
+  assign advance = !valid_r || !last_r || marker_close || skip_now;
+
+  always_comb begin
+    skip_nxt = skip_r;
+    if (skip_now && last_r) begin
+      skip_nxt[slot_r] = 1'b0;
+    end
+    if (early_close) begin
+      skip_nxt[slot_r] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= '0;
+      skip_r <= '0;
+      started_r <= 1'b0;
+    end else begin
+      abort_r <= i_abort;
+      skip_r <= skip_nxt;
+      started_r <= (started_r || stage_open) && !close;
+    end
+  end
 
   assign o_advance = advance;
   assign o_write   = lanes_r;
   assign o_cand    = cand_r;
   assign o_close   = close;
   assign o_slot    = slot_r;
+  assign o_skip    = skip_r;
 
   // ==========================================================================
   // KEPT COUNT
@@ -234,20 +282,20 @@ module eam_dup_resolve
         o_removed = o_removed | live_dup[n];
       end
     end
-    if (abort_now) begin
+    if (cut_now) begin
       o_removed = '0;
     end
   end
 
-  assign cap_now = chain_cap && !abort_now;
-  assign o_keep  = abort_now ? '0 : alive;
+  assign cap_now = chain_cap && !cut_now;
+  assign o_keep  = cut_now ? '0 : alive;
 
   // The fill bank is empty after a close, because a close waits for the
   // other bank to drain.
   always_comb begin
     if (close) begin
       count_nxt = '0;
-    end else if (abort_now) begin
+    end else if (cut_now) begin
       count_nxt = count_r;
     end else begin
       count_nxt = set_count[chain_keep];
@@ -348,14 +396,14 @@ module eam_dup_resolve
         report_r.valid <= 1'b1;
         report_r.slot <= slot_r;
         report_r.status[ST_TRACK_CAP] <= event_cap_r;
-        report_r.status[ST_DUP_DEADLINE] <= event_abort_r || abort_now;
+        report_r.status[ST_DUP_DEADLINE] <= event_abort_r || abort_now || early_close;
         report_r.count <= COMB_COUNT_W'(count_r);
         strobe_r[EV_TRACK_CAP] <= event_cap_r;
       end else begin
         if (cap_now) begin
           event_cap_r <= 1'b1;
         end
-        if (valid_r && abort_now) begin
+        if (stage_open && abort_now) begin
           event_abort_r <= 1'b1;
         end
       end
@@ -395,6 +443,14 @@ module eam_dup_resolve
         lanes_r[n] |-> (pair_dup_r[n] >> n) == '0)
     else $error("lane %0d has a pair bit for itself or a later lane", n);
   end
+
+  a_early_close_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_close && lanes_r != '0 |-> cut_now)
+  else $error("tracks kept in the cycle their event was closed at its deadline");
+
+  a_skip_tracks_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_now |-> o_keep == '0)
+  else $error("track of an event closed at its deadline kept");
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !close)
