@@ -249,7 +249,7 @@ package eam_pkg;
   localparam logic [9:0] RESET_INPUT_DEADLINE = 10'd256;
   localparam logic [9:0] RESET_ENC_DEADLINE = 10'd384;
   localparam logic [9:0] RESET_COMB_DEADLINE = 10'd404;
-  localparam logic [9:0] RESET_DUP_DEADLINE = 10'd438;
+  localparam logic [9:0] RESET_DUP_DEADLINE = 10'd432;
 
   // ==========================================================================
   // COUNTERS
