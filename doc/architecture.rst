@@ -806,11 +806,17 @@ free entry with n free entries below it, so the four searches run side by side.
 The valid bits are kept by role (fill and drain) and swap when an event closes.
 The cap decision then starts at a register rather than at the bank select.
 
-out stores records in its record buffer, sends an event's records once the
-previous trailer has left, and sends the trailer when the slot's due level is
-high. evt_mgr decides an opening two cycles after the header reaches the port,
-so it raises the due level ``DUE_LEAD`` (2) cycles before the slot's age
-reaches the output latency. The trailer then reaches the port exactly at the
+out stores records in its record buffer and starts an event's records once the
+previous trailer has left and the event's first record is in the buffer. dup
+then still drains the rest of the keep list, one track per cycle, while out
+sends two beats per record, so the drain keeps ahead. The beat with ``last``
+gives out the event's record count, and out loads the trailer once that many
+records have been sent. An event that is flushed before it starts waits in the
+buffer for its ``last`` and is discarded.
+
+out sends the trailer when the slot's due level is high. evt_mgr decides an
+opening two cycles after the header reaches the port, so it raises the due
+level ``DUE_LEAD`` (2) cycles before the slot's age reaches the output latency. The trailer then reaches the port exactly at the
 opening plus the latency. A trailer that could not be presented in the first due cycle is late.
 When the trailer has been taken, out pulses the release.
 
@@ -836,6 +842,53 @@ cycles after the pulse. out also takes the flush pulse itself and treats an
 event that has not started as flushed from the pulse on. It presents no record
 of such an event, frees its records, and sends its trailer with the flushed
 bit, no deadline bits and a track count of zero.
+
+dup closes an event at its deadline rather than at its end marker, once a group
+of the event has reached the resolve stage. The close then swaps the keep lists
+as at a marker, and the kept tracks drain to out. The rest of the event's
+groups and its marker are skipped (``skip_r`` per slot), and the drain holds
+the event's ``last`` beat until the marker has passed, so the slot is released
+only after comb and the fitters are done with it. An event with no group in dup
+by its deadline still closes at its marker. The close decision takes the abort
+from a register in dup, so it comes 3 cycles after the deadline.
+
+The default deadlines are set from an event closed by the input deadline with
+its heavy roads last and 64 kept tracks, working back from its trailer. Its
+first record beat must leave by the opening plus 448. The times between the
+stages were measured in ``top_comb_late_close_large`` (``make test``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - dup's close of the event to out's first record beat (drain start, record
+       write, event start, buffer read, read stage, output register)
+     - 7
+   * - comb's end marker to dup's close (comb's output register, the fitter,
+       dup's input and group registers, FIFO and prefetch)
+     - 14
+   * - the event's last road to comb's end marker, with comb already aborted
+     - 18
+   * - encoder deadline to the event's last road
+     - 8
+   * - comb deadline to comb's end marker
+     - 6 (small build) to 11 (large)
+
+This gives the latest ends in the specification: the first record beat at 448,
+dup's close at 441, comb's marker at 427 and the last road at 409. With the
+encoder deadline at 384 the last road leaves by 392 and comb's marker follows
+by 410, and with comb's deadline at 404 the marker comes by 415. dup then closes
+by 429, 12 cycles before its latest end, which leaves room for the cycle that a
+register at comb's output adds. The late-closed event of that test is cut in
+the encoder and in comb in the large build, and in comb in the small build. Its
+records leave at 436 to 563, once the previous trailer has left at 431.
+
+comb can end an aborted event later than this. Its deal drops the event's
+queued roads at the lanes' rate, so in a test with the roads of 16 first the
+small build's marker came 36 cycles after comb's deadline (simulator). dup's
+deadline at 432 covers that case. dup closes by 435 and the first record beat
+follows by 442.
 
 Every signal that link_rx, evt_mgr and out send to another unit leaves a
 register in the sender. The one exception among them is out's record ready
@@ -1136,9 +1189,9 @@ The worst road order puts the heavy roads last. With 239 single roads and then
 17 roads of 16, the heavy roads reach comb in road_enc's last cycles, and their
 272 combinations need about 80 cycles more on four lanes. comb then ends about
 85 cycles after road_enc's end, near close + 225. An event closed by the input
-deadline then ends in comb near opening + 480, and its records could end past
-the trailer time with 64 kept tracks. The stage deadlines bound that case (see
-``interface.rst``).
+deadline would then end in comb near opening + 480, and its records would end
+past the trailer time with 64 kept tracks. The encoder and comb deadlines cut
+that case (see Stage deadlines and flush, and ``interface.rst``).
 
 Paths to watch at 360 MHz: the 18 x 18 multiply, the bank broadcast fan-out,
 the encoder's compare levels and dup's four-track resolution. Each has its own

@@ -571,22 +571,57 @@ clear. The event's report to the event manager follows its last road beat.
      - 256
      - link input
    * - encoder
-     - 420
+     - 384
      - match and road output
    * - comb
-     - 436
+     - 404
      - combinations
    * - dup
-     - 446
+     - 432
      - duplicate removal
 
 An event closed by the input deadline is the latest case for the stages after
 it. With the default registers such an event still presents its trailer at
 ``T_open + 576`` without the late bit, also with its heavy roads last (239
-single roads followed by 17 roads of 16 in the large build) and 64 kept
-tracks. If its work cannot end in time, a stage deadline cuts it and that
-stage's deadline bit is set in the event's own trailer. The event that opens
-next is not cut.
+single roads followed by 17 roads of 16 in the large build, 111 and 9 in the
+small build) and 64 kept tracks. If its work cannot end in time, a stage
+deadline cuts it and that stage's deadline bit is set in the event's own
+trailer. The event that opens next is not cut.
+
+The defaults are set from this case, working back from the trailer. The 64
+records take 128 cycles on the track stream, so the first record beat must
+leave by ``T_open + 448``. An event's records start while dup still hands its
+kept tracks on, so the latest ends that still leave every record and the
+trailer on time are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - the stage has ended when
+     - latest end
+     - default deadline
+   * - out
+     - the first record beat is presented
+     - 448
+     -
+   * - dup
+     - the event's kept tracks start to leave
+     - 441
+     - 432
+   * - comb
+     - the event's end marker is sent
+     - 427
+     - 404
+   * - encoder
+     - the event's last road is issued
+     - 409
+     - 384
+
+Once a passing track of an event has reached dup, dup ends the event at its
+deadline at the latest, with the tracks it has kept by then, and drops the
+event's tracks that reach it later. Every kept track is sent. With the heavy roads last, the encoder and comb defaults cut the event
+early enough that dup ends it before its own deadline.
 
 Soft flush
 ~~~~~~~~~~
@@ -803,17 +838,17 @@ time.
    * - 0x024
      - ENC_DEADLINE
      - RW
-     - 420
+     - 384
      - [9:0]
    * - 0x028
      - COMB_DEADLINE
      - RW
-     - 436
+     - 404
      - [9:0]
    * - 0x02C
      - DUP_DEADLINE
      - RW
-     - 446
+     - 432
      - [9:0]
    * - 0x030
      - LOADER_STATUS
