@@ -113,12 +113,23 @@ Weaknesses found by reasoning or in review
   Those tests place their flushes away from output starts. The usage tests apply a flush after
   the cycle's output and trailers and spare the event opened in the same cycle.
 
-- The road flood events of ``top_dup_flood_large`` leave with little margin. Their last road
-  reaches comb about 290 cycles after the opening, because the road encoder is still busy with
-  the road-capped event before, and with 64 kept tracks dup ends about 80 cycles after comb's
-  end marker. On comb's second revision the records end at 566 to 573, 3 to 10 cycles before
-  the trailer time (both simulators). On the first revision comb's marker came 10 to 16 cycles
-  later and two trailers left 6 and 7 cycles late.
+- A full event that opens 144 cycles after an event closed by the input deadline is cut by
+  comb's deadline, and so is the next one in a stream where such events alternate. The full
+  event's roads reach comb about 275 cycles after its opening, which fits the banks taking its
+  match only after they have scanned the late-closed event for the usage counts (128 cycles
+  from its match at 262). At the caps comb then sends its end marker at 409 to 411 with the comb
+  deadline at 404 (simulator, small build, a stream of single roads with roads of 16 last or
+  first, seed 1).
+  The specification says that the event that opens next is not cut. The stage defaults cannot
+  give this, because the late-closed event holds the banks and not the stages after them. With
+  comb's deadline at 388 the full events were still cut, at 396.
+- comb drops the queued roads of an aborted event at the lanes' rate. With the roads of 16
+  first and 64 kept tracks in the small build, comb's end marker came 36 cycles after its
+  deadline (440), and dup's close at its own deadline keeps the trailer on time (records at 442
+  to 569).
+- After dup closes an event at its deadline, the testbench's dup monitor opens a second pass
+  for the event's marker, which arrives later. Timing lines of later events of the same slot
+  can then show the wrong first input cycle.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
