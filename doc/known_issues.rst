@@ -9,25 +9,12 @@ between double backquotes, and covers every simulator and seed of that test.
 ==============================  ================================================================
 Test                            Reason
 ==============================  ================================================================
-``top_comb_late_close``         An event closed by the input deadline at ``T_open + 256``, with
-                                its heavy roads last and 64 kept tracks, leaves its trailer late
-                                with the default deadlines (input 256, comb 436, dup 446). In
-                                the small build (111 single roads, then 9 roads of 16) its roads
-                                reach comb at 288 to 347 cycles after the opening, the comb
-                                deadline cuts it (end marker at 442, 232 of 255 combinations),
-                                dup ends at 522 with its deadline bit, and the 64 records take
-                                527 to 654. The trailer leaves at 655, 79 cycles late and 626
-                                cycles after the last input trailer. With 64 tracks kept, dup
-                                ends about 80 cycles after comb's end marker, also past its own
-                                deadline, and out starts the records 5 cycles after dup's end,
-                                so comb would have to end by about 363. The same figures in
-                                both simulators, seeds 1 and 2.
-``top_comb_late_close_large``   The same in the large build (239 single roads, then 17 roads of
-                                16): roads at 288 to 415, comb's end marker at 447 (240 of 511
-                                combinations), dup's end at 527, records at 532 to 659, trailer
-                                at 660 (84 cycles late, 631 after the last input trailer). The
-                                two events after it are late by 13 and 3 cycles. The same
-                                figures in both simulators.
+``top_comb_late_close_large``   Not yet run in Verilator on the RTL that starts out's records
+                                during dup's drain and closes an event in dup at its deadline.
+                                It passes in the simulator: the event closed by the input
+                                deadline (239 single roads, then 17 roads of 16, 64 kept
+                                tracks) is cut by the encoder and comb, its records leave at
+                                436 to 563 and its trailer at 576 without the late bit.
 ==============================  ================================================================
 
 Missed targets
