@@ -337,9 +337,9 @@ package eam_tb_tests_pkg;
       env.expect_read(REG_DUP_THRESHOLD, 32'd3, "reset");
       env.expect_read(REG_OUT_LATENCY, 32'd576, "reset");
       env.expect_read(REG_INPUT_DEADLINE, 32'd256, "reset");
-      env.expect_read(REG_ENC_DEADLINE, 32'd420, "reset");
-      env.expect_read(REG_COMB_DEADLINE, 32'd436, "reset");
-      env.expect_read(REG_DUP_DEADLINE, 32'd446, "reset");
+      env.expect_read(REG_ENC_DEADLINE, 32'd384, "reset");
+      env.expect_read(REG_COMB_DEADLINE, 32'd404, "reset");
+      env.expect_read(REG_DUP_DEADLINE, 32'd432, "reset");
       env.expect_read(REG_LOADER_STATUS, 32'd0, "reset");
       env.expect_read(REG_READBACK_STATUS, 32'd0, "reset");
       env.expect_read(
@@ -3539,10 +3539,14 @@ package eam_tb_tests_pkg;
         if (i == late) sent.layer[lost].trailer_loss = 2;
         env.send(sent, at);
         env.wait_until(at + MIDWAY);
+        // The late-closed event's roads are checked against the plan once its input has closed
+        // and before its trailer, where a cut replaces them by those that were sent
+        if (i == late + 1) check_plan("late close", plan, first + late, 1);
       end
       env.drain();
 
-      check_plan("late close", plan, first, BEFORE_CLOSE + AFTER_CLOSE + 1);
+      check_plan("late close", plan, first, late);
+      check_plan("late close", plan, first + late + 1, AFTER_CLOSE);
       ev = find_event(first);
       if (ev != null)
         check_value({"tracks kept by the model in ", ev.name()}, ev.kept.size(), TRACK_CAP);
