@@ -6,7 +6,67 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-=====================================  =========================================================
+=====================================  ================================================================
+Test                                   Reason
+=====================================  ================================================================
+``top_comb_late_close_large``          Not yet run in Verilator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its deadline.
+                                       It passes in the simulator: the event closed by the input
+                                       deadline (239 single roads, then 17 roads of 16, 64 kept
+                                       tracks) is cut by the encoder and comb, its records leave at
+                                       436 to 563 and its trailer at 576 without the late bit.
+``top_late_close_tracks``              Events closed by the input deadline at ``T_open + 256`` leave
+                                       late with the default deadlines once 63 or 64 tracks are kept,
+                                       on every road mix. In the small build the trailer leaves at 637
+                                       to 649 with heavy roads last, 647 to 657 with heavy roads first
+                                       and 615 to 639 with light roads only. With light roads only and
+                                       63 or 64 tracks all passing, no deadline bit is set (trailer at
+                                       636 and 639), although dup's end marker leaves at 505 and 506,
+                                       past the dup deadline of 446. Events with 0, 1 or 32 kept
+                                       tracks, and those whose passing tracks comb's deadline cut,
+                                       leave on time. The whole events that open 272 cycles after them
+                                       are whole and on time.
+``top_late_close_tracks_large``        The same in the large build: 651 to 658 with heavy roads and 609
+                                       to 639 with light roads only, again with no deadline bit on the
+                                       light events at 636 and 639. With heavy roads last, the whole
+                                       event opened 272 cycles after a late-closed one leaves 6 to 21
+                                       cycles late without a deadline bit (582 to 597).
+``top_late_close_stream``              As ``top_late_close_tracks``, with the whole event after each
+                                       late-closed one opened 144 cycles after it (its lost layer dead
+                                       in its snapshot, its input closed about 20 cycles after its
+                                       opening). Its roads reach comb only 249 to 286 cycles after its
+                                       opening, behind the late event's. In the small build 20 of the
+                                       21 whole events leave late, at 626 to 654, and 9 of them are
+                                       also cut by comb's or dup's deadline. The specification says the
+                                       event that opens next is not cut. The late-closed events leave
+                                       as in ``top_late_close_tracks``.
+``top_late_close_stream_large``        The same in the large build: 20 of the 21 whole events leave at
+                                       641 to 660, and 16 are cut by comb and dup.
+``top_late_close_join``                As ``top_late_close_stream``, with the lost layer of the whole
+                                       event after each late-closed one joining it 8 cycles after the
+                                       late event's input deadline instead of being dead, and the same
+                                       figures to within 3 cycles.
+``top_late_close_join_large``          The same in the large build.
+``top_late_close_pair``                Two late-closed events at the caps 100 cycles apart leave at 655
+                                       and 689 (small build), and the whole event that opens 144 cycles
+                                       after the second is cut by comb and dup and leaves at 678. A
+                                       single late-closed event leaves at 655 as in
+                                       ``top_comb_late_close``. The event flushed after it leaves on
+                                       time with the flushed bit, and the events after the flush and
+                                       after a 288-cycle gap are whole.
+``top_late_close_pair_large``          In the large build the pair leaves at 660 and 692, and the
+                                       second and the whole event after it carry the encoder deadline
+                                       bit as well (roads cut). The whole event after a 288-cycle gap
+                                       leaves at 600.
+``top_late_close_backpressure``        The late-closed event whose track ready is low from its due
+                                       cycle for 12 cycles must present its trailer in the due cycle
+                                       and hold it. Its records still run past 576 as in
+                                       ``top_comb_late_close``, so the trailer is presented late. The
+                                       records and trailers are held and none is lost, and the late bit
+                                       follows the presentation in every event.
+``top_late_close_backpressure_large``  The same in the large build.
+=====================================  ================================================================
+
 Missed targets
 --------------
 
