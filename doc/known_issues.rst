@@ -1,21 +1,12 @@
 Known issues
 ============
 
-The tests below are expected to fail, each for the reason given. They still run in ``make test``.
+Tests listed here are expected to fail, each for the reason given. They still run in ``make test``.
 The failure of one is counted as known and does not fail the target, and a pass is printed, so
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-==============================  ================================================================
-Test                            Reason
-==============================  ================================================================
-``top_comb_late_close_large``   Not yet run in Verilator on the RTL that starts out's records
-                                during dup's drain and closes an event in dup at its deadline.
-                                It passes in the simulator: the event closed by the input
-                                deadline (239 single roads, then 17 roads of 16, 64 kept
-                                tracks) is cut by the encoder and comb, its records leave at
-                                436 to 563 and its trailer at 576 without the late bit.
-==============================  ================================================================
+No test is listed at present.
 
 Missed targets
 --------------

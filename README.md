@@ -133,10 +133,10 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
 | comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
-| an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 436 and 564 and the trailer at 576, cut by comb (small build) and by the encoder and comb (large); the events after it uncut and on time (simulator, both builds; Verilator, small build) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
+| an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 436 and 564 and the trailer at 576, cut by comb (small build) and by the encoder and comb (large); the events after it uncut and on time (both simulators) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
-| road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending at 564, 12 cycles before the trailer time, because they start once the previous trailer has left (simulator) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
+| road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending at 564, 12 cycles before the trailer time, because they start once the previous trailer has left (both simulators) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
