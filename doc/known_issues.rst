@@ -1,7 +1,7 @@
 Known issues
 ============
 
-The tests below are expected to fail, each for the reason given. They still run in ``make test``.
+Tests listed here are expected to fail, each for the reason given. They still run in ``make test``.
 The failure of one is counted as known and does not fail the target, and a pass is printed, so
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
@@ -9,62 +9,52 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_comb_late_close_large``          Not yet run in Verilator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its deadline.
-                                       It passes in the simulator: the event closed by the input
-                                       deadline (239 single roads, then 17 roads of 16, 64 kept
-                                       tracks) is cut by the encoder and comb, its records leave at
-                                       436 to 563 and its trailer at 576 without the late bit.
-``top_late_close_tracks``              Events closed by the input deadline at ``T_open + 256`` leave
-                                       late with the default deadlines once 63 or 64 tracks are kept,
-                                       on every road mix. In the small build the trailer leaves at 637
-                                       to 649 with heavy roads last, 647 to 657 with heavy roads first
-                                       and 615 to 639 with light roads only. With light roads only and
-                                       63 or 64 tracks all passing, no deadline bit is set (trailer at
-                                       636 and 639), although dup's end marker leaves at 505 and 506,
-                                       past the dup deadline of 446. Events with 0, 1 or 32 kept
-                                       tracks, and those whose passing tracks comb's deadline cut,
-                                       leave on time. The whole events that open 272 cycles after them
-                                       are whole and on time.
-``top_late_close_tracks_large``        The same in the large build: 651 to 658 with heavy roads and 609
-                                       to 639 with light roads only, again with no deadline bit on the
-                                       light events at 636 and 639. With heavy roads last, the whole
-                                       event opened 272 cycles after a late-closed one leaves 6 to 21
-                                       cycles late without a deadline bit (582 to 597).
-``top_late_close_stream``              As ``top_late_close_tracks``, with the whole event after each
-                                       late-closed one opened 144 cycles after it (its lost layer dead
-                                       in its snapshot, its input closed about 20 cycles after its
-                                       opening). Its roads reach comb only 249 to 286 cycles after its
-                                       opening, behind the late event's. In the small build 20 of the
-                                       21 whole events leave late, at 626 to 654, and 9 of them are
-                                       also cut by comb's or dup's deadline. The specification says the
-                                       event that opens next is not cut. The late-closed events leave
-                                       as in ``top_late_close_tracks``.
-``top_late_close_stream_large``        The same in the large build: 20 of the 21 whole events leave at
-                                       641 to 660, and 16 are cut by comb and dup.
-``top_late_close_join``                As ``top_late_close_stream``, with the lost layer of the whole
-                                       event after each late-closed one joining it 8 cycles after the
-                                       late event's input deadline instead of being dead, and the same
-                                       figures to within 3 cycles.
+``top_comb_late_close_large``          Passes in the simulator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its
+                                       deadline, and has not yet been run in Verilator on it. The
+                                       event closed by the input deadline (239 single roads, then 17
+                                       roads of 16, 64 kept tracks) is cut by the encoder and comb,
+                                       its records leave at 436 to 563 and its trailer at 576
+                                       without the late bit.
+``top_late_close_tracks``              Passes in the simulator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its
+                                       deadline, and has not yet been run in Verilator on it.
+``top_late_close_tracks_large``        Passes in the simulator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its
+                                       deadline, and has not yet been run in Verilator on it.
+``top_late_close_stream``              Every trailer leaves at T_open + 576 without the late bit,
+                                       but the whole event that opens 144 cycles after each late-
+                                       closed one is cut by comb's deadline (end marker at 409 to
+                                       415, deadline 404). The late-closed event's match ends about
+                                       262 cycles after its opening, and the bank holds the next
+                                       event's match until it has scanned the late-closed event's
+                                       flags for the usage counts (128 cycles). The next event's
+                                       roads therefore reach comb about 262 to 276 cycles after its
+                                       opening. The specification says that the event that opens
+                                       next is not cut. No deadline default gives this: with comb's
+                                       deadline at 388 the whole events were still cut. Simulator,
+                                       seeds 1 and 2.
+``top_late_close_stream_large``        The same in the large build: the whole events are cut by
+                                       comb, some also by the encoder, every trailer at 576.
+``top_late_close_join``                As top_late_close_stream, with the lost layer of the whole
+                                       event after each late-closed one joining it 8 cycles after
+                                       the late event's input deadline instead of being dead, and
+                                       the same figures.
 ``top_late_close_join_large``          The same in the large build.
-``top_late_close_pair``                Two late-closed events at the caps 100 cycles apart leave at 655
-                                       and 689 (small build), and the whole event that opens 144 cycles
-                                       after the second is cut by comb and dup and leaves at 678. A
-                                       single late-closed event leaves at 655 as in
-                                       ``top_comb_late_close``. The event flushed after it leaves on
-                                       time with the flushed bit, and the events after the flush and
-                                       after a 288-cycle gap are whole.
-``top_late_close_pair_large``          In the large build the pair leaves at 660 and 692, and the
-                                       second and the whole event after it carry the encoder deadline
-                                       bit as well (roads cut). The whole event after a 288-cycle gap
-                                       leaves at 600.
-``top_late_close_backpressure``        The late-closed event whose track ready is low from its due
-                                       cycle for 12 cycles must present its trailer in the due cycle
-                                       and hold it. Its records still run past 576 as in
-                                       ``top_comb_late_close``, so the trailer is presented late. The
-                                       records and trailers are held and none is lost, and the late bit
-                                       follows the presentation in every event.
-``top_late_close_backpressure_large``  The same in the large build.
+``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
+                                       tracks, need 258 output beats, so the second and the whole
+                                       event after it leave 34 and 23 cycles late with the late bit
+                                       (small build, seeds 1 and 2). The test expects both on time.
+                                       The specification promises the fixed output time only at one
+                                       event per 144 cycles, so this expectation goes past it. The
+                                       flushed event and the events after the flush are as required.
+``top_late_close_pair_large``          The same in the large build, 32 and 22 cycles late.
+``top_late_close_backpressure``        Passes in the simulator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its
+                                       deadline, and has not yet been run in Verilator on it.
+``top_late_close_backpressure_large``  Passes in the simulator on the RTL that starts out's records
+                                       during dup's drain and closes an event in dup at its
+                                       deadline, and has not yet been run in Verilator on it.
 =====================================  ================================================================
 
 Missed targets
@@ -170,16 +160,6 @@ Weaknesses found by reasoning or in review
   Those tests place their flushes away from output starts. The usage tests apply a flush after
   the cycle's output and trailers and spare the event opened in the same cycle.
 
-- A full event that opens 144 cycles after an event closed by the input deadline is cut by
-  comb's deadline, and so is the next one in a stream where such events alternate. The full
-  event's roads reach comb about 275 cycles after its opening, which fits the banks taking its
-  match only after they have scanned the late-closed event for the usage counts (128 cycles
-  from its match at 262). At the caps comb then sends its end marker at 409 to 411 with the comb
-  deadline at 404 (simulator, small build, a stream of single roads with roads of 16 last or
-  first, seed 1).
-  The specification says that the event that opens next is not cut. The stage defaults cannot
-  give this, because the late-closed event holds the banks and not the stages after them. With
-  comb's deadline at 388 the full events were still cut, at 396.
 - comb drops the queued roads of an aborted event at the lanes' rate. With the roads of 16
   first and 64 kept tracks in the small build, comb's end marker came 36 cycles after its
   deadline (440), and dup's close at its own deadline keeps the trailer on time (records at 442
