@@ -173,8 +173,9 @@ module eam_comb
   // ==========================================================================
   logic [INDEX_W-$clog2(LANES)-1:0] group;
   logic [LANES-1:0][LANES-1:0] row_valid;  // by lane and position
-  comb_t [LANES-1:0][LANES-1:0] row_comb;
+  slot_t [LANES-1:0][LANES-1:0] row_slot;
   logic row_take;
+  comb_t [LANES-1:0][LANES-1:0] take_comb;
   logic [LANES-1:0][SLOTS-1:0] lane_busy;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -200,8 +201,9 @@ module eam_comb
         .i_stub(lane_stub),
         .i_group(group),
         .o_row_valid(row_valid[lane]),
-        .o_row_comb(row_comb[lane]),
+        .o_row_slot(row_slot[lane]),
         .i_row_take(row_take),
+        .o_take_comb(take_comb[lane]),
         .o_busy(lane_busy[lane])
     );
   end
@@ -221,8 +223,9 @@ module eam_comb
       .i_abort(i_abort),
       .o_group(group),
       .i_row_valid(row_valid),
-      .i_row_comb(row_comb),
+      .i_row_slot(row_slot),
       .o_row_take(row_take),
+      .i_take_comb(take_comb),
       .i_busy(lane_busy),
       .o_comb(o_comb),
       .i_comb_ready(i_comb_ready),

@@ -16,8 +16,9 @@ module eam_comb_lane
     input  stub_entry_t [               LAYERS-1:0] i_stub,
     input  logic        [INDEX_W-$clog2(LANES)-1:0] i_group,
     output logic        [                LANES-1:0] o_row_valid,
-    output comb_t       [                LANES-1:0] o_row_comb,
+    output slot_t       [                LANES-1:0] o_row_slot,
     input  logic                                    i_row_take,
+    output comb_t       [                LANES-1:0] o_take_comb,
     output logic        [                SLOTS-1:0] o_busy
 );
 
@@ -564,8 +565,9 @@ module eam_comb_lane
       .i_abort(i_abort),
       .i_group(i_group),
       .o_row_valid(o_row_valid),
-      .o_row_comb(o_row_comb),
+      .o_row_slot(o_row_slot),
       .i_row_take(i_row_take),
+      .o_take_comb(o_take_comb),
       .o_busy(window_busy)
   );
 

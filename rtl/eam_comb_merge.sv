@@ -16,8 +16,9 @@ module eam_comb_merge
     // Lane windows, by lane and position
     output logic          [INDEX_W-$clog2(LANES)-1:0]            o_group,
     input  logic          [                LANES-1:0][LANES-1:0] i_row_valid,
-    input  comb_t         [                LANES-1:0][LANES-1:0] i_row_comb,
+    input  slot_t         [                LANES-1:0][LANES-1:0] i_row_slot,
     output logic                                                 o_row_take,
+    input  comb_t         [                LANES-1:0][LANES-1:0] i_take_comb,
     input  logic          [                LANES-1:0][SLOTS-1:0] i_busy,
     // Fitters and the event manager
     output comb_beat_t    [                LANES-1:0]            o_comb,
@@ -50,22 +51,22 @@ module eam_comb_merge
   // ROW AT THE CURRENT GROUP
   // ==========================================================================
   logic  [LANES-1:0] shown;
-  comb_t [LANES-1:0] shown_comb;
+  slot_t [LANES-1:0] shown_slot;
   logic  [SLOTS-1:0] shown_slots;
 
   always_comb begin
     shown = '0;
-    shown_comb = '0;
+    shown_slot = '0;
     shown_slots = '0;
     for (int position = 0; position < LANES; position++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (i_row_valid[lane][position]) begin
           shown[position] = 1'b1;
-          shown_comb[position] |= i_row_comb[lane][position];
+          shown_slot[position] |= i_row_slot[lane][position];
         end
       end
       if (shown[position]) begin
-        shown_slots[shown_comb[position].slot] = 1'b1;
+        shown_slots[shown_slot[position]] = 1'b1;
       end
     end
   end
@@ -138,42 +139,40 @@ module eam_comb_merge
   end
 
   // ==========================================================================
-  // OUTPUT
+  // READ
   // ==========================================================================
-  // Decided with the fitters' ready of this cycle and sent from registers in the next
-  logic [LANES-1:0] beat_valid_r;
-  logic beat_last_r;
-  comb_t [LANES-1:0] beat_comb_r;
-  logic report_valid_r;
+  // The lanes read the taken row from their RAMs in the cycle after the decision. The lanes
+  // that showed each position are kept for the selection, and the event end waits beside it.
+  logic [LANES-1:0][LANES-1:0] take_lanes_r;  // by position and lane
+  logic [LANES-1:0] take_valid_r;
+  logic take_r;
+  logic marker_r;
+  logic [SLOT_W-1:0] marker_slot_r;
   logic [SLOT_W-1:0] report_slot_r;
   logic [STATUS_W-1:0] report_status_r;
   logic [COMB_COUNT_W-1:0] report_count_r;
-  logic [15:0] hwm_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r <= '0;
-      beat_last_r <= 1'b0;
-      report_valid_r <= 1'b0;
-      hwm_r <= '0;
+      take_lanes_r <= '0;
+      take_valid_r <= '0;
+      take_r <= 1'b0;
+      marker_r <= 1'b0;
     end else begin
-      beat_valid_r <= group_send ? due : '0;
-      beat_last_r <= end_send;
-      report_valid_r <= end_send;
-      if (report_valid_r) begin
-        hwm_r <= 16'(report_count_r);
+      for (int position = 0; position < LANES; position++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          take_lanes_r[position][lane] <= group_send && i_row_valid[lane][position];
+        end
       end
+      take_valid_r <= group_send ? due : '0;
+      take_r <= group_send;
+      marker_r <= end_send;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (group_send) begin
-      beat_comb_r <= shown_comb;
-    end else if (end_send) begin
-      beat_comb_r <= '0;
-      beat_comb_r[0].slot <= i_end.slot;
-    end
     if (end_send) begin
+      marker_slot_r <= i_end.slot;
       report_slot_r <= i_end.slot;
       report_count_r <= count_r;
       report_status_r <= '0;
@@ -183,19 +182,68 @@ module eam_comb_merge
     end
   end
 
+  comb_t [LANES-1:0] take_comb;
+
+  always_comb begin
+    take_comb = '0;
+    for (int position = 0; position < LANES; position++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (take_lanes_r[position][lane]) begin
+          take_comb[position] |= i_take_comb[lane][position];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OUTPUT
+  // ==========================================================================
+  logic [LANES-1:0] beat_valid_r;
+  logic beat_last_r;
+  comb_t [LANES-1:0] beat_comb_r;
+  stage_report_t report_r;
+  logic [15:0] hwm_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= '0;
+      beat_last_r <= 1'b0;
+      report_r <= '0;
+      hwm_r <= '0;
+    end else begin
+      beat_valid_r <= take_valid_r;
+      beat_last_r <= marker_r;
+      report_r <= '0;
+      if (marker_r) begin
+        report_r.valid  <= 1'b1;
+        report_r.slot   <= report_slot_r;
+        report_r.status <= report_status_r;
+        report_r.count  <= report_count_r;
+      end
+      if (report_r.valid) begin
+        hwm_r <= 16'(report_r.count);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_r) begin
+      beat_comb_r <= take_comb;
+    end else if (marker_r) begin
+      beat_comb_r <= '0;
+      beat_comb_r[0].slot <= marker_slot_r;
+    end
+  end
+
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
       o_comb[position].valid = beat_valid_r[position];
       o_comb[position].last  = position == 0 && beat_last_r;
       o_comb[position].comb  = beat_comb_r[position];
     end
-    o_report = '0;
-    o_report.valid = report_valid_r;
-    o_report.slot = report_slot_r;
-    o_report.status = report_status_r;
-    o_report.count = report_count_r;
   end
 
+  assign o_report = report_r;
   assign o_hwm_combs = hwm_r;
 
   // ==========================================================================
@@ -204,16 +252,19 @@ module eam_comb_merge
 `ifndef SYNTHESIS
   logic [SENT_W-1:0] beat_count;
   logic [LANES-1:0][LANES-1:0] position_lanes;  // by position and lane
-  logic [SLOTS-1:0] abort_r;  // at the decision of the beat on o_comb
+  logic [SLOTS-1:0] abort_r;
+  logic [SLOTS-1:0] abort_decided_r;  // at the decision of the beat on o_comb
   logic [LANES-1:0] sent_aborted;
 
   always_ff @(posedge i_clk) begin
     abort_r <= i_abort;
+    abort_decided_r <= abort_r;
   end
 
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
-      sent_aborted[position] = o_comb[position].valid && abort_r[o_comb[position].comb.slot];
+      sent_aborted[position] = o_comb[position].valid
+          && abort_decided_r[o_comb[position].comb.slot];
     end
   end
 
@@ -284,7 +335,7 @@ module eam_comb_merge
 
   a_marker_per_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comb[0].last == $past(
-      o_end_pop && i_end_valid
+      o_end_pop && i_end_valid, 2
   ))
   else $error("event marker without its end entry, or an end entry without its marker");
 
@@ -375,9 +426,9 @@ module eam_comb_merge
   a_issue_on_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       beat_count != '0 || o_comb[0].last |-> $past(
-      i_comb_ready
+      i_comb_ready, 2
   ))
-  else $error("combination sent without the fitters' ready of the cycle before");
+  else $error("combination sent without the fitters' ready of its decision");
 `endif
 
 endmodule

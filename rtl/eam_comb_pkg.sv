@@ -101,6 +101,8 @@ package eam_comb_pkg;
   // ==========================================================================
   // MERGE
   // ==========================================================================
+  typedef logic [SLOT_W-1:0] slot_t;  // slot of a window entry, kept beside its RAM word
+
   // An event end, written by the deal behind the event's last dealt road
   typedef struct packed {
     logic [SLOT_W-1:0] slot;

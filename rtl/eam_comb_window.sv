@@ -13,14 +13,16 @@ module eam_comb_window
     input  logic  [                SLOTS-1:0] i_abort,
     input  logic  [INDEX_W-$clog2(LANES)-1:0] i_group,
     output logic  [                LANES-1:0] o_row_valid,
-    output comb_t [                LANES-1:0] o_row_comb,
+    output slot_t [                LANES-1:0] o_row_slot,
     input  logic                              i_row_take,
+    output comb_t [                LANES-1:0] o_take_comb,
     output logic  [                SLOTS-1:0] o_busy
 );
 
   localparam int LANE_BITS = $clog2(LANES);
   localparam int GROUP_W = INDEX_W - LANE_BITS;
   localparam int ROW_W = $clog2(WINDOW_DEPTH);
+  localparam int COMB_W = $bits(comb_t);
 
   if (WINDOW_DEPTH != 2 ** ROW_W || WINDOW_DEPTH >= 2 ** (GROUP_W - 1)) begin : g_depth_check
     $error("eam_comb_window: WINDOW_DEPTH must be a power of two well inside the group range");
@@ -37,10 +39,12 @@ module eam_comb_window
   assign take_row = i_group[ROW_W-1:0];
 
   // ==========================================================================
-  // ENTRIES
+  // ENTRY STATE
   // ==========================================================================
+  // Valid bits and slots stay in flops, so the merge's decision, the abort and busy never wait
+  // on a RAM read
   logic  [WINDOW_DEPTH-1:0][LANES-1:0] valid_r;
-  comb_t [WINDOW_DEPTH-1:0][LANES-1:0] comb_r;
+  slot_t [WINDOW_DEPTH-1:0][LANES-1:0] slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -51,7 +55,7 @@ module eam_comb_window
           if (i_write && write_row == ROW_W'(row) && write_position == LANE_BITS'(position)) begin
             valid_r[row][position] <= 1'b1;
           end else if ((i_row_take && take_row == ROW_W'(row))
-              || i_abort[comb_r[row][position].slot]) begin
+              || i_abort[slot_r[row][position]]) begin
             valid_r[row][position] <= 1'b0;
           end
         end
@@ -61,15 +65,36 @@ module eam_comb_window
 
   always_ff @(posedge i_clk) begin
     if (i_write) begin
-      comb_r[write_row][write_position] <= i_write_comb;
+      slot_r[write_row][write_position] <= i_write_comb.slot;
     end
   end
 
-  // ==========================================================================
-  // MERGE ROW
-  // ==========================================================================
   assign o_row_valid = valid_r[take_row];
-  assign o_row_comb  = comb_r[take_row];
+  assign o_row_slot  = slot_r[take_row];
+
+  // ==========================================================================
+  // COMBINATION RAMS
+  // ==========================================================================
+  // One RAM per position, written by the lane and read at the row the merge takes. The data
+  // comes in the next cycle.
+  for (genvar position = 0; position < LANES; position++) begin : g_position
+    logic write_enable;
+
+    assign write_enable = i_write && write_position == LANE_BITS'(position);
+
+    eam_ram_1r1w #(
+        .DEPTH(WINDOW_DEPTH),
+        .WIDTH(COMB_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_re   (i_row_take),
+        .i_raddr(take_row),
+        .o_rdata(o_take_comb[position]),
+        .i_we   (write_enable),
+        .i_waddr(write_row),
+        .i_wdata(i_write_comb)
+    );
+  end
 
   // ==========================================================================
   // BUSY
@@ -79,7 +104,7 @@ module eam_comb_window
     for (int row = 0; row < WINDOW_DEPTH; row++) begin
       for (int position = 0; position < LANES; position++) begin
         if (valid_r[row][position]) begin
-          o_busy[comb_r[row][position].slot] = 1'b1;
+          o_busy[slot_r[row][position]] = 1'b1;
         end
       end
     end
@@ -127,6 +152,26 @@ module eam_comb_window
     end
   end
 
+  // Shadow of the RAMs in flops, and the row that the last take should return
+  comb_t [WINDOW_DEPTH-1:0][LANES-1:0] shadow_r;
+  comb_t [LANES-1:0] shadow_take_r;
+  logic [LANES-1:0] shadow_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_write) begin
+      shadow_r[write_row][write_position] <= i_write_comb;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_valid_r <= '0;
+    end else begin
+      shadow_valid_r <= i_row_take ? valid_r[take_row] : '0;
+    end
+    shadow_take_r <= shadow_r[take_row];
+  end
+
   a_write_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_write |-> write_ahead < GROUP_W'(WINDOW_DEPTH))
@@ -168,10 +213,30 @@ module eam_comb_window
 
       a_entry_not_aborted :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          valid_r[row][position] && i_abort[comb_r[row][position].slot]
+          valid_r[row][position] && i_abort[slot_r[row][position]]
           |=> !valid_r[row][position])
       else $error("row %0d position %0d kept an aborted combination", row, position);
+
+      a_slot_copy :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          valid_r[row][position] |-> slot_r[row][position] == shadow_r[row][position].slot)
+      else $error("row %0d position %0d slot copy differs from its combination", row, position);
     end
+  end
+
+  for (genvar position = 0; position < LANES; position++) begin : g_assert_take
+    a_take_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        shadow_valid_r[position] |-> o_take_comb[position] == shadow_take_r[position])
+    else
+      $error(
+          "position %0d read road %0h index %0d, written road %0h index %0d",
+          position,
+          o_take_comb[position].road,
+          o_take_comb[position].index,
+          shadow_take_r[position].road,
+          shadow_take_r[position].index
+      );
   end
 `endif
 

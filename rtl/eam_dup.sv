@@ -23,8 +23,9 @@ module eam_dup
   localparam int ENTRIES = TRACK_CAP + 2 * LANES;
   localparam int FIFO_DEPTH = 32;
   localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH);
-  // Ready register, comb output register, fitter, input register, group register and FIFO write
-  localparam int IN_FLIGHT = FIT_LATENCY + 5;
+  // Ready register, comb read and output registers, fitter, input register, group register and
+  // FIFO write
+  localparam int IN_FLIGHT = FIT_LATENCY + 6;
   localparam int PREFETCH_DEPTH = 4;
   localparam int PREFETCH_PTR_W = $clog2(PREFETCH_DEPTH);
 

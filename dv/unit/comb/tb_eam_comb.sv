@@ -6,7 +6,7 @@ module tb_eam_comb
     parameter int LANES = 4,
     parameter int COMB_CAP = 512,
     parameter int PATTERNS = 16384,
-    parameter int READY_LAG = 1  // cycles from the ready that allows a beat to the beat
+    parameter int READY_LAG = 2  // cycles from the ready that allows a beat to the beat
 );
 
   localparam int HEAD_ROWS = SUPERSTRIPS / SS_PER_ROW;
@@ -16,7 +16,7 @@ module tb_eam_comb
   localparam int STREAM_EVENTS = 8;
   localparam int STREAM_LENGTH = 24;
   localparam int STEADY_FROM = 2;  // first event of a stream in steady state
-  localparam int ABORT_LAG = 0;  // cycles after the abort's first that may carry its combinations
+  localparam int ABORT_LAG = 1;  // cycles after the abort's first that may carry its combinations
   localparam int END_LIMIT = 200;  // last road beat taken to the marker of an idle unit
   localparam int RESET_CYCLES = 6;
   localparam int HEAVY_ROADS = 17 * COMB_CAP / 512;  // roads of 16 in the light and heavy mixes

@@ -28,8 +28,9 @@ module tb_eam_comb_lane
   stub_entry_t [LAYERS-1:0] stub_data;
   logic [GROUP_W-1:0] group;
   logic [LANES-1:0] row_valid;
-  comb_t [LANES-1:0] row_comb;
+  slot_t [LANES-1:0] row_slot;
   logic row_take;
+  comb_t [LANES-1:0] take_comb;
   logic [SLOTS-1:0] busy;
 
   eam_comb_lane #(
@@ -46,8 +47,9 @@ module tb_eam_comb_lane
       .i_stub(stub_data),
       .i_group(group),
       .o_row_valid(row_valid),
-      .o_row_comb(row_comb),
+      .o_row_slot(row_slot),
       .i_row_take(row_take),
+      .o_take_comb(take_comb),
       .o_busy(busy)
   );
 
@@ -315,19 +317,43 @@ module tb_eam_comb_lane
   // MERGE STAND-IN
   // ==========================================================================
   // Takes group i_group once every combination of the group is in the lane's row, checks
-  // them and moves on. A group without combinations is passed, and an aborted event's groups
-  // are passed once the lane is no longer busy with it.
+  // them in the next cycle, when the lane's RAMs return them, and moves on. A group without
+  // combinations is passed, and an aborted event's groups are passed once the lane is no
+  // longer busy with it.
   int take_percent;
   int taken;
   int last_take;
   int aborted_event;
   bit [EVENTS-1:0] event_dropped;
   logic pass;
+  tb_comb_t taken_want[LANES];
+  logic [LANES-1:0] taken_need;
+  int taken_group;
 
   always @(negedge clk) begin
     logic [LANES-1:0] need;
     bit any;
     int g;
+    if (rst_n && row_take) begin
+      for (int position = 0; position < LANES; position++) begin
+        if (taken_need[position]) begin
+          checks++;
+          if (take_comb[position] !== taken_want[position].comb) begin
+            fail($sformatf(
+                 "group %0d position %0d: road %0h index %0d stubs %p, expected road %0h index %0d stubs %p",
+                 taken_group,
+                 position,
+                 take_comb[position].road,
+                 take_comb[position].index,
+                 take_comb[position].stub,
+                 taken_want[position].comb.road,
+                 taken_want[position].comb.index,
+                 taken_want[position].comb.stub
+                 ));
+          end
+        end
+      end
+    end
     row_take <= 1'b0;
     pass <= 1'b0;
     if (rst_n) begin
@@ -343,29 +369,25 @@ module tb_eam_comb_lane
         end
       end
       for (int position = 0; position < LANES; position++) begin
-        if (row_valid[position] && !need[position] && !abort[row_comb[position].slot]) begin
+        if (row_valid[position] && !need[position] && !abort[row_slot[position]]) begin
           fail($sformatf("group %0d position %0d valid with no combination there", g, position));
         end
       end
       if (any && (row_valid & need) == need && $urandom_range(1, 100) <= take_percent) begin
+        taken_need  = need;
+        taken_group = g;
         for (int position = 0; position < LANES; position++) begin
           if (need[position]) begin
-            tb_comb_t want;
-            want = expected[g*LANES+position];
-            checks++;
-            if (row_comb[position] !== want.comb) begin
+            if (row_slot[position] !== SLOT_W'(expected[g*LANES+position].comb.slot)) begin
               fail($sformatf(
-                   "group %0d position %0d: road %0h index %0d stubs %p, expected road %0h index %0d stubs %p",
+                   "group %0d position %0d shows slot %0d, expected %0d",
                    g,
                    position,
-                   row_comb[position].road,
-                   row_comb[position].index,
-                   row_comb[position].stub,
-                   want.comb.road,
-                   want.comb.index,
-                   want.comb.stub
+                   row_slot[position],
+                   expected[g*LANES+position].comb.slot
                    ));
             end
+            taken_want[position] = expected[g*LANES+position];
             expected.delete(g * LANES + position);
             taken++;
           end
@@ -423,9 +445,9 @@ module tb_eam_comb_lane
       abort_age[slot] <= abort[slot] ? abort_age[slot] + 1 : 0;
     end
     for (int position = 0; position < LANES; position++) begin
-      if (rst_n && row_valid[position] && abort[row_comb[position].slot]
-          && abort_age[row_comb[position].slot] > 1) begin
-        fail($sformatf("aborted slot %0d still in the row", row_comb[position].slot));
+      if (rst_n && row_valid[position] && abort[row_slot[position]]
+          && abort_age[row_slot[position]] > 1) begin
+        fail($sformatf("aborted slot %0d still in the row", row_slot[position]));
       end
     end
   end
