@@ -569,9 +569,19 @@ combination ``g`` sits at position ``g mod LANES``. Each lane writes its
 combinations into a window of its own of ``WINDOW_DEPTH`` (32) rows of
 ``LANES`` entries, row ``(g / LANES) mod 32`` and column ``g mod LANES``,
 with a valid bit per entry. The group number runs on across events and every
-event starts at a new group, so the rows of two events never alias. The window
-is in flops (32 x 4 x 229 bits per lane in the large build), with one write per
-cycle and the read of the merge's current row.
+event starts at a new group, so the rows of two events never alias.
+
+Each position of the window is a RAM of 32 rows of ``comb_t`` (229 bits) behind
+the one-read one-write wrapper, so a lane has ``LANES`` of them. A lane writes at
+most one combination per cycle, into the RAM of its position, and the merge reads
+one row of every RAM in the cycle in which it takes the row. The read data comes
+a cycle later (``o_take_comb``). The valid bit and a copy of the slot of every
+entry stay in flops. The merge decides on them, the abort clears entries by the
+slot and ``o_busy`` is taken from them, so no decision waits on a RAM read. In
+flops, the windows were 117,248 bits with their write enables and a 32:1 read
+multiplexer per bit, about half of comb's cells. In simulation the window keeps
+a copy of its entries in flops and asserts that every row taken reads back the
+combinations written to it.
 
 .. list-table::
    :header-rows: 1
@@ -581,7 +591,7 @@ cycle and the read of the merge's current row.
    * - write of combination ``g``
      - only while ``(g / LANES - i_group) mod 1024 < 32``, onto an empty entry
    * - ``i_row_take``
-     - clears the valid bits of row ``i_group mod 32``
+     - clears the valid bits of row ``i_group mod 32`` and reads the row from the RAMs
    * - ``i_abort[s]``
      - clears every entry of slot ``s``, and the lane writes nothing more of ``s``
 
@@ -656,10 +666,10 @@ Merge
 
 The merge keeps the current group number ``group_r`` (``INDEX_W - log2 LANES``
 bits, running across events) in a register, which drives every lane's
-``i_group``. Each lane shows the entries of its window row for that group on
-``o_row_valid`` and ``o_row_comb``, by position. A position counts as written
-when a lane shows it, and the merge asserts that no two lanes show one
-position. The merge sends the group once every position due is written:
+``i_group``. Each lane shows the valid bits and slots of its window row for
+that group on ``o_row_valid`` and ``o_row_slot``, by position. A position counts
+as written when a lane shows it, and the merge asserts that no two lanes show
+one position. The merge sends the group once every position due is written:
 
 - all ``LANES`` positions, while the end entry at the head is not this event's
   or the group is not the event's last,
@@ -667,7 +677,9 @@ position. The merge sends the group once every position due is written:
   event does not fill it.
 
 It sends at most one group per cycle. In that cycle it raises ``o_row_take``,
-the lanes clear the row, and ``group_r`` steps by one. The fitter at position
+the lanes clear the row and read it from their RAMs, and ``group_r`` steps by
+one. The merge keeps which lane showed each position, and in the next cycle it
+takes those lanes' read data into its output register. The fitter at position
 ``p`` takes combination ``group_r * LANES + p``, so combination ``g`` goes to
 fitter ``g mod LANES`` as before, and only the event's last group can have
 positions with ``valid`` low. The group after ``group_r`` is kept in a register
@@ -684,11 +696,15 @@ while the ending event's entry is at the head.
 The merge cannot deadlock. The combination it waits for lies in group
 ``group_r``, inside every lane's window, so the lane that holds it can always
 write it (see Lanes). Every output of comb to another unit leaves a register.
-The merge decides with dup's registered ``o_comb_ready`` of a cycle and drives
-``o_comb`` and ``o_report`` from its registers in the next, so dup sees one
-cycle more between its ready and a combination than a combinational valid would
-give. dup's room covers it (see below). The pattern readback to cfg is
-registered as well.
+The merge decides with dup's registered ``o_comb_ready`` of a cycle, the lanes
+read the row in that cycle, and the merge drives ``o_comb`` and ``o_report``
+from its output registers two cycles after the decision. dup therefore sees two
+cycles more between its ready and a combination than a combinational valid would
+give, and its room covers them (see below). The event's marker and report go
+through the same two registers, so they stay behind the event's last group.
+Driving ``o_comb`` from the RAMs' read data through the lane selection would
+save the cycle, but it would put logic behind the macros on a signal between
+units. The pattern readback to cfg is registered as well.
 
 .. list-table::
    :header-rows: 1
@@ -701,6 +717,12 @@ registered as well.
      - ``group_r + 1``, compared with the end entry's ``next``
    * - ``count_r``
      - combinations sent of the event, reported at its marker
+   * - ``take_lanes_r``
+     - by position, the lane whose read data goes out, a cycle after the decision
+   * - ``take_valid_r``, ``marker_r``
+     - the positions sent and the marker, a cycle after the decision
+   * - ``beat_valid_r``, ``beat_last_r``, ``beat_comb_r``, ``report_r``
+     - ``o_comb`` and ``o_report``, two cycles after the decision
 
 Deadline and flush
 ~~~~~~~~~~~~~~~~~~
@@ -718,11 +740,12 @@ that arrive after the abort, up to the event end:
   entries of the slot. ``o_busy`` shows every slot of which the lane holds a
   road, a combination in flight or a window entry.
 * The merge sends nothing of an aborted slot. A group with an entry of an
-  aborted slot waits until the lanes have cleared it. Once the end entry is at
-  the head and no lane is busy with the slot, the merge sends the marker once,
-  reports with the comb deadline bit and moves ``group_r`` to the entry's
-  ``next``. The rows of the groups it skips are empty by then, because they
-  held only the aborted event's entries.
+  aborted slot waits until the lanes have cleared it. A group decided in the
+  cycle before the abort is already on its way and leaves comb in the abort's
+  second cycle. Once the end entry is at the head and no lane is busy with the
+  slot, the merge sends the marker once, reports with the comb deadline bit and
+  moves ``group_r`` to the entry's ``next``. The rows of the groups it skips are
+  empty by then, because they held only the aborted event's entries.
 
 Every event's combinations lie between its first index and its ``stop``, and
 the next event starts at ``next``, so none of an aborted event's work reaches
@@ -734,10 +757,11 @@ Fit, duplicates and output
 Each fitter is a fixed-latency pipeline (``FIT_LATENCY`` cycles) with no
 stall. It passes ``last`` along and produces a ``track_t`` per combination
 with the four parameters, the chi-square and the pass bit against the slot's
-cut. comb sends a group only in the cycle after dup's ``o_comb_ready`` was
-high. dup raises the ready only while its FIFO has room for 13 more groups: the
-ready register, comb's output register, the ``FIT_LATENCY`` (8) stages of the
-fitter, dup's input register, its group register and the FIFO write.
+cut. comb sends a group only two cycles after dup's ``o_comb_ready`` was
+high. dup raises the ready only while its FIFO has room for 14 more groups: the
+ready register, comb's window read and output register, the ``FIT_LATENCY`` (8)
+stages of the fitter, dup's input register, its group register and the FIFO
+write.
 
 .. list-table::
    :header-rows: 1
@@ -920,6 +944,11 @@ Memories
      - 512 x 33 bits (32 roads x 16 positions)
      - 1 write (walker), 1 read (issue)
      - 6 per lane
+   * - combination window
+     - comb
+     - 32 x 229 bits (one group per row)
+     - 1 write (lane), 1 read (merge)
+     - ``LANES`` per lane
    * - record buffer
      - out
      - 256 x 128 bits
@@ -933,11 +962,9 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination windows are larger (per lane 32 rows of ``LANES`` entries
-of 229 bits, 29,312 bits in the large build) but stay in flops, because the
-merge reads the current row of every lane in the cycle in which it decides and
-the abort clears entries by slot. The end queue (8 x 29 bits) is in flops as
-well.
+The valid bits and slot copies of comb's combination windows stay in flops,
+because the merge decides on the current row of every lane and the abort
+clears entries by slot. The end queue (8 x 29 bits) is in flops as well.
 
 Signals between units
 ---------------------
@@ -1060,6 +1087,10 @@ the setup at the slow corner after layout.
      - 1 x 1 of 128 x 64
      - default
      - 1
+   * - combination window (comb)
+     - 1 x 5 of 32 x 46
+     - default
+     - 5
    * - record buffer (out)
      - 2 x 2 of 128 x 64
      - default
@@ -1106,24 +1137,24 @@ Budgets
      - 256 roads, 512 combinations
      - 2 roads counted, 1 combination per lane and 1 group of ``LANES`` merged per cycle
      - at least 129 at the merge
-     - road_enc's end + about 85 (heavy roads last)
+     - road_enc's end + about 86 (heavy roads last)
    * - fit
      - 512 combinations
      - 4 per cycle
      - 128
-     - close + 180
+     - close + 181
    * - dup
      - 512 tracks
      - 4 per cycle
      - 128
-     - close + 185
+     - close + 186
    * - out
      - 64 records and a trailer
      - 1 beat per cycle
      - 129
      - trailer at opening + 576
 
-An event at every cap is ready for output about 316 cycles after its opening
+An event at every cap is ready for output about 317 cycles after its opening
 and leaves at 576, so a late close or a slow stage has about 130 cycles of
 slack. comb's merge sends a group of ``LANES`` combinations per cycle from
 whichever lanes hold them, so an event of 239 single-combination roads and 17
@@ -1135,7 +1166,7 @@ and every lane fetches the stubs of its next roads while it issues.
 The worst road order puts the heavy roads last. With 239 single roads and then
 17 roads of 16, the heavy roads reach comb in road_enc's last cycles, and their
 272 combinations need about 80 cycles more on four lanes. comb then ends about
-85 cycles after road_enc's end, near close + 225. An event closed by the input
+86 cycles after road_enc's end, near close + 226. An event closed by the input
 deadline then ends in comb near opening + 480, and its records could end past
 the trailer time with 64 kept tracks. The stage deadlines bound that case (see
 ``interface.rst``).

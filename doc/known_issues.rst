@@ -44,23 +44,29 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) meets 2,777 ps
-  by the synthesis estimate by 7 ps (59 levels) and misses by 308 ps in the netlist's own timing
-  (63 levels), with 771,860 cells and 201,684 registers, against about 300,000 cells that the
-  microarchitecture sets for comb. The window of 32 groups and the 32 road buffers per lane, which
-  the rate on heavy roads needs, hold most of the growth. Both paths end at a lane's pending count
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) misses 2,777 ps
+  by 125 ps by the synthesis estimate (61 levels) and by 525 ps in the netlist's own timing
+  (60 levels), with 389,056 cells, 93,485 registers and 232 macros, against about 300,000 cells
+  that the microarchitecture sets for comb. Both paths end at a lane's pending count
   (``pending_r``), from the buffer pointers through the held bits and the sum of the remaining
-  combinations of all 32 buffers. With 16 buffers the path started at the abort port (-206 ps in
-  the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken from a register.
-  The next step is a running pending count, or a sum split over two registered halves, because the
-  deal only ranks the lanes by it.
+  combinations of all 32 buffers, and so do the netlist's 17 worst endpoints. The slack of this
+  path moves by a few hundred ps between runs. The RTL before the windows moved into register
+  files gave +7 and -308 ps in one run (771,860 cells) and -293 and -427 ps in a second run
+  (773,365 cells, 201,684 registers). By synthesis's rough count, the road descriptors of the 32
+  buffers per lane (10,688 bits each, in flops) and their two indexed reads now make about a
+  quarter of comb's cells. With 16 buffers the path started at the abort port (-206 ps in the
+  netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken from a register.
+  The next step is a running pending count, or a sum split over two registered halves, because
+  the deal only ranks the lanes by it.
 - comb's layout misses setup at the slow corner after two attempts on the RTL of the first
   rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
   cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
   through the count stage's superstrip mask and stub-count sum. The head rows are now registered
   on entry to comb, a cycle more in the count stage. Each lane's window has since grown to 32
-  groups and its road buffers to 32, which doubles their register-file tiles, so comb now has
-  128 macros. The layout has not been run on this RTL.
+  groups and moved into register files, and its road buffers grew to 32, so comb now has 232
+  macros (32 ``fakeram7_2048x39``, 96 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24
+  ``fakeregfile_64x64`` by ``make build/synth/eam_comb/summary.json``). The layout has not been
+  run on this RTL.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
