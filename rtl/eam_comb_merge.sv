@@ -141,8 +141,9 @@ module eam_comb_merge
   // ==========================================================================
   // READ
   // ==========================================================================
-  // The lanes read the taken row from their RAMs in the cycle after the decision. The lanes
-  // that showed each position are kept for the selection, and the event end waits beside it.
+  // The lanes read the taken row from their RAMs in the cycle of the decision, and the data
+  // comes in the next. The lanes that showed each position are kept for the selection, and the
+  // event end waits beside it.
   logic [LANES-1:0][LANES-1:0] take_lanes_r;  // by position and lane
   logic [LANES-1:0] take_valid_r;
   logic take_r;
