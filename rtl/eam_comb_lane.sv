@@ -28,7 +28,6 @@ module eam_comb_lane
   localparam int BLOCK_W = 3;  // 0 for full combinations, 1 + L when layer L is left out
   localparam int RAM_DEPTH = LANE_BUFFERS * FETCH_CAP;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int SUM_PENDING_W = PENDING_W + 1;
 
   typedef struct packed {
     logic [STUB_IDX_W-1:0] index;
@@ -58,7 +57,7 @@ module eam_comb_lane
   logic [PTR_W-1:0] free_nxt;
   logic [LANE_BUFFER_W-1:0] tail_buffer;
   logic [LANE_BUFFER_W-1:0] free_buffer;
-  lane_road_t [LANE_BUFFERS-1:0] road_r;
+  lane_buffer_t [LANE_BUFFERS-1:0] road_r;
   logic [LANE_BUFFERS-1:0][LAYERS-1:0][FETCH_CAP-1:0] written_r;  // positions filled
   logic [LANE_BUFFERS-1:0][GRANT_W-1:0] remaining_r;  // combinations not yet read
   logic [LANE_BUFFERS-1:0] held;
@@ -73,7 +72,7 @@ module eam_comb_lane
 
   logic read_valid_r;
   logic [LANE_BUFFER_W-1:0] read_buffer_r;
-  logic [SLOTS-1:0] pending_abort_r;  // abort a cycle late, for the free and the pending sum
+  logic [SLOTS-1:0] pending_abort_r;  // abort a cycle late, for the free and the pending counts
 
   assign tail_buffer = tail_r[LANE_BUFFER_W-1:0];
   assign free_buffer = free_r[LANE_BUFFER_W-1:0];
@@ -91,7 +90,13 @@ module eam_comb_lane
 
   always_ff @(posedge i_clk) begin
     if (i_push) begin
-      road_r[tail_buffer] <= i_road;
+      road_r[tail_buffer].slot  <= i_road.slot;
+      road_r[tail_buffer].road  <= i_road.road;
+      road_r[tail_buffer].combs <= i_road.combs;
+      road_r[tail_buffer].first <= i_road.first;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        road_r[tail_buffer].row[layer] <= i_road.layer[layer].row;
+      end
     end
   end
 
@@ -141,7 +146,6 @@ module eam_comb_lane
   logic [$clog2(CONTEXTS)-1:0] phase_r;
   logic [LANE_BUFFERS-1:0][SLOT_W-1:0] buffer_slot;
   logic [LANE_BUFFERS-1:0][GRANT_W-1:0] buffer_combs;
-  logic [LAYERS-1:0][LANE_BUFFERS-1:0] buffer_present;
   head_row_t [LAYERS-1:0][LANE_BUFFERS-1:0] buffer_row;
 
   always_ff @(posedge i_clk) begin
@@ -159,8 +163,7 @@ module eam_comb_lane
       buffer_slot[buffer]  = road_r[buffer].slot;
       buffer_combs[buffer] = road_r[buffer].combs;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        buffer_present[layer][buffer] = road_r[buffer].layer[layer].present;
-        buffer_row[layer][buffer] = road_r[buffer].layer[layer].row;
+        buffer_row[layer][buffer] = road_r[buffer].row[layer];
       end
     end
   end
@@ -174,7 +177,6 @@ module eam_comb_lane
         .i_tail(tail_r),
         .i_slot(buffer_slot),
         .i_combs(buffer_combs),
-        .i_present(buffer_present[layer]),
         .i_row(buffer_row[layer]),
         .i_abort(i_abort),
         .o_stub_read(o_stub_read[layer]),
@@ -236,8 +238,8 @@ module eam_comb_lane
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      next_present[layer] = road_r[next_buffer].layer[layer].present;
-      next_radix[layer]   = road_r[next_buffer].layer[layer].radix;
+      next_radix[layer]   = row_radix(road_r[next_buffer].row[layer]);
+      next_present[layer] = next_radix[layer] != '0;
     end
   end
   assign next_held = next_pointer != tail_r;
@@ -332,6 +334,9 @@ module eam_comb_lane
   logic [LANE_CANDIDATES-1:0] spot_ready;
   logic [LANE_CANDIDATES-1:0] spot_kill;
   logic [LAYERS-1:0] enum_have;
+  spot_search_t pick;
+  spot_search_t oldest;
+  logic [LANE_CANDIDATE_W-1:0] head_step;  // wraps within the ring
   logic issue;
   logic [LANE_CANDIDATE_W-1:0] issue_spot;
 
@@ -356,67 +361,36 @@ module eam_comb_lane
     end
   end
 
-  // Oldest ready candidate: the first from the head, wrapping once
-  always_comb begin
-    logic [LANE_CANDIDATES-1:0] upper;
-    logic found_upper;
-    logic [LANE_CANDIDATE_W-1:0] first_upper;
-    logic [LANE_CANDIDATE_W-1:0] first_any;
-    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
-      upper[spot] = spot_ready[spot]
-          && LANE_CANDIDATE_W'(spot) >= spot_head_r[LANE_CANDIDATE_W-1:0];
-    end
-    found_upper = 1'b0;
-    first_upper = '0;
-    first_any   = '0;
+  // The pick and the head's skip both search from the head, wrapping once
+  function automatic spot_search_t first_from_head(input logic [LANE_CANDIDATES-1:0] bits,
+                                                   input logic [LANE_CANDIDATE_W-1:0] head);
+    spot_search_t upper;
+    spot_search_t any;
+    upper = '0;
+    any   = '0;
     for (int spot = LANE_CANDIDATES - 1; spot >= 0; spot--) begin
-      if (upper[spot]) begin
-        found_upper = 1'b1;
-        first_upper = LANE_CANDIDATE_W'(spot);
+      if (bits[spot] && LANE_CANDIDATE_W'(spot) >= head) begin
+        upper.found = 1'b1;
+        upper.spot  = LANE_CANDIDATE_W'(spot);
       end
-      if (spot_ready[spot]) begin
-        first_any = LANE_CANDIDATE_W'(spot);
+      if (bits[spot]) begin
+        any.found = 1'b1;
+        any.spot  = LANE_CANDIDATE_W'(spot);
       end
     end
-    issue = spot_ready != '0;
-    issue_spot = found_upper ? first_upper : first_any;
-  end
+    return upper.found ? upper : any;
+  endfunction
+
+  // Oldest ready candidate
+  assign pick = first_from_head(spot_ready, spot_head_r[LANE_CANDIDATE_W-1:0]);
+  assign issue = pick.found;
+  assign issue_spot = pick.spot;
 
   // The head skips to the oldest valid candidate of this cycle's state, so a candidate that
   // issues now is passed a cycle later. This keeps the pick out of the head's path.
-  always_comb begin
-    logic [LANE_CANDIDATES-1:0] upper;
-    logic found_upper;
-    logic found_any;
-    logic [LANE_CANDIDATE_W-1:0] first_upper;
-    logic [LANE_CANDIDATE_W-1:0] first_any;
-    logic [LANE_CANDIDATE_W-1:0] head;
-    logic [LANE_CANDIDATE_W-1:0] step;  // wraps within the ring
-    head = spot_head_r[LANE_CANDIDATE_W-1:0];
-    for (int spot = 0; spot < LANE_CANDIDATES; spot++) begin
-      upper[spot] = spot_valid_r[spot] && LANE_CANDIDATE_W'(spot) >= head;
-    end
-    found_upper = 1'b0;
-    found_any   = 1'b0;
-    first_upper = '0;
-    first_any   = '0;
-    for (int spot = LANE_CANDIDATES - 1; spot >= 0; spot--) begin
-      if (upper[spot]) begin
-        found_upper = 1'b1;
-        first_upper = LANE_CANDIDATE_W'(spot);
-      end
-      if (spot_valid_r[spot]) begin
-        found_any = 1'b1;
-        first_any = LANE_CANDIDATE_W'(spot);
-      end
-    end
-    step = found_upper ? first_upper - head : first_any - head;
-    if (found_upper || found_any) begin
-      spot_head_nxt = spot_head_r + SPOT_W'(step);
-    end else begin
-      spot_head_nxt = spot_tail_r;
-    end
-  end
+  assign oldest = first_from_head(spot_valid_r, spot_head_r[LANE_CANDIDATE_W-1:0]);
+  assign head_step = oldest.spot - spot_head_r[LANE_CANDIDATE_W-1:0];
+  assign spot_head_nxt = oldest.found ? spot_head_r + SPOT_W'(head_step) : spot_tail_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -572,44 +546,50 @@ module eam_comb_lane
   // ==========================================================================
   // STATUS
   // ==========================================================================
-  // Pending counts the combinations of held roads not yet read from storage. Busy takes the
-  // state of this cycle and the push, a superset of the next state, so it falls a cycle after
-  // the last road or combination of the slot has gone.
-  //
-  // The pending sum takes the abort from a register, because the sum over every buffer does not
-  // fit behind the abort's input delay. An aborted road is then counted for one cycle more,
-  // which only moves one choice of the deal, and its buffer is freed a cycle later to match.
+  // Pending counts the combinations of held roads not yet read from storage, kept per slot so
+  // that an abort clears its slot's count at once. The counts take the abort from a register,
+  // like the free, so an aborted road is counted for one cycle more. Busy takes the state of
+  // this cycle and the push, a superset of the next state, so it falls a cycle after the last
+  // road or combination of the slot has gone.
   logic ready_r;
+  logic [SLOTS-1:0][PENDING_W-1:0] slot_pending_r;
+  logic [SLOTS-1:0][PENDING_W-1:0] slot_pending_nxt;
   logic [PENDING_W-1:0] pending_r;
   logic [SLOTS-1:0] busy_r;
-  logic push_live;
 
-  assign push_live = i_push && !pending_abort_r[i_road.slot];
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_pending_nxt[slot] = slot_pending_r[slot];
+      if (i_push && i_road.slot == SLOT_W'(slot)) begin
+        slot_pending_nxt[slot] += PENDING_W'(i_road.combs);
+      end
+      if (read_valid_r && read_r.slot == SLOT_W'(slot)) begin
+        slot_pending_nxt[slot] -= PENDING_W'(1);
+      end
+      if (pending_abort_r[slot]) begin
+        slot_pending_nxt[slot] = '0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
+      slot_pending_r <= '0;
       pending_r <= '0;
       busy_r <= '0;
       pending_abort_r <= '0;
     end else begin
       logic [SLOTS-1:0] busy;
-      logic [SUM_PENDING_W-1:0] sum;
+      logic [PENDING_W-1:0] sum;
       ready_r <= tail_r + PTR_W'(i_push) - free_nxt != PTR_W'(LANE_BUFFERS);
       pending_abort_r <= i_abort;
+      slot_pending_r <= slot_pending_nxt;
       sum = '0;
-      for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
-        if (held[buffer] && !pending_abort_r[road_r[buffer].slot]) begin
-          sum += SUM_PENDING_W'(remaining_r[buffer]);
-        end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        sum += slot_pending_nxt[slot];
       end
-      if (push_live) begin
-        sum += SUM_PENDING_W'(i_road.combs);
-      end
-      if (read_valid_r && !pending_abort_r[read_r.slot]) begin
-        sum -= SUM_PENDING_W'(1);
-      end
-      pending_r <= PENDING_W'(sum);
+      pending_r <= sum;
       busy = window_busy;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
         if (held[buffer]) begin
@@ -639,7 +619,8 @@ module eam_comb_lane
 `ifndef SYNTHESIS
   logic [SLOTS-1:0] abort_r;
   logic [SLOTS-1:0] abort_before_r;  // two cycles back, as the pending sum sees it
-  logic [PENDING_W:0] pending_model;
+  logic [PENDING_W:0] pending_model;  // the sum over held buffers that the counts replace
+  logic [SLOTS-1:0][PENDING_W:0] slot_pending_model;
   logic [SLOTS-1:0] held_slots;
   logic [LAYERS-1:0][RADIX_W-1:0] push_radix;
   logic [LANE_BUFFERS-1:0][LAYERS-1:0][POS_W:0] fetch_count;
@@ -705,10 +686,8 @@ module eam_comb_lane
         all_combs[buffer] = '1;
       end
       for (int layer = 0; layer < LAYERS; layer++) begin
-        if (!road_r[buffer].layer[layer].present) begin
-          fetch_count[buffer][layer] = '0;
-        end else if (road_r[buffer].layer[layer].radix < RADIX_W'(road_r[buffer].combs)) begin
-          fetch_count[buffer][layer] = (POS_W + 1)'(road_r[buffer].layer[layer].radix);
+        if (row_radix(road_r[buffer].row[layer]) < RADIX_W'(road_r[buffer].combs)) begin
+          fetch_count[buffer][layer] = (POS_W + 1)'(row_radix(road_r[buffer].row[layer]));
         end else begin
           fetch_count[buffer][layer] = (POS_W + 1)'(road_r[buffer].combs);
         end
@@ -718,12 +697,14 @@ module eam_comb_lane
 
   always_comb begin
     pending_model = '0;
+    slot_pending_model = '0;
     held_slots = '0;
     for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
       if (held[buffer]) begin
         held_slots[road_r[buffer].slot] = 1'b1;
         if (!abort_before_r[road_r[buffer].slot]) begin
           pending_model += (PENDING_W + 1)'(remaining_r[buffer]);
+          slot_pending_model[road_r[buffer].slot] += (PENDING_W + 1)'(remaining_r[buffer]);
         end
       end
     end
@@ -809,6 +790,19 @@ module eam_comb_lane
       (PENDING_W + 1)'(o_pending) == pending_model)
   else $error("pending count %0d, held roads have %0d", o_pending, pending_model);
 
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_assert_slot
+    a_slot_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (PENDING_W + 1)'(slot_pending_r[slot]) == slot_pending_model[slot])
+    else
+      $error(
+          "slot %0d pending count %0d, its held roads have %0d",
+          slot,
+          slot_pending_r[slot],
+          slot_pending_model[slot]
+      );
+  end
+
   a_odometer_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       act_valid_r |-> act_block_r <= BLOCK_W'(LAYERS))
@@ -874,10 +868,11 @@ module eam_comb_lane
         walk_pointer[layer] - free_r <= tail_r - free_r)
     else $error("layer %0d walker behind the oldest buffer", layer);
 
+    // The lane keeps the rows only and takes the radix and presence from their counts
     a_push_radix :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_push && i_road.layer[layer].present |-> i_road.layer[layer].radix != '0
-        && i_road.layer[layer].radix == push_radix[layer])
+        i_push |-> i_road.layer[layer].present == (push_radix[layer] != '0)
+        && (!i_road.layer[layer].present || i_road.layer[layer].radix == push_radix[layer]))
     else
       $error(
           "layer %0d pushed with radix %0d for lists of %0d stubs",

@@ -88,6 +88,25 @@ package eam_comb_pkg;
     layer_desc_t [LAYERS-1:0] layer;
   } lane_road_t;
 
+  // What a lane keeps of a road. A layer's radix and presence follow from its row counts.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ROAD_ID_W-1:0] road;
+    logic [GRANT_W-1:0] combs;
+    logic [INDEX_W-1:0] first;
+    head_row_t [LAYERS-1:0] row;
+  } lane_buffer_t;
+
+  // Usable stubs of a layer, clipped to the fetch cap, zero for a missing layer
+  function automatic logic [RADIX_W-1:0] row_radix(input head_row_t row);
+    logic [SUM_W-1:0] sum;
+    sum = '0;
+    for (int list = 0; list < SS_PER_ROW; list++) begin
+      sum += SUM_W'(row[list].count);
+    end
+    return sum > SUM_W'(FETCH_CAP) ? RADIX_W'(FETCH_CAP) : RADIX_W'(sum);
+  endfunction
+
   // A combination of a held road, enumerated ahead of its stubs
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -97,6 +116,12 @@ package eam_comb_pkg;
     logic [LAYERS-1:0] present;  // layers that take a stub
     logic [LAYERS-1:0][POS_W-1:0] position;  // stub position per layer in the road buffer
   } lane_candidate_t;
+
+  // First set bit of the candidate ring from its head
+  typedef struct packed {
+    logic found;
+    logic [LANE_CANDIDATE_W-1:0] spot;
+  } spot_search_t;
 
   // ==========================================================================
   // MERGE

@@ -10,7 +10,6 @@ module eam_comb_walk
     input  logic        [     LANE_BUFFER_W:0]              i_tail,
     input  logic        [    LANE_BUFFERS-1:0][ SLOT_W-1:0] i_slot,
     input  logic        [    LANE_BUFFERS-1:0][GRANT_W-1:0] i_combs,
-    input  logic        [    LANE_BUFFERS-1:0]              i_present,
     input  head_row_t   [    LANE_BUFFERS-1:0]              i_row,
     input  logic        [           SLOTS-1:0]              i_abort,
     output stub_read_t                                      o_stub_read,
@@ -84,7 +83,7 @@ module eam_comb_walk
       end else begin
         steps[list] = (POS_W + 1)'(limit);
       end
-      candidate[list] = available && i_present[buffer] && !i_abort[i_slot[buffer]]
+      candidate[list] = available && !i_abort[i_slot[buffer]]
           && LIST_W'(list) >= list_r && steps[list] != '0;
     end
 
