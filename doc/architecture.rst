@@ -480,7 +480,8 @@ by size:
 - The road of rank ``r`` goes to the ready lane of rank ``r``.
 
 Both ranks come from pairwise compares of registers (the lanes' ``o_pending``
-and the queue's heads) in the cycle of the deal. A rule that gave the first
+and the queue's heads) in the cycle of the deal. Lanes gives what ``o_pending``
+counts in each cycle. A rule that gave the first
 road of a cycle the lightest lane put every road of 16 that follows a single
 road on one lane. A single road, a road of 16 and 12 single roads, repeated,
 then took 176 cycles per event in the small build. The choice of lane changes
@@ -516,8 +517,17 @@ read, whose returned pointer forms the next request, so each layer interleaves
 ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
 list in a register, taking the next list of the oldest held road that has one
 left on the layer, across events, and a context that ends its list takes the
-staged one in the same cycle. A bit per buffer, layer and position marks the
-stubs written.
+staged one in the same cycle.
+
+The walker also tells which positions are written, from its own registers and
+without a bit per position. Lists are staged in buffer order and, within a
+buffer, in position order, and one context walks each list in order. A position
+of a held buffer is therefore written once it lies before the walker's next
+list (``pointer_r`` and ``list_r``) and outside the staged list and the rest of
+each context's walk. The walker answers this for the enumerator's combination,
+one position per layer. An aborted road's dropped walks read as written, which
+no candidate uses. The lane keeps a bit per position under simulation only, and
+asserts for every enumerated combination that the walker's answer matches it.
 
 The enumerator runs through the held roads in dealt order and turns each into
 candidates, one combination per cycle in the road's own order (full
@@ -544,11 +554,58 @@ the candidates of later roads fill its steps.
 A buffer is freed once the enumerator has left it, every combination of its
 road has been read and no walk or staged list of it is left. A road cut at its
 grant can fetch stubs that none of its combinations uses, so the last walk can
-end after the last combination. ``o_pending`` counts the combinations of held
-roads not yet read. It takes the abort from a register, because the sum over
-every buffer does not fit behind the abort's input delay, and an aborted
-buffer is freed a cycle later to match. ``o_busy`` covers held roads, the two issue stages and the
-window's entries.
+end after the last combination. An aborted buffer is freed a cycle after the
+abort, from a register. ``o_busy`` covers held roads, the two issue stages and
+the window's entries.
+
+``o_pending`` counts the combinations of held roads not yet read from storage.
+The lane keeps this count per slot. A push adds the road's grant to its slot,
+a read from storage takes one off, and a slot whose abort was high in the
+previous cycle is cleared, together with a push or read of it in that cycle.
+``o_pending`` is a register that takes the sum of the eight counts as they will
+be after the cycle. The deal therefore sees, in every cycle, the combinations
+not yet read of the roads held at the start of that cycle, without the slots
+whose abort was high two cycles before or earlier. An aborted road is counted
+in the abort's first two cycles, as the deal's rank with the sum over all
+buffers had it, so the deal chooses in the same cycles as before. The count
+relies on an abort staying high until the lane holds nothing of its slot. The
+lane asserts every cycle that the total and each slot's count equal the sum
+over the held buffers.
+
+Each buffer keeps what its consumers read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - read by
+   * - ``slot``
+     - 3
+     - walkers, enumerator, free, busy
+   * - ``road``
+     - 14
+     - the read stage
+   * - ``combs``
+     - 5
+     - walkers (to cut lists), enumerator
+   * - ``first``
+     - 12
+     - enumerator, the read stage
+   * - ``row`` per layer
+     - 6 x 44
+     - walkers, enumerator (radix)
+   * - ``remaining_r``
+     - 5
+     - free
+
+A layer's radix and presence follow from its row counts (the clipped sum, zero
+for a missing layer), so the enumerator derives them from the row when it
+loads a road, and the buffer no longer holds them. The deal's road still
+carries them, and the lane asserts on every push that they agree with the row.
+The buffers stay in flops. Each layer's rows (32 x 44 bits) lie under the RAM
+wrapper's 4,096-bit floor, and the buffers as a whole would need a read port
+for each of the six walkers, the enumerator and the read stage.
 
 Buffers are freed in order, so a road of 16 on a slow list holds every buffer
 dealt to its lane after it until its last combination is read. With 16 buffers
@@ -556,9 +613,8 @@ a lane behind such a road filled up with single roads and refused the next road
 of the queue, which stalled the deal for every lane. Roads of 16 on two lists
 among singles then ended 9 to 15 cycles later in a stream than alone
 (``comb_two_lists``, simulator). With 32 buffers they end as they do alone. The
-cost per lane is 16 more road descriptors of 334 bits with their written bits
-and counts in flops (about 7,000 bits) and twice the buffer RAM, 24
-register-file tiles in place of 12.
+cost per lane is 16 more buffers of 303 bits in flops and twice the buffer RAM,
+24 register-file tiles in place of 12.
 
 Window
 ~~~~~~

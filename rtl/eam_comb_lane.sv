@@ -58,7 +58,6 @@ module eam_comb_lane
   logic [LANE_BUFFER_W-1:0] tail_buffer;
   logic [LANE_BUFFER_W-1:0] free_buffer;
   lane_buffer_t [LANE_BUFFERS-1:0] road_r;
-  logic [LANE_BUFFERS-1:0][LAYERS-1:0][FETCH_CAP-1:0] written_r;  // positions filled
   logic [LANE_BUFFERS-1:0][GRANT_W-1:0] remaining_r;  // combinations not yet read
   logic [LANE_BUFFERS-1:0] held;
   logic [LANE_BUFFERS-1:0] buffer_aborted;
@@ -104,19 +103,11 @@ module eam_comb_lane
     if (!i_rst_n) begin
       tail_r <= '0;
       free_r <= '0;
-      written_r <= '0;
       remaining_r <= '0;
     end else begin
       tail_r <= tail_r + PTR_W'(i_push);
       free_r <= free_nxt;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
-        for (int layer = 0; layer < LAYERS; layer++) begin
-          if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
-            written_r[buffer][layer] <= '0;
-          end else if (write[layer] && write_buffer[layer] == LANE_BUFFER_W'(buffer)) begin
-            written_r[buffer][layer][write_pos[layer]] <= 1'b1;
-          end
-        end
         if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
           remaining_r[buffer] <= i_road.combs;
         end else if (read_valid_r && read_buffer_r == LANE_BUFFER_W'(buffer)) begin
@@ -147,6 +138,9 @@ module eam_comb_lane
   logic [LANE_BUFFERS-1:0][SLOT_W-1:0] buffer_slot;
   logic [LANE_BUFFERS-1:0][GRANT_W-1:0] buffer_combs;
   head_row_t [LAYERS-1:0][LANE_BUFFERS-1:0] buffer_row;
+  logic [LANE_BUFFER_W-1:0] probe_buffer;  // the enumerator's combination
+  logic [LAYERS-1:0][POS_W-1:0] probe_pos;
+  logic [LAYERS-1:0] probe_written;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -187,7 +181,10 @@ module eam_comb_lane
         .o_write_index(write_stub[layer].index),
         .o_write_coord(write_stub[layer].coord),
         .o_pointer(walk_pointer[layer]),
-        .o_oldest_held(free_held[layer])
+        .o_oldest_held(free_held[layer]),
+        .i_probe_buffer(probe_buffer),
+        .i_probe_pos(probe_pos[layer]),
+        .o_probe_written(probe_written[layer])
     );
   end
 
@@ -345,10 +342,13 @@ module eam_comb_lane
 
   // Stubs of the combination being enumerated. A write of this cycle counts, because it
   // reaches the RAM before the earliest read of the candidate.
+  assign probe_buffer = act_buffer_r;
+  assign probe_pos = act_digit_r;
+
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
       enum_have[layer] = !comb_present[layer]
-          || written_r[act_buffer_r][layer][act_digit_r[layer]]
+          || probe_written[layer]
           || (write[layer] && write_buffer[layer] == act_buffer_r
           && write_pos[layer] == act_digit_r[layer]);
     end
@@ -554,22 +554,30 @@ module eam_comb_lane
   logic ready_r;
   logic [SLOTS-1:0][PENDING_W-1:0] slot_pending_r;
   logic [SLOTS-1:0][PENDING_W-1:0] slot_pending_nxt;
+  logic [PENDING_W-1:0] pending_kept;  // the counts after the read and the abort
+  logic [PENDING_W-1:0] pending_push;
   logic [PENDING_W-1:0] pending_r;
   logic [SLOTS-1:0] busy_r;
 
+  // The push comes late from the deal's choice, so it is added to the total last
   always_comb begin
+    pending_kept = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_pending_nxt[slot] = slot_pending_r[slot];
-      if (i_push && i_road.slot == SLOT_W'(slot)) begin
-        slot_pending_nxt[slot] += PENDING_W'(i_road.combs);
-      end
+      logic [PENDING_W-1:0] kept;
+      kept = slot_pending_r[slot];
       if (read_valid_r && read_r.slot == SLOT_W'(slot)) begin
-        slot_pending_nxt[slot] -= PENDING_W'(1);
+        kept -= PENDING_W'(1);
       end
       if (pending_abort_r[slot]) begin
-        slot_pending_nxt[slot] = '0;
+        kept = '0;
       end
+      slot_pending_nxt[slot] = kept;
+      if (i_push && i_road.slot == SLOT_W'(slot) && !pending_abort_r[slot]) begin
+        slot_pending_nxt[slot] = kept + PENDING_W'(i_road.combs);
+      end
+      pending_kept += kept;
     end
+    pending_push = i_push && !pending_abort_r[i_road.slot] ? PENDING_W'(i_road.combs) : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -581,15 +589,10 @@ module eam_comb_lane
       pending_abort_r <= '0;
     end else begin
       logic [SLOTS-1:0] busy;
-      logic [PENDING_W-1:0] sum;
       ready_r <= tail_r + PTR_W'(i_push) - free_nxt != PTR_W'(LANE_BUFFERS);
       pending_abort_r <= i_abort;
       slot_pending_r <= slot_pending_nxt;
-      sum = '0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        sum += slot_pending_nxt[slot];
-      end
-      pending_r <= sum;
+      pending_r <= pending_kept + pending_push;
       busy = window_busy;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
         if (held[buffer]) begin
@@ -617,6 +620,7 @@ module eam_comb_lane
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic [LANE_BUFFERS-1:0][LAYERS-1:0][FETCH_CAP-1:0] written_r;  // positions filled
   logic [SLOTS-1:0] abort_r;
   logic [SLOTS-1:0] abort_before_r;  // two cycles back, as the pending sum sees it
   logic [PENDING_W:0] pending_model;  // the sum over held buffers that the counts replace
@@ -636,6 +640,7 @@ module eam_comb_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      written_r <= '0;
       abort_r <= '0;
       abort_before_r <= '0;
       read_done_r <= '0;
@@ -645,6 +650,13 @@ module eam_comb_lane
       abort_r <= i_abort;
       abort_before_r <= abort_r;
       for (int buffer = 0; buffer < LANE_BUFFERS; buffer++) begin
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
+            written_r[buffer][layer] <= '0;
+          end else if (write[layer] && write_buffer[layer] == LANE_BUFFER_W'(buffer)) begin
+            written_r[buffer][layer][write_pos[layer]] <= 1'b1;
+          end
+        end
         if (i_push && tail_buffer == LANE_BUFFER_W'(buffer)) begin
           read_done_r[buffer]  <= '0;
           enumerated_r[buffer] <= '0;
@@ -854,6 +866,20 @@ module eam_comb_lane
         && !written_r[write_buffer[layer]][layer][write_pos[layer]]
         && (POS_W + 1)'(write_pos[layer]) < fetch_count[write_buffer[layer]][layer])
     else $error("layer %0d writes a position that expects no stub", layer);
+
+    // The walker's view of the written positions against a bit per position
+    a_probe_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        act_valid_r && !act_aborted && comb_present[layer]
+        |-> probe_written[layer] == written_r[act_buffer_r][layer][act_digit_r[layer]])
+    else
+      $error(
+          "layer %0d position %0d of buffer %0d seen as written %0b",
+          layer,
+          act_digit_r[layer],
+          act_buffer_r,
+          probe_written[layer]
+      );
 
     a_free_filled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,7 +20,10 @@ module eam_comb_walk
     output logic        [      STUB_IDX_W-1:0]              o_write_index,
     output coord_t                                          o_write_coord,
     output logic        [     LANE_BUFFER_W:0]              o_pointer,
-    output logic                                            o_oldest_held
+    output logic                                            o_oldest_held,
+    input  logic        [   LANE_BUFFER_W-1:0]              i_probe_buffer,
+    input  logic        [           POS_W-1:0]              i_probe_pos,
+    output logic                                            o_probe_written
 );
 
   localparam int PTR_W = LANE_BUFFER_W + 1;
@@ -49,6 +52,7 @@ module eam_comb_walk
   walk_t staged_r;
   walk_t staged_nxt;
   logic take_staged;
+  logic [SUM_W-1:0] list_base;  // first position of list_r in the buffer at pointer_r
 
   always_comb begin
     logic [LANE_BUFFER_W-1:0] buffer;
@@ -63,6 +67,7 @@ module eam_comb_walk
     staged_nxt = staged_r;
     list_nxt = list_r;
     pointer_nxt = pointer_r;
+    list_base = '0;
 
     buffer = pointer_r[LANE_BUFFER_W-1:0];
     available = pointer_r != i_tail;
@@ -85,6 +90,12 @@ module eam_comb_walk
       end
       candidate[list] = available && !i_abort[i_slot[buffer]]
           && LIST_W'(list) >= list_r && steps[list] != '0;
+    end
+
+    for (int list = 0; list < SS_PER_ROW; list++) begin
+      if (LIST_W'(list) == list_r) begin
+        list_base = base[list];
+      end
     end
 
     found = 1'b0;
@@ -212,6 +223,45 @@ module eam_comb_walk
         o_oldest_held = 1'b1;
       end
     end
+  end
+
+  // ==========================================================================
+  // WRITTEN POSITIONS
+  // ==========================================================================
+  // Lists are staged in buffer order and, within a buffer, in position order, and each is
+  // walked in order by one context. A position of a held buffer is therefore written once it
+  // lies before the next list to stage and outside the staged list and the rest of every walk.
+  // Positions of an aborted road read as written, which no candidate uses because its road's
+  // candidates are dropped.
+  always_comb begin
+    logic [LANE_BUFFER_W-1:0] oldest;
+    logic [PTR_W-1:0] pointer_offset;
+    logic [LANE_BUFFER_W-1:0] probe_offset;
+    logic staged;
+    logic waiting;
+    oldest = i_oldest[LANE_BUFFER_W-1:0];
+    pointer_offset = pointer_r - i_oldest;
+    probe_offset = i_probe_buffer - oldest;
+    staged = PTR_W'(probe_offset) < pointer_offset
+        || (i_probe_buffer == pointer_r[LANE_BUFFER_W-1:0]
+        && SUM_W'(i_probe_pos) < list_base);
+    waiting = 1'b0;
+    for (int walk = 0; walk <= CONTEXTS; walk++) begin
+      logic busy;
+      logic [LANE_BUFFER_W-1:0] buffer;
+      logic [POS_W-1:0] pos;
+      logic [POS_W:0] last;
+      busy = walk == CONTEXTS ? staged_r.busy : context_r[walk].busy;
+      buffer = walk == CONTEXTS ? staged_r.buffer : context_r[walk].buffer;
+      pos = walk == CONTEXTS ? staged_r.pos : context_r[walk].pos;
+      last = (POS_W + 1)'(pos)
+          + (POS_W + 1)'(walk == CONTEXTS ? staged_r.remaining : context_r[walk].remaining);
+      if (busy && buffer == i_probe_buffer && i_probe_pos >= pos
+          && (POS_W + 1)'(i_probe_pos) <= last) begin
+        waiting = 1'b1;
+      end
+    end
+    o_probe_written = staged && !waiting;
   end
 
   // ==========================================================================
