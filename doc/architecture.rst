@@ -536,9 +536,9 @@ one layer out). A candidate holds the road's buffer, the combination's index
 in the road, its layers and the stub position on each layer. It is enumerated
 ahead of its stubs. The lane holds 32 candidates in a ring, in enumeration
 order, with a hole where one has issued. Each candidate keeps a bit per layer
-that is set when its stub is in the buffer, from the written bits when it is
+that is set when its stub is in the buffer, from the walker's answer when it is
 enumerated and from the walker's writes after that, so its ready bit is a
-register and no search of the written bits sits in front of the issue.
+register and no search of the written positions sits in front of the issue.
 
 Every cycle the lane issues the first ready candidate from the ring's head.
 This is the oldest held road that has a ready combination and, within it, the
@@ -547,9 +547,10 @@ cycle at the candidate's positions, and a cycle later the combination is
 written into the window. The road's first index plus the candidate's index
 gives the combination's running index, which fixes its row and column. The
 head of the ring skips to the oldest valid candidate a cycle late, to keep the
-pick out of its path. Two lists of eight of one layer, walked side by side,
-thus give one combination per cycle, and while one road waits on a long list
-the candidates of later roads fill its steps.
+pick out of its path. The pick and the skip use one search, for the first set
+bit at or after the head, wrapping once. Two lists of eight of one layer,
+walked side by side, thus give one combination per cycle, and while one road
+waits on a long list the candidates of later roads fill its steps.
 
 A buffer is freed once the enumerator has left it, every combination of its
 road has been read and no walk or staged list of it is left. A road cut at its
@@ -565,12 +566,11 @@ previous cycle is cleared, together with a push or read of it in that cycle.
 ``o_pending`` is a register that takes the sum of the eight counts as they will
 be after the cycle. The deal therefore sees, in every cycle, the combinations
 not yet read of the roads held at the start of that cycle, without the slots
-whose abort was high two cycles before or earlier. An aborted road is counted
-in the abort's first two cycles, as the deal's rank with the sum over all
-buffers had it, so the deal chooses in the same cycles as before. The count
-relies on an abort staying high until the lane holds nothing of its slot. The
-lane asserts every cycle that the total and each slot's count equal the sum
-over the held buffers.
+whose abort was high two cycles before or earlier, so an aborted road is
+counted in the abort's first two cycles. This equals the sum over the held
+buffers that the lane computed before it kept counts, and the lane asserts
+every cycle that the total and each slot's count equal that sum. The count
+relies on an abort staying high until the lane holds nothing of its slot.
 
 Each buffer keeps what its consumers read:
 
@@ -601,7 +601,7 @@ Each buffer keeps what its consumers read:
 
 A layer's radix and presence follow from its row counts (the clipped sum, zero
 for a missing layer), so the enumerator derives them from the row when it
-loads a road, and the buffer no longer holds them. The deal's road still
+loads a road, and the buffer does not hold them. The deal's road still
 carries them, and the lane asserts on every push that they agree with the row.
 The buffers stay in flops. Each layer's rows (32 x 44 bits) lie under the RAM
 wrapper's 4,096-bit floor, and the buffers as a whole would need a read port
