@@ -10,7 +10,6 @@ module eam_comb_walk
     input  logic        [     LANE_BUFFER_W:0]              i_tail,
     input  logic        [    LANE_BUFFERS-1:0][ SLOT_W-1:0] i_slot,
     input  logic        [    LANE_BUFFERS-1:0][GRANT_W-1:0] i_combs,
-    input  logic        [    LANE_BUFFERS-1:0]              i_present,
     input  head_row_t   [    LANE_BUFFERS-1:0]              i_row,
     input  logic        [           SLOTS-1:0]              i_abort,
     output stub_read_t                                      o_stub_read,
@@ -21,7 +20,11 @@ module eam_comb_walk
     output logic        [      STUB_IDX_W-1:0]              o_write_index,
     output coord_t                                          o_write_coord,
     output logic        [     LANE_BUFFER_W:0]              o_pointer,
-    output logic                                            o_oldest_held
+    output logic                                            o_oldest_held,
+    input  logic        [   LANE_BUFFER_W-1:0]              i_probe_buffer,
+    input  logic        [           POS_W-1:0]              i_probe_pos,
+    input  logic        [      SS_PER_ROW-1:0][  SUM_W-1:0] i_probe_base,
+    output logic                                            o_probe_written
 );
 
   localparam int PTR_W = LANE_BUFFER_W + 1;
@@ -84,7 +87,7 @@ module eam_comb_walk
       end else begin
         steps[list] = (POS_W + 1)'(limit);
       end
-      candidate[list] = available && i_present[buffer] && !i_abort[i_slot[buffer]]
+      candidate[list] = available && !i_abort[i_slot[buffer]]
           && LIST_W'(list) >= list_r && steps[list] != '0;
     end
 
@@ -213,6 +216,47 @@ module eam_comb_walk
         o_oldest_held = 1'b1;
       end
     end
+  end
+
+  // ==========================================================================
+  // WRITTEN POSITIONS
+  // ==========================================================================
+  // Lists are staged in buffer order and, within a buffer, in position order, and each is
+  // walked in order by one context. A position of a held buffer is therefore written once it
+  // lies before the next list to stage and outside the staged list and the rest of every walk.
+  // The list starts come with the probe from the enumerator's registers, which keeps the probe
+  // off the row read at pointer_r.
+  // Positions of an aborted road read as written, which no candidate uses because its road's
+  // candidates are dropped.
+  always_comb begin
+    logic [LANE_BUFFER_W-1:0] oldest;
+    logic [PTR_W-1:0] pointer_offset;
+    logic [LANE_BUFFER_W-1:0] probe_offset;
+    logic staged;
+    logic waiting;
+    oldest = i_oldest[LANE_BUFFER_W-1:0];
+    pointer_offset = pointer_r - i_oldest;
+    probe_offset = i_probe_buffer - oldest;
+    staged = PTR_W'(probe_offset) < pointer_offset
+        || (i_probe_buffer == pointer_r[LANE_BUFFER_W-1:0]
+        && SUM_W'(i_probe_pos) < i_probe_base[list_r]);
+    waiting = 1'b0;
+    for (int walk = 0; walk <= CONTEXTS; walk++) begin
+      logic busy;
+      logic [LANE_BUFFER_W-1:0] buffer;
+      logic [POS_W-1:0] pos;
+      logic [POS_W:0] last;
+      busy = walk == CONTEXTS ? staged_r.busy : context_r[walk].busy;
+      buffer = walk == CONTEXTS ? staged_r.buffer : context_r[walk].buffer;
+      pos = walk == CONTEXTS ? staged_r.pos : context_r[walk].pos;
+      last = (POS_W + 1)'(pos)
+          + (POS_W + 1)'(walk == CONTEXTS ? staged_r.remaining : context_r[walk].remaining);
+      if (busy && buffer == i_probe_buffer && i_probe_pos >= pos
+          && (POS_W + 1)'(i_probe_pos) <= last) begin
+        waiting = 1'b1;
+      end
+    end
+    o_probe_written = staged && !waiting;
   end
 
   // ==========================================================================
