@@ -140,7 +140,6 @@ module eam_comb_lane
   head_row_t [LAYERS-1:0][LANE_BUFFERS-1:0] buffer_row;
   logic [LANE_BUFFER_W-1:0] probe_buffer;  // the enumerator's combination
   logic [LAYERS-1:0][POS_W-1:0] probe_pos;
-  logic [LAYERS-1:0][SS_PER_ROW-1:0][SUM_W-1:0] probe_base;
   logic [LAYERS-1:0] probe_written;
 
   always_ff @(posedge i_clk) begin
@@ -185,7 +184,6 @@ module eam_comb_lane
         .o_oldest_held(free_held[layer]),
         .i_probe_buffer(probe_buffer),
         .i_probe_pos(probe_pos[layer]),
-        .i_probe_base(probe_base[layer]),
         .o_probe_written(probe_written[layer])
     );
   end
@@ -207,7 +205,6 @@ module eam_comb_lane
   logic [LAYERS-1:0][RADIX_W-1:0] act_radix_r;
   logic [LAYERS-1:0][POS_W-1:0] act_digit_r;
   logic [BLOCK_W-1:0] act_block_r;
-  logic [LAYERS-1:0][SS_PER_ROW-1:0][SUM_W-1:0] act_base_r;  // first position of each list
 
   logic [PTR_W-1:0] next_pointer;
   logic [LANE_BUFFER_W-1:0] next_buffer;
@@ -216,7 +213,6 @@ module eam_comb_lane
   logic [INDEX_W-1:0] next_first;
   logic [LAYERS-1:0] next_present;
   logic [LAYERS-1:0][RADIX_W-1:0] next_radix;
-  logic [LAYERS-1:0][SS_PER_ROW-1:0][SUM_W-1:0] next_base;
   logic next_held;
   logic act_aborted;
   logic [GROUP_W-1:0] act_ahead;
@@ -241,11 +237,6 @@ module eam_comb_lane
     for (int layer = 0; layer < LAYERS; layer++) begin
       next_radix[layer]   = row_radix(road_r[next_buffer].row[layer]);
       next_present[layer] = next_radix[layer] != '0;
-      next_base[layer][0] = '0;
-      for (int list = 1; list < SS_PER_ROW; list++) begin
-        next_base[layer][list] = next_base[layer][list-1]
-            + SUM_W'(road_r[next_buffer].row[layer][list-1].count);
-      end
     end
   end
   assign next_held = next_pointer != tail_r;
@@ -309,7 +300,6 @@ module eam_comb_lane
       act_event_r  <= next_first;
       act_digit_r  <= '0;
       act_block_r  <= '0;
-      act_base_r   <= next_base;
       for (int layer = 0; layer < LAYERS; layer++) begin
         act_present_r[layer] <= next_present[layer];
         act_radix_r[layer]   <= next_present[layer] ? next_radix[layer] : RADIX_W'(1);
@@ -354,7 +344,6 @@ module eam_comb_lane
   // reaches the RAM before the earliest read of the candidate.
   assign probe_buffer = act_buffer_r;
   assign probe_pos = act_digit_r;
-  assign probe_base = act_base_r;
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin

@@ -23,7 +23,6 @@ module eam_comb_walk
     output logic                                            o_oldest_held,
     input  logic        [   LANE_BUFFER_W-1:0]              i_probe_buffer,
     input  logic        [           POS_W-1:0]              i_probe_pos,
-    input  logic        [      SS_PER_ROW-1:0][  SUM_W-1:0] i_probe_base,
     output logic                                            o_probe_written
 );
 
@@ -53,6 +52,7 @@ module eam_comb_walk
   walk_t staged_r;
   walk_t staged_nxt;
   logic take_staged;
+  logic [SUM_W-1:0] list_base;  // first position of list_r in the buffer at pointer_r
 
   always_comb begin
     logic [LANE_BUFFER_W-1:0] buffer;
@@ -67,6 +67,7 @@ module eam_comb_walk
     staged_nxt = staged_r;
     list_nxt = list_r;
     pointer_nxt = pointer_r;
+    list_base = '0;
 
     buffer = pointer_r[LANE_BUFFER_W-1:0];
     available = pointer_r != i_tail;
@@ -89,6 +90,12 @@ module eam_comb_walk
       end
       candidate[list] = available && !i_abort[i_slot[buffer]]
           && LIST_W'(list) >= list_r && steps[list] != '0;
+    end
+
+    for (int list = 0; list < SS_PER_ROW; list++) begin
+      if (LIST_W'(list) == list_r) begin
+        list_base = base[list];
+      end
     end
 
     found = 1'b0;
@@ -224,8 +231,6 @@ module eam_comb_walk
   // Lists are staged in buffer order and, within a buffer, in position order, and each is
   // walked in order by one context. A position of a held buffer is therefore written once it
   // lies before the next list to stage and outside the staged list and the rest of every walk.
-  // The list starts come with the probe from the enumerator's registers, which keeps the probe
-  // off the row read at pointer_r.
   // Positions of an aborted road read as written, which no candidate uses because its road's
   // candidates are dropped.
   always_comb begin
@@ -239,7 +244,7 @@ module eam_comb_walk
     probe_offset = i_probe_buffer - oldest;
     staged = PTR_W'(probe_offset) < pointer_offset
         || (i_probe_buffer == pointer_r[LANE_BUFFER_W-1:0]
-        && SUM_W'(i_probe_pos) < i_probe_base[list_r]);
+        && SUM_W'(i_probe_pos) < list_base);
     waiting = 1'b0;
     for (int walk = 0; walk <= CONTEXTS; walk++) begin
       logic busy;
