@@ -44,16 +44,15 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) meets 2,777 ps
-  by the synthesis estimate by 7 ps (59 levels) and misses by 308 ps in the netlist's own timing
-  (63 levels), with 771,860 cells and 201,684 registers, against about 300,000 cells that the
-  microarchitecture sets for comb. The window of 32 groups and the 32 road buffers per lane, which
-  the rate on heavy roads needs, hold most of the growth. Both paths end at a lane's pending count
-  (``pending_r``), from the buffer pointers through the held bits and the sum of the remaining
-  combinations of all 32 buffers. With 16 buffers the path started at the abort port (-206 ps in
-  the netlist, +11 ps by the estimate, 678,290 cells), and the abort is now taken from a register.
-  The next step is a running pending count, or a sum split over two registered halves, because the
-  deal only ranks the lanes by it.
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) misses 2,777 ps
+  by 39 ps in the netlist's own timing (36 levels), and meets it by 22 ps by the synthesis
+  estimate (11 levels), with 716,474 cells and 184,244 registers. The netlist's worst paths run
+  inside a lane's walker, from the next-list pointer (``pointer_r``) through the row read, the
+  list starts and the cut at the grant to the staged list (``staged_r``). This path was not
+  changed, and three runs on nearly the same RTL gave +50, -39 and -69 ps on it. The estimate's
+  worst path ends at a lane's pending count, from the road port through the deal. The pending
+  count is now kept per slot, and in the netlist it is no longer among the 20 worst endpoints.
+  The next step is to stage the next list from a registered row.
 - comb's layout misses setup at the slow corner after two attempts on the RTL of the first
   rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
   cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
@@ -83,7 +82,7 @@ Not built yet
   kernel at clock-tree synthesis when the machine, shared with other runs, ran out of memory
   (placement had met setup by 729 ps). The road encoder at 16 banks (16,384 flag inputs) is
   laid out only at the small build's two banks.
-- comb is not laid out on the RTL that ships (about 772,000 cells by synthesis and 128
+- comb is not laid out on the RTL that ships (about 716,000 cells by synthesis and 128
   register-file tiles); its last layout is of the first rebuild.
 - No layout of the small build as a whole (2.7 million cells).
 

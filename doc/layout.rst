@@ -211,7 +211,7 @@ eam_am_bank     385,420    88,748     +228      8       +943           137
 eam_top_small   1,674,834  356,782    +137      72      -265           818
 eam_top_large   1,525,275  278,819    +60       67      -328           677
 eam_road_enc    134,567    24,298     +133      1       +474           42
-eam_comb        771,860    201,684    +7        59      -308           559
+eam_comb        716,474    184,244    +22       11      -39            520
 eam_cfg         23,475     5,012      +109      4       +523           10
 eam_data_org    118,272    24,988     +704      5       +649           81
 eam_ssid_map    142,959    34,413     +459      3       +1165          58
@@ -232,14 +232,14 @@ Levels are those of the estimate's worst path. The whole large build's least sla
 from a link receiver's registered header request through the event manager's header rules to
 ``jump_expected_r`` (67 levels). The bank's own least slack is +142 ps. In the whole small build
 the least slack is +137 ps. Synthesis trades spare time for area, so a unit's estimate near zero
-(comb +7 ps, evt_mgr +19 ps) says that the unit met the clock, not how deep its logic is.
+(evt_mgr +19 ps, comb +22 ps) says that the unit met the clock, not how deep its logic is.
 
-comb on its second revision is +7 ps by the estimate and -308 ps in the netlist's own timing,
-both on a lane's pending count (``pending_r``), from the buffer pointers through the held bits
-and the sum of the combinations left in all 32 road buffers (59 and 63 levels). It has 771,860
-cells, against 276,262 on the first rebuild: the windows of 32 groups and the 32 road buffers
-per lane, which its rate on heavy roads needs, hold most of the growth. Both are listed in
-``doc/known_issues.rst``.
+comb is +22 ps by the estimate and -39 ps in the netlist's own timing. The estimate's worst
+path ends at a lane's pending count, from the road port through the deal (11 levels), and the
+netlist's inside a lane's walker, from the next-list pointer to the staged list (36 levels).
+comb has 716,474 cells, against 771,860 before its lanes kept their pending counts per slot and
+dropped the bit per written stub position, and 276,262 on the first rebuild.
+Both are listed in ``doc/known_issues.rst``.
 
 The netlist's own timing is negative in the two whole builds, on paths inside the event manager:
 from its busy bits (large build, 70 levels) and from its age order (small build, 64 levels)
