@@ -238,8 +238,8 @@ comb is +22 ps by the estimate and -39 ps in the netlist's own timing. The estim
 path ends at a lane's pending count, from the road port through the deal (11 levels), and the
 netlist's inside a lane's walker, from the next-list pointer to the staged list (36 levels).
 comb has 716,474 cells, against 771,860 before its lanes kept their pending counts per slot and
-dropped the bit per written stub position, and 276,262 on the first rebuild.
-Both are listed in ``doc/known_issues.rst``.
+dropped the bit per written stub position, and 276,262 on the first rebuild. The walker's
+miss is listed in ``doc/known_issues.rst``.
 
 The netlist's own timing is negative in the two whole builds, on paths inside the event manager:
 from its busy bits (large build, 70 levels) and from its age order (small build, 64 levels)
