@@ -54,6 +54,14 @@ module eam_comb_walk
   logic take_staged;
   logic [SUM_W-1:0] list_base;  // first position of list_r in the buffer at pointer_r
 
+  // The buffer at the pointer is read into registers, so that the list search starts at a
+  // register rather than behind the 32-way read. The registers hold the buffer as it was a
+  // cycle before, so a pushed buffer counts as available a cycle after the tail has passed it.
+  head_row_t row_r;
+  logic [GRANT_W-1:0] combs_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic [PTR_W-1:0] tail_r;
+
   always_comb begin
     logic [LANE_BUFFER_W-1:0] buffer;
     logic available;
@@ -70,7 +78,7 @@ module eam_comb_walk
     list_base = '0;
 
     buffer = pointer_r[LANE_BUFFER_W-1:0];
-    available = pointer_r != i_tail;
+    available = pointer_r != tail_r;
 
     // Lists of the road on this layer, each cut at the granted combinations because no
     // combination uses a stub past that position
@@ -78,17 +86,17 @@ module eam_comb_walk
       logic [SUM_W-1:0] limit;
       base[list] = '0;
       for (int earlier = 0; earlier < list; earlier++) begin
-        base[list] += SUM_W'(i_row[buffer][earlier].count);
+        base[list] += SUM_W'(row_r[earlier].count);
       end
-      limit = SUM_W'(i_combs[buffer]) - base[list];
-      if (base[list] >= SUM_W'(i_combs[buffer])) begin
+      limit = SUM_W'(combs_r) - base[list];
+      if (base[list] >= SUM_W'(combs_r)) begin
         steps[list] = '0;
-      end else if (SUM_W'(i_row[buffer][list].count) < limit) begin
-        steps[list] = (POS_W + 1)'(i_row[buffer][list].count);
+      end else if (SUM_W'(row_r[list].count) < limit) begin
+        steps[list] = (POS_W + 1)'(row_r[list].count);
       end else begin
         steps[list] = (POS_W + 1)'(limit);
       end
-      candidate[list] = available && !i_abort[i_slot[buffer]]
+      candidate[list] = available && !i_abort[slot_r]
           && LIST_W'(list) >= list_r && steps[list] != '0;
     end
 
@@ -116,8 +124,8 @@ module eam_comb_walk
     if (!staged_r.busy || take_staged) begin
       staged_nxt.busy = found;
       staged_nxt.buffer = buffer;
-      staged_nxt.slot = i_slot[buffer];
-      staged_nxt.index = i_row[buffer][first].head;
+      staged_nxt.slot = slot_r;
+      staged_nxt.index = row_r[first].head;
       staged_nxt.pos = POS_W'(base[first]);
       staged_nxt.remaining = POS_W'(steps[first] - 1'b1);
       if (found && more) begin
@@ -126,6 +134,31 @@ module eam_comb_walk
         list_nxt = '0;
         pointer_nxt = pointer_r + 1'b1;
       end
+    end
+  end
+
+  // Both reads are addressed from pointer_r, and the step only selects between them
+  always_ff @(posedge i_clk) begin
+    logic [LANE_BUFFER_W-1:0] here;
+    logic [LANE_BUFFER_W-1:0] after;
+    here  = pointer_r[LANE_BUFFER_W-1:0];
+    after = here + 1'b1;
+    if (pointer_nxt != pointer_r) begin
+      row_r   <= i_row[after];
+      combs_r <= i_combs[after];
+      slot_r  <= i_slot[after];
+    end else begin
+      row_r   <= i_row[here];
+      combs_r <= i_combs[here];
+      slot_r  <= i_slot[here];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else begin
+      tail_r <= i_tail;
     end
   end
 
