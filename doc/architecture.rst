@@ -480,7 +480,8 @@ by size:
 - The road of rank ``r`` goes to the ready lane of rank ``r``.
 
 Both ranks come from pairwise compares of registers (the lanes' ``o_pending``
-and the queue's heads) in the cycle of the deal. A rule that gave the first
+and the queue's heads) in the cycle of the deal. Lanes gives what ``o_pending``
+counts in each cycle. A rule that gave the first
 road of a cycle the lightest lane put every road of 16 that follows a single
 road on one lane. A single road, a road of 16 and 12 single roads, repeated,
 then took 176 cycles per event in the small build. The choice of lane changes
@@ -516,8 +517,17 @@ read, whose returned pointer forms the next request, so each layer interleaves
 ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
 list in a register, taking the next list of the oldest held road that has one
 left on the layer, across events, and a context that ends its list takes the
-staged one in the same cycle. A bit per buffer, layer and position marks the
-stubs written.
+staged one in the same cycle.
+
+The walker also tells which positions are written, from its own registers and
+without a bit per position. Lists are staged in buffer order and, within a
+buffer, in position order, and one context walks each list in order. A position
+of a held buffer is therefore written once it lies before the walker's next
+list (``pointer_r`` and ``list_r``) and outside the staged list and the rest of
+each context's walk. The walker answers this for the enumerator's combination,
+one position per layer. An aborted road's dropped walks read as written, which
+no candidate uses. The lane keeps a bit per position under simulation only, and
+asserts for every enumerated combination that the walker's answer matches it.
 
 The enumerator runs through the held roads in dealt order and turns each into
 candidates, one combination per cycle in the road's own order (full
@@ -526,9 +536,9 @@ one layer out). A candidate holds the road's buffer, the combination's index
 in the road, its layers and the stub position on each layer. It is enumerated
 ahead of its stubs. The lane holds 32 candidates in a ring, in enumeration
 order, with a hole where one has issued. Each candidate keeps a bit per layer
-that is set when its stub is in the buffer, from the written bits when it is
+that is set when its stub is in the buffer, from the walker's answer when it is
 enumerated and from the walker's writes after that, so its ready bit is a
-register and no search of the written bits sits in front of the issue.
+register and no search of the written positions sits in front of the issue.
 
 Every cycle the lane issues the first ready candidate from the ring's head.
 This is the oldest held road that has a ready combination and, within it, the
@@ -537,18 +547,65 @@ cycle at the candidate's positions, and a cycle later the combination is
 written into the window. The road's first index plus the candidate's index
 gives the combination's running index, which fixes its row and column. The
 head of the ring skips to the oldest valid candidate a cycle late, to keep the
-pick out of its path. Two lists of eight of one layer, walked side by side,
-thus give one combination per cycle, and while one road waits on a long list
-the candidates of later roads fill its steps.
+pick out of its path. The pick and the skip use one search, for the first set
+bit at or after the head, wrapping once. Two lists of eight of one layer,
+walked side by side, thus give one combination per cycle, and while one road
+waits on a long list the candidates of later roads fill its steps.
 
 A buffer is freed once the enumerator has left it, every combination of its
 road has been read and no walk or staged list of it is left. A road cut at its
 grant can fetch stubs that none of its combinations uses, so the last walk can
-end after the last combination. ``o_pending`` counts the combinations of held
-roads not yet read. It takes the abort from a register, because the sum over
-every buffer does not fit behind the abort's input delay, and an aborted
-buffer is freed a cycle later to match. ``o_busy`` covers held roads, the two issue stages and the
-window's entries.
+end after the last combination. An aborted buffer is freed a cycle after the
+abort, from a register. ``o_busy`` covers held roads, the two issue stages and
+the window's entries.
+
+``o_pending`` counts the combinations of held roads not yet read from storage.
+The lane keeps this count per slot. A push adds the road's grant to its slot,
+a read from storage takes one off, and a slot whose abort was high in the
+previous cycle is cleared, together with a push or read of it in that cycle.
+``o_pending`` is a register that takes the sum of the eight counts as they will
+be after the cycle. The deal therefore sees, in every cycle, the combinations
+not yet read of the roads held at the start of that cycle, without the slots
+whose abort was high two cycles before or earlier, so an aborted road is
+counted in the abort's first two cycles. This equals the sum over the held
+buffers that the lane computed before it kept counts, and the lane asserts
+every cycle that the total and each slot's count equal that sum. The count
+relies on an abort staying high until the lane holds nothing of its slot.
+
+Each buffer keeps what its consumers read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - read by
+   * - ``slot``
+     - 3
+     - walkers, enumerator, free, busy
+   * - ``road``
+     - 14
+     - the read stage
+   * - ``combs``
+     - 5
+     - walkers (to cut lists), enumerator
+   * - ``first``
+     - 12
+     - enumerator, the read stage
+   * - ``row`` per layer
+     - 6 x 44
+     - walkers, enumerator (radix)
+   * - ``remaining_r``
+     - 5
+     - free
+
+A layer's radix and presence follow from its row counts (the clipped sum, zero
+for a missing layer), so the enumerator derives them from the row when it
+loads a road, and the buffer does not hold them. The deal's road still
+carries them, and the lane asserts on every push that they agree with the row.
+The buffers stay in flops. Each layer's rows (32 x 44 bits) lie under the RAM
+wrapper's 4,096-bit floor, and the buffers as a whole would need a read port
+for each of the six walkers, the enumerator and the read stage.
 
 Buffers are freed in order, so a road of 16 on a slow list holds every buffer
 dealt to its lane after it until its last combination is read. With 16 buffers
@@ -556,9 +613,8 @@ a lane behind such a road filled up with single roads and refused the next road
 of the queue, which stalled the deal for every lane. Roads of 16 on two lists
 among singles then ended 9 to 15 cycles later in a stream than alone
 (``comb_two_lists``, simulator). With 32 buffers they end as they do alone. The
-cost per lane is 16 more road descriptors of 334 bits with their written bits
-and counts in flops (about 7,000 bits) and twice the buffer RAM, 24
-register-file tiles in place of 12.
+cost per lane is 16 more buffers of 303 bits in flops and twice the buffer RAM,
+24 register-file tiles in place of 12.
 
 Window
 ~~~~~~
@@ -569,9 +625,19 @@ combination ``g`` sits at position ``g mod LANES``. Each lane writes its
 combinations into a window of its own of ``WINDOW_DEPTH`` (32) rows of
 ``LANES`` entries, row ``(g / LANES) mod 32`` and column ``g mod LANES``,
 with a valid bit per entry. The group number runs on across events and every
-event starts at a new group, so the rows of two events never alias. The window
-is in flops (32 x 4 x 229 bits per lane in the large build), with one write per
-cycle and the read of the merge's current row.
+event starts at a new group, so the rows of two events never alias.
+
+Each position of the window is a RAM of 32 rows of ``comb_t`` (229 bits) behind
+the one-read one-write wrapper, so a lane has ``LANES`` of them. A lane writes at
+most one combination per cycle, into the RAM of its position, and the merge reads
+one row of every RAM in the cycle in which it takes the row. The read data comes
+a cycle later (``o_take_comb``). The valid bit and a copy of the slot of every
+entry stay in flops. The merge decides on them, the abort clears entries by the
+slot and ``o_busy`` is taken from them, so no decision waits on a RAM read. In
+flops, the windows were 117,248 bits with their write enables and a 32:1 read
+multiplexer per bit, about half of comb's cells. In simulation the window keeps
+a copy of its entries in flops and asserts that every row taken reads back the
+combinations written to it.
 
 .. list-table::
    :header-rows: 1
@@ -581,7 +647,7 @@ cycle and the read of the merge's current row.
    * - write of combination ``g``
      - only while ``(g / LANES - i_group) mod 1024 < 32``, onto an empty entry
    * - ``i_row_take``
-     - clears the valid bits of row ``i_group mod 32``
+     - clears the valid bits of row ``i_group mod 32`` and reads the row from the RAMs
    * - ``i_abort[s]``
      - clears every entry of slot ``s``, and the lane writes nothing more of ``s``
 
@@ -656,10 +722,10 @@ Merge
 
 The merge keeps the current group number ``group_r`` (``INDEX_W - log2 LANES``
 bits, running across events) in a register, which drives every lane's
-``i_group``. Each lane shows the entries of its window row for that group on
-``o_row_valid`` and ``o_row_comb``, by position. A position counts as written
-when a lane shows it, and the merge asserts that no two lanes show one
-position. The merge sends the group once every position due is written:
+``i_group``. Each lane shows the valid bits and slots of its window row for
+that group on ``o_row_valid`` and ``o_row_slot``, by position. A position counts
+as written when a lane shows it, and the merge asserts that no two lanes show
+one position. The merge sends the group once every position due is written:
 
 - all ``LANES`` positions, while the end entry at the head is not this event's
   or the group is not the event's last,
@@ -667,7 +733,9 @@ position. The merge sends the group once every position due is written:
   event does not fill it.
 
 It sends at most one group per cycle. In that cycle it raises ``o_row_take``,
-the lanes clear the row, and ``group_r`` steps by one. The fitter at position
+the lanes clear the row and read it from their RAMs, and ``group_r`` steps by
+one. The merge keeps which lane showed each position, and in the next cycle it
+takes those lanes' read data into its output register. The fitter at position
 ``p`` takes combination ``group_r * LANES + p``, so combination ``g`` goes to
 fitter ``g mod LANES`` as before, and only the event's last group can have
 positions with ``valid`` low. The group after ``group_r`` is kept in a register
@@ -684,11 +752,15 @@ while the ending event's entry is at the head.
 The merge cannot deadlock. The combination it waits for lies in group
 ``group_r``, inside every lane's window, so the lane that holds it can always
 write it (see Lanes). Every output of comb to another unit leaves a register.
-The merge decides with dup's registered ``o_comb_ready`` of a cycle and drives
-``o_comb`` and ``o_report`` from its registers in the next, so dup sees one
-cycle more between its ready and a combination than a combinational valid would
-give. dup's room covers it (see below). The pattern readback to cfg is
-registered as well.
+The merge decides with dup's registered ``o_comb_ready`` of a cycle, the lanes
+read the row in that cycle, and the merge drives ``o_comb`` and ``o_report``
+from its output registers two cycles after the decision. dup therefore sees two
+cycles more between its ready and a combination than a combinational valid would
+give, and its room covers them (see below). The event's marker and report go
+through the same two registers, so they stay behind the event's last group.
+Driving ``o_comb`` from the RAMs' read data through the lane selection would
+save the cycle, but it would put logic behind the macros on a signal between
+units. The pattern readback to cfg is registered as well.
 
 .. list-table::
    :header-rows: 1
@@ -701,6 +773,12 @@ registered as well.
      - ``group_r + 1``, compared with the end entry's ``next``
    * - ``count_r``
      - combinations sent of the event, reported at its marker
+   * - ``take_lanes_r``
+     - by position, the lane whose read data goes out, a cycle after the decision
+   * - ``take_valid_r``, ``marker_r``
+     - the positions sent and the marker, a cycle after the decision
+   * - ``beat_valid_r``, ``beat_last_r``, ``beat_comb_r``, ``report_r``
+     - ``o_comb`` and ``o_report``, two cycles after the decision
 
 Deadline and flush
 ~~~~~~~~~~~~~~~~~~
@@ -718,11 +796,12 @@ that arrive after the abort, up to the event end:
   entries of the slot. ``o_busy`` shows every slot of which the lane holds a
   road, a combination in flight or a window entry.
 * The merge sends nothing of an aborted slot. A group with an entry of an
-  aborted slot waits until the lanes have cleared it. Once the end entry is at
-  the head and no lane is busy with the slot, the merge sends the marker once,
-  reports with the comb deadline bit and moves ``group_r`` to the entry's
-  ``next``. The rows of the groups it skips are empty by then, because they
-  held only the aborted event's entries.
+  aborted slot waits until the lanes have cleared it. A group decided in the
+  cycle before the abort is already on its way and leaves comb in the abort's
+  second cycle. Once the end entry is at the head and no lane is busy with the
+  slot, the merge sends the marker once, reports with the comb deadline bit and
+  moves ``group_r`` to the entry's ``next``. The rows of the groups it skips are
+  empty by then, because they held only the aborted event's entries.
 
 Every event's combinations lie between its first index and its ``stop``, and
 the next event starts at ``next``, so none of an aborted event's work reaches
@@ -734,10 +813,11 @@ Fit, duplicates and output
 Each fitter is a fixed-latency pipeline (``FIT_LATENCY`` cycles) with no
 stall. It passes ``last`` along and produces a ``track_t`` per combination
 with the four parameters, the chi-square and the pass bit against the slot's
-cut. comb sends a group only in the cycle after dup's ``o_comb_ready`` was
-high. dup raises the ready only while its FIFO has room for 13 more groups: the
-ready register, comb's output register, the ``FIT_LATENCY`` (8) stages of the
-fitter, dup's input register, its group register and the FIFO write.
+cut. comb sends a group only two cycles after dup's ``o_comb_ready`` was
+high. dup raises the ready only while its FIFO has room for 14 more groups: the
+ready register, comb's window read and output register, the ``FIT_LATENCY`` (8)
+stages of the fitter, dup's input register, its group register and the FIFO
+write.
 
 .. list-table::
    :header-rows: 1
@@ -973,6 +1053,11 @@ Memories
      - 512 x 33 bits (32 roads x 16 positions)
      - 1 write (walker), 1 read (issue)
      - 6 per lane
+   * - combination window
+     - comb
+     - 32 x 229 bits (one group per row)
+     - 1 write (lane), 1 read (merge)
+     - ``LANES`` per lane
    * - record buffer
      - out
      - 256 x 128 bits
@@ -986,11 +1071,9 @@ Memories
 
 Arrays of up to 4,096 bits stay in flops. Patterns, match latches and flags in
 the banks are flops by nature, because every word is compared in every cycle.
-comb's combination windows are larger (per lane 32 rows of ``LANES`` entries
-of 229 bits, 29,312 bits in the large build) but stay in flops, because the
-merge reads the current row of every lane in the cycle in which it decides and
-the abort clears entries by slot. The end queue (8 x 29 bits) is in flops as
-well.
+The valid bits and slot copies of comb's combination windows stay in flops,
+because the merge decides on the current row of every lane and the abort
+clears entries by slot. The end queue (8 x 29 bits) is in flops as well.
 
 Signals between units
 ---------------------
@@ -1113,6 +1196,10 @@ the setup at the slow corner after layout.
      - 1 x 1 of 128 x 64
      - default
      - 1
+   * - combination window (comb)
+     - 1 x 5 of 32 x 46
+     - default
+     - 5
    * - record buffer (out)
      - 2 x 2 of 128 x 64
      - default
@@ -1159,24 +1246,24 @@ Budgets
      - 256 roads, 512 combinations
      - 2 roads counted, 1 combination per lane and 1 group of ``LANES`` merged per cycle
      - at least 129 at the merge
-     - road_enc's end + about 85 (heavy roads last)
+     - road_enc's end + about 86 (heavy roads last)
    * - fit
      - 512 combinations
      - 4 per cycle
      - 128
-     - close + 180
+     - close + 181
    * - dup
      - 512 tracks
      - 4 per cycle
      - 128
-     - close + 185
+     - close + 186
    * - out
      - 64 records and a trailer
      - 1 beat per cycle
      - 129
      - trailer at opening + 576
 
-An event at every cap is ready for output about 316 cycles after its opening
+An event at every cap is ready for output about 317 cycles after its opening
 and leaves at 576, so a late close or a slow stage has about 130 cycles of
 slack. comb's merge sends a group of ``LANES`` combinations per cycle from
 whichever lanes hold them, so an event of 239 single-combination roads and 17

@@ -10,7 +10,6 @@ module eam_comb_walk
     input  logic        [     LANE_BUFFER_W:0]              i_tail,
     input  logic        [    LANE_BUFFERS-1:0][ SLOT_W-1:0] i_slot,
     input  logic        [    LANE_BUFFERS-1:0][GRANT_W-1:0] i_combs,
-    input  logic        [    LANE_BUFFERS-1:0]              i_present,
     input  head_row_t   [    LANE_BUFFERS-1:0]              i_row,
     input  logic        [           SLOTS-1:0]              i_abort,
     output stub_read_t                                      o_stub_read,
@@ -21,7 +20,10 @@ module eam_comb_walk
     output logic        [      STUB_IDX_W-1:0]              o_write_index,
     output coord_t                                          o_write_coord,
     output logic        [     LANE_BUFFER_W:0]              o_pointer,
-    output logic                                            o_oldest_held
+    output logic                                            o_oldest_held,
+    input  logic        [   LANE_BUFFER_W-1:0]              i_probe_buffer,
+    input  logic        [           POS_W-1:0]              i_probe_pos,
+    output logic                                            o_probe_written
 );
 
   localparam int PTR_W = LANE_BUFFER_W + 1;
@@ -50,6 +52,15 @@ module eam_comb_walk
   walk_t staged_r;
   walk_t staged_nxt;
   logic take_staged;
+  logic [SUM_W-1:0] list_base;  // first position of list_r in the buffer at pointer_r
+
+  // The buffer at the pointer is read into registers, so that the list search starts at a
+  // register rather than behind the 32-way read. The registers hold the buffer as it was a
+  // cycle before, so a pushed buffer counts as available a cycle after the tail has passed it.
+  head_row_t row_r;
+  logic [GRANT_W-1:0] combs_r;
+  logic [SLOT_W-1:0] slot_r;
+  logic [PTR_W-1:0] tail_r;
 
   always_comb begin
     logic [LANE_BUFFER_W-1:0] buffer;
@@ -64,9 +75,10 @@ module eam_comb_walk
     staged_nxt = staged_r;
     list_nxt = list_r;
     pointer_nxt = pointer_r;
+    list_base = '0;
 
     buffer = pointer_r[LANE_BUFFER_W-1:0];
-    available = pointer_r != i_tail;
+    available = pointer_r != tail_r;
 
     // Lists of the road on this layer, each cut at the granted combinations because no
     // combination uses a stub past that position
@@ -74,18 +86,24 @@ module eam_comb_walk
       logic [SUM_W-1:0] limit;
       base[list] = '0;
       for (int earlier = 0; earlier < list; earlier++) begin
-        base[list] += SUM_W'(i_row[buffer][earlier].count);
+        base[list] += SUM_W'(row_r[earlier].count);
       end
-      limit = SUM_W'(i_combs[buffer]) - base[list];
-      if (base[list] >= SUM_W'(i_combs[buffer])) begin
+      limit = SUM_W'(combs_r) - base[list];
+      if (base[list] >= SUM_W'(combs_r)) begin
         steps[list] = '0;
-      end else if (SUM_W'(i_row[buffer][list].count) < limit) begin
-        steps[list] = (POS_W + 1)'(i_row[buffer][list].count);
+      end else if (SUM_W'(row_r[list].count) < limit) begin
+        steps[list] = (POS_W + 1)'(row_r[list].count);
       end else begin
         steps[list] = (POS_W + 1)'(limit);
       end
-      candidate[list] = available && i_present[buffer] && !i_abort[i_slot[buffer]]
+      candidate[list] = available && !i_abort[slot_r]
           && LIST_W'(list) >= list_r && steps[list] != '0;
+    end
+
+    for (int list = 0; list < SS_PER_ROW; list++) begin
+      if (LIST_W'(list) == list_r) begin
+        list_base = base[list];
+      end
     end
 
     found = 1'b0;
@@ -106,8 +124,8 @@ module eam_comb_walk
     if (!staged_r.busy || take_staged) begin
       staged_nxt.busy = found;
       staged_nxt.buffer = buffer;
-      staged_nxt.slot = i_slot[buffer];
-      staged_nxt.index = i_row[buffer][first].head;
+      staged_nxt.slot = slot_r;
+      staged_nxt.index = row_r[first].head;
       staged_nxt.pos = POS_W'(base[first]);
       staged_nxt.remaining = POS_W'(steps[first] - 1'b1);
       if (found && more) begin
@@ -116,6 +134,31 @@ module eam_comb_walk
         list_nxt = '0;
         pointer_nxt = pointer_r + 1'b1;
       end
+    end
+  end
+
+  // Both reads are addressed from pointer_r, and the step only selects between them
+  always_ff @(posedge i_clk) begin
+    logic [LANE_BUFFER_W-1:0] here;
+    logic [LANE_BUFFER_W-1:0] after;
+    here  = pointer_r[LANE_BUFFER_W-1:0];
+    after = here + 1'b1;
+    if (pointer_nxt != pointer_r) begin
+      row_r   <= i_row[after];
+      combs_r <= i_combs[after];
+      slot_r  <= i_slot[after];
+    end else begin
+      row_r   <= i_row[here];
+      combs_r <= i_combs[here];
+      slot_r  <= i_slot[here];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_r <= '0;
+    end else begin
+      tail_r <= i_tail;
     end
   end
 
@@ -213,6 +256,45 @@ module eam_comb_walk
         o_oldest_held = 1'b1;
       end
     end
+  end
+
+  // ==========================================================================
+  // WRITTEN POSITIONS
+  // ==========================================================================
+  // Lists are staged in buffer order and, within a buffer, in position order, and each is
+  // walked in order by one context. A position of a held buffer is therefore written once it
+  // lies before the next list to stage and outside the staged list and the rest of every walk.
+  // Positions of an aborted road read as written, which no candidate uses because its road's
+  // candidates are dropped.
+  always_comb begin
+    logic [LANE_BUFFER_W-1:0] oldest;
+    logic [PTR_W-1:0] pointer_offset;
+    logic [LANE_BUFFER_W-1:0] probe_offset;
+    logic staged;
+    logic waiting;
+    oldest = i_oldest[LANE_BUFFER_W-1:0];
+    pointer_offset = pointer_r - i_oldest;
+    probe_offset = i_probe_buffer - oldest;
+    staged = PTR_W'(probe_offset) < pointer_offset
+        || (i_probe_buffer == pointer_r[LANE_BUFFER_W-1:0]
+        && SUM_W'(i_probe_pos) < list_base);
+    waiting = 1'b0;
+    for (int walk = 0; walk <= CONTEXTS; walk++) begin
+      logic busy;
+      logic [LANE_BUFFER_W-1:0] buffer;
+      logic [POS_W-1:0] pos;
+      logic [POS_W:0] last;
+      busy = walk == CONTEXTS ? staged_r.busy : context_r[walk].busy;
+      buffer = walk == CONTEXTS ? staged_r.buffer : context_r[walk].buffer;
+      pos = walk == CONTEXTS ? staged_r.pos : context_r[walk].pos;
+      last = (POS_W + 1)'(pos)
+          + (POS_W + 1)'(walk == CONTEXTS ? staged_r.remaining : context_r[walk].remaining);
+      if (busy && buffer == i_probe_buffer && i_probe_pos >= pos
+          && (POS_W + 1)'(i_probe_pos) <= last) begin
+        waiting = 1'b1;
+      end
+    end
+    o_probe_written = staged && !waiting;
   end
 
   // ==========================================================================
