@@ -517,7 +517,12 @@ read, whose returned pointer forms the next request, so each layer interleaves
 ``CONTEXTS`` (2) walks to keep its read port busy. The walker stages the next
 list in a register, taking the next list of the oldest held road that has one
 left on the layer, across events, and a context that ends its list takes the
-staged one in the same cycle.
+staged one in the same cycle. The row, grant and slot of the buffer at the
+walker's pointer are read into registers a cycle ahead, from two 32-way reads
+(the buffer at the pointer and the one after it) that the pointer's step selects
+between, so the list search starts at a register. Those registers hold the
+buffer as it was a cycle before, so the walker takes a pushed buffer a cycle
+after the tail has passed it.
 
 The walker also tells which positions are written, from its own registers and
 without a bit per position. Lists are staged in buffer order and, within a

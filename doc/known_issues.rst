@@ -71,15 +71,9 @@ Missed targets
   unit's own ports, and the whole build's extra loads cost the rest. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) misses 2,777 ps
-  by 39 ps in the netlist's own timing (36 levels), and meets it by 22 ps by the synthesis
-  estimate (11 levels), with 716,474 cells and 184,244 registers. The netlist's worst paths run
-  inside a lane's walker, from the next-list pointer (``pointer_r``) through the row read, the
-  list starts and the cut at the grant to the staged list (``staged_r``). This path was not
-  changed, and three runs on nearly the same RTL gave +50, -39 and -69 ps on it. The estimate's
-  worst path ends at a lane's pending count, from the road port through the deal. The pending
-  count is now kept per slot, and in the netlist it is no longer among the 20 worst endpoints.
-  The next step is to stage the next list from a registered row.
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 356,110
+  cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
+  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+100 ps).
 - comb's layout misses setup at the slow corner after two attempts on the RTL of the first
   rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
   cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input

@@ -214,7 +214,7 @@ eam_am_bank     385,420    88,748     +228      8       +943           137
 eam_top_small   1,674,834  356,782    +137      72      -265           818
 eam_top_large   1,525,275  278,819    +60       67      -328           677
 eam_road_enc    134,567    24,298     +133      1       +474           42
-eam_comb        716,474    184,244    +22       11      -39            520
+eam_comb        356,110    77,317     +17       6       +100           67
 eam_cfg         23,475     5,012      +109      4       +523           10
 eam_data_org    118,272    24,988     +704      5       +649           81
 eam_ssid_map    142,959    34,413     +459      3       +1165          58
@@ -235,14 +235,18 @@ Levels are those of the estimate's worst path. The whole large build's least sla
 from a link receiver's registered header request through the event manager's header rules to
 ``jump_expected_r`` (67 levels). The bank's own least slack is +142 ps. In the whole small build
 the least slack is +137 ps. Synthesis trades spare time for area, so a unit's estimate near zero
-(evt_mgr +19 ps, comb +22 ps) says that the unit met the clock, not how deep its logic is.
+(evt_mgr +19 ps, comb +17 ps) says that the unit met the clock, not how deep its logic is.
 
-comb is +22 ps by the estimate and -39 ps in the netlist's own timing. The estimate's worst
-path ends at a lane's pending count, from the road port through the deal (11 levels), and the
-netlist's inside a lane's walker, from the next-list pointer to the staged list (36 levels).
-comb has 716,474 cells, against 771,860 before its lanes kept their pending counts per slot and
-dropped the bit per written stub position, and 276,262 on the first rebuild. The walker's
-miss is listed in ``doc/known_issues.rst``.
+comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
+and +100 ps in the netlist's own timing (from the road queue to a lane's pending count of a
+slot, 44 levels). It has 356,110 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
+cells and 128 macros with its windows in flops and its pending counts summed over the road
+buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
+into register files (389,056 cells), the lanes keep their pending counts per slot and drop the
+bit per written stub position, and each walker reads the buffer at its pointer into registers
+before the list search. Before the last, the netlist's own timing missed by 39 to 110 ps in a
+walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
 The netlist's own timing is negative in the two whole builds, on paths inside the event manager:
 from its busy bits (large build, 70 levels) and from its age order (small build, 64 levels)

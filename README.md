@@ -181,7 +181,7 @@ were not synthesized again on it. `doc/layout.rst` gives cells, levels and run t
 | whole small build | +137 | -265 |
 | am_bank (1,024 patterns) | +228 | +943 |
 | road_enc | +133 | +474 |
-| comb | +22 | **-39** |
+| comb | +17 | +100 |
 | cfg | +109 | +523 |
 | data_org | +704 | +649 |
 | ssid_map | +459 | +1,165 |
