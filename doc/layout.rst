@@ -97,7 +97,8 @@ other runs shared the machine. The stub mapper's 4,271 s were taken on a machine
 its eight cores, at times above 100.
 
 The layouts below were made on the RTL that ships, from sources equal in every file that
-their top reads.
+their top reads, apart from the reset values of the deadline registers in the package, which
+only cfg's netlist uses.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
