@@ -23,17 +23,20 @@ Test                                   Reason
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
 ``top_late_close_stream``              Every trailer leaves at T_open + 576 without the late bit,
-                                       but the whole event that opens 144 cycles after each late-
-                                       closed one is cut by comb's deadline (end marker at 409 to
-                                       415, deadline 404). The late-closed event's match ends about
-                                       262 cycles after its opening, and the bank holds the next
-                                       event's match until it has scanned the late-closed event's
-                                       flags for the usage counts (128 cycles). The next event's
-                                       roads therefore reach comb about 262 to 276 cycles after its
-                                       opening. The specification says that the event that opens
-                                       next is not cut. No deadline default gives this: with comb's
-                                       deadline at 388 the whole events were still cut. Simulator,
-                                       seeds 1 and 2.
+                                       but the whole event that opens 144 cycles after each
+                                       late-closed one is cut by comb's deadline (end marker at 409
+                                       to 415, deadline 404). The late-closed event's roads reach
+                                       comb at 288 to 347 and comb works on it until its own
+                                       deadline, about 266 cycles into the next event. The banks
+                                       also hold the next event's match while they scan the
+                                       late-closed event's flags for the usage counts, so its roads
+                                       reach comb about 262 to 276 cycles after its opening. With
+                                       that hold taken out (in a copy, usage counts wrong) its roads
+                                       came at 215 to 274 and it was still cut, at 409, so comb's
+                                       time is the limit. A per-event deadline default cannot give
+                                       both events in full: with comb's deadline at 388 the whole
+                                       events were still cut. The specification says that the event
+                                       that opens next is not cut. Simulator, seeds 1 and 2.
 ``top_late_close_stream_large``        The same in the large build: the whole events are cut by
                                        comb, some also by the encoder, every trailer at 576.
 ``top_late_close_join``                As top_late_close_stream, with the lost layer of the whole
