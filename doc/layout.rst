@@ -97,16 +97,18 @@ other runs shared the machine. The stub mapper's 4,271 s were taken on a machine
 its eight cores, at times above 100.
 
 The layouts below were made on the RTL that ships, from sources equal in every file that
-their top reads, apart from the reset values of the deadline registers in the package, which
-only cfg's netlist uses.
+their top reads, all but dup, whose layout predates its close at the deadline. out and cfg
+were laid out again by their own targets on commit 3b9b640, after out's early start of an
+event's records and the lower deadline defaults in the package. Their equivalence checks took
+1 s and 8 s.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 eam_evt_mgr        30,423   0       86 x 86    308 / 0     45 / 0    1211 / 0  10 / 0    0    0         168    equal
-eam_cfg            28,021   0       88 x 88    558 / 0     53 / 0    742 / 0   16 / 0    0    0         210    equal
+eam_cfg            30,525   0       89 x 89    567 / 0     60 / 0    756 / 0   17 / 0    0    0         71     equal
 eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
-eam_out            5,596    4       63 x 63    704 / 0     49 / 0    823 / 0   7 / 0     0    0         75     equal
+eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   12 / 0    0    0         55     equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal

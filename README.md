@@ -195,17 +195,18 @@ were not synthesized again on it. `doc/layout.rst` gives cells, levels and run t
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
-extracted layout. ssid_map, fit, fit_const, dup and the bank's two were made again on their own,
-by `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout has
-every net routed and no router DRC violation, and all were made on the RTL that ships. Sizes,
-total slack, run times and reasons are in `doc/layout.rst`.
+extracted layout. ssid_map, fit, fit_const, dup, out, cfg and the bank's two were made again on
+their own, by `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every
+layout has every net routed and no router DRC violation, and all but dup's were made on the RTL
+that ships (out and cfg on commit 3b9b640). Sizes, total slack, run times and reasons are in
+`doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
 | evt_mgr | 30,423 | 86 x 86 | 308 | 45 | 1,211 | 10 | 0 | equal |
-| cfg | 28,021 | 88 x 88 | 558 | 53 | 742 | 16 | 0 | equal |
+| cfg | 30,525 | 89 x 89 | 567 | 60 | 756 | 17 | 0 | equal |
 | road_enc, 2 banks | 24,403 | 87 x 87 | 1,200 | 41 | 1,551 | 9 | 0 | equal |
-| out | 5,596 | 63 x 63 | 704 | 49 | 823 | 7 | 0 | equal |
+| out | 5,342 | 63 x 63 | 684 | 48 | 811 | 12 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
