@@ -96,11 +96,11 @@ slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three
 other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
 its eight cores, at times above 100.
 
-The layouts below were made on the RTL that ships, from sources equal in every file that
-their top reads, all but dup, whose layout predates its close at the deadline. out and cfg
-were laid out again by their own targets on commit 3b9b640, after out's early start of an
-event's records and the lower deadline defaults in the package. Their equivalence checks took
-1 s and 8 s.
+The layouts below were made on the RTL that ships. out, cfg and dup were laid out again by
+their own targets on commit 3b9b640, after out's early start of an event's records, dup's close
+at its deadline and the lower deadline defaults in the package. Their equivalence checks took
+1 s, 8 s and 111 s. The others were made from sources equal in every file that their top reads,
+apart from the deadline defaults in the package, which only cfg's netlist uses.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -114,7 +114,7 @@ eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  1
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
 eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
-eam_dup            294,625  15      285 x 285  719 / 0     43 / 0    1360 / 0  9 / 0     0    0         2688   equal
+eam_dup            294,829  15      285 x 285  751 / 0     52 / 0    1338 / 0  12 / 0    0    0         531    equal
 eam_am_bank_p64    31,304   0       100 x 100  1384 / 0    39 / 0    1629 / 0  9 / 0     0    0         148    equal
 eam_am_bank_p256   123,643  0       192 x 192  1122 / 0    43 / 0    1513 / 0  10 / 0    0    0         727    equal
 eam_am_bank        431,313  2       354 x 354  727 / 0     47 / 0    1303 / 0  13 / 0    0    0         7455   equal
@@ -150,10 +150,10 @@ missed:
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
 
-fit, fit_const and dup were laid out again on the RTL that ships and gave the figures of their
+fit and fit_const were laid out again on the RTL that ships and gave the figures of their
 layouts of the earlier RTL. fit_const's first equivalence check ran out of its budget of 3,600 s
 undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
-equal in 398 s. The checks of fit, dup and the stub mapper took 377 s, 782 s and 111 s.
+equal in 398 s. The checks of fit and the stub mapper took 377 s and 111 s.
 
 The layout below was made on comb's first rebuild, before its second revision (lanes that
 issue any ready combination into a window, deal by size, registered head rows). It routed

@@ -197,8 +197,8 @@ were not synthesized again on it. `doc/layout.rst` gives cells, levels and run t
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. ssid_map, fit, fit_const, dup, out, cfg and the bank's two were made again on
 their own, by `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every
-layout has every net routed and no router DRC violation, and all but dup's were made on the RTL
-that ships (out and cfg on commit 3b9b640). Sizes, total slack, run times and reasons are in
+layout has every net routed and no router DRC violation, and all were made on the RTL that
+ships (out, cfg and dup on commit 3b9b640). Sizes, total slack, run times and reasons are in
 `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -212,7 +212,7 @@ that ships (out and cfg on commit 3b9b640). Sizes, total slack, run times and re
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
-| dup | 294,625 | 285 x 285 | 719 | 43 | 1,360 | 9 | 0 | equal |
+| dup | 294,829 | 285 x 285 | 751 | 52 | 1,338 | 12 | 0 | equal |
 | am_bank, 64 patterns | 31,304 | 100 x 100 | 1,384 | 39 | 1,629 | 9 | 0 | equal |
 | am_bank, 256 patterns | 123,643 | 192 x 192 | 1,122 | 43 | 1,513 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
