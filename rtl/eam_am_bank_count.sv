@@ -1,4 +1,4 @@
-// Per-pattern usage counts of a bank, updated by a scan of the flag buffer after each copy.
+// Per-pattern usage counts of a bank, updated by a scan of each copy's flags.
 module eam_am_bank_count #(
     parameter int PATTERNS = 1024,
     parameter int COUNT_W  = 16
@@ -47,7 +47,12 @@ module eam_am_bank_count #(
   // ==========================================================================
   // SCAN AND SWEEP
   // ==========================================================================
+  logic [PATTERNS-1:0] scan_flags_r;  // flags of the scan under way
   logic [ROWS-1:0][ROW_COUNTS-1:0] flag_rows;
+  logic scan_due_r;  // a copy waits for its scan to take the flags
+  logic scan_due_nxt;
+  logic due_clear_r;
+  logic scan_take;
   logic scan_r;  // reads one row of flags and counts
   logic scan_nxt;
   logic scan_clear_r;
@@ -56,22 +61,37 @@ module eam_am_bank_count #(
   logic write_r;  // scan write of the row read last
   logic [ROW_W-1:0] write_row_r;
   logic [ROW_COUNTS-1:0] write_flags_r;
+  logic write_clear_r;
   sweep_state_e sweep_r;
   sweep_state_e sweep_nxt;
   logic sweep_start;
   logic sweep_busy_r;
   logic copy_hold_r;
+  logic copy_hold_nxt;
   logic frozen_r;
+  logic read_pending_r;
+  logic read_issue;
 
-  assign flag_rows   = i_flags;
+  assign flag_rows = scan_flags_r;
 
-  // The sweep waits for a copy in flight and its whole scan, so that it comes last
-  assign sweep_start = sweep_r == SWEEP_WAIT && !scan_r && !write_r && !i_copy_next && !i_copy;
+  // A due scan takes the flags once the scan under way reads its last row. A pending read goes
+  // first, so that back-to-back scans cannot starve it.
+  assign scan_take = scan_due_r && (!scan_r || row_r == ROW_W'(LAST_ROW))
+      && sweep_r != SWEEP_RUN && (!read_pending_r || read_issue);
+
+  // The flag buffer is free once road_enc has released it and its scan has taken it
+  assign copy_hold_nxt = i_copy || (i_flag_full && !i_release) || scan_due_nxt
+      || sweep_nxt != SWEEP_IDLE;
+
+  // The sweep waits for a copy in flight, its scan and the scan under way, so that it comes last
+  assign sweep_start = sweep_r == SWEEP_WAIT && !scan_due_r && !scan_r && !write_r
+      && !i_copy_next && !i_copy;
 
   always_comb begin
-    scan_nxt  = scan_r;
+    scan_due_nxt = scan_due_r;
+    scan_nxt = scan_r;
     sweep_nxt = sweep_r;
-    row_nxt   = row_r;
+    row_nxt = row_r;
 
     if (scan_r || sweep_r == SWEEP_RUN) begin
       row_nxt = row_r + ROW_W'(1);
@@ -79,9 +99,13 @@ module eam_am_bank_count #(
     if (scan_r && row_r == ROW_W'(LAST_ROW)) begin
       scan_nxt = 1'b0;
     end
-    if (i_copy && !i_copy_freeze) begin
+    if (scan_take) begin
+      scan_due_nxt = 1'b0;
       scan_nxt = 1'b1;
-      row_nxt  = '0;
+      row_nxt = '0;
+    end
+    if (i_copy && !i_copy_freeze) begin
+      scan_due_nxt = 1'b1;
     end
 
     unique case (sweep_r)
@@ -107,6 +131,7 @@ module eam_am_bank_count #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      scan_due_r   <= 1'b0;
       scan_r       <= 1'b0;
       write_r      <= 1'b0;
       sweep_r      <= SWEEP_WAIT;
@@ -115,11 +140,12 @@ module eam_am_bank_count #(
       frozen_r     <= 1'b0;
       row_r        <= '0;
     end else begin
+      scan_due_r   <= scan_due_nxt;
       scan_r       <= scan_nxt;
       write_r      <= scan_r;
       sweep_r      <= sweep_nxt;
       sweep_busy_r <= sweep_nxt != SWEEP_IDLE;
-      copy_hold_r  <= i_copy || (i_flag_full && !i_release) || scan_nxt || sweep_nxt != SWEEP_IDLE;
+      copy_hold_r  <= copy_hold_nxt;
       frozen_r     <= i_copy && i_copy_freeze;
       row_r        <= row_nxt;
     end
@@ -127,27 +153,33 @@ module eam_am_bank_count #(
 
   always_ff @(posedge i_clk) begin
     if (i_copy) begin
-      scan_clear_r <= i_copy_clear;
+      due_clear_r <= i_copy_clear;
     end
+    if (scan_take) begin
+      scan_flags_r <= i_flags;
+      scan_clear_r <= due_clear_r;
+    end
+
+    // The clear travels with the row, because the next scan can take its own at the last read
     write_row_r   <= row_r;
     write_flags_r <= flag_rows[row_r];
+    write_clear_r <= scan_clear_r;
   end
 
   // ==========================================================================
   // READBACK
   // ==========================================================================
-  logic read_pending_r;
   logic [ROW_W-1:0] read_row_r;
   logic [LANE_W-1:0] read_lane_r;
-  logic read_issue;
   logic read_zero;
   logic read_due_r;
   logic count_valid_r;
   logic [COUNT_W-1:0] count_data_r;
   count_row_t ram_rdata;
 
-  // A read waits for the scan's last write, so that it returns the count after the update. While
-  // a sweep is due or runs, the count after it is zero and no read is needed.
+  // A read waits for the scan's last write, so that it returns the count after the update, but
+  // goes ahead of a scan that has not taken its flags. While a sweep is due or runs, the count
+  // after it is zero and no read is needed.
   assign read_issue = read_pending_r && !scan_r && !write_r && !sweep_busy_r;
   assign read_zero  = read_pending_r && sweep_busy_r;
 
@@ -190,7 +222,7 @@ module eam_am_bank_count #(
     for (int lane = 0; lane < ROW_COUNTS; lane++) begin
       if (!write_r) begin
         ram_wdata[lane] = '0;
-      end else if (scan_clear_r) begin
+      end else if (write_clear_r) begin
         ram_wdata[lane] = COUNT_W'(write_flags_r[lane]);
       end else if (ram_rdata[lane] == '1) begin
         ram_wdata[lane] = ram_rdata[lane];
@@ -236,13 +268,29 @@ module eam_am_bank_count #(
   assign write_bit = ROWS'(1) << write_row_r;
   assign sweep_bit = ROWS'(1) << row_r;
 
+  // Unfrozen copies and scans taken since reset
+  int copies_r;
+  int takes_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copies_r <= 0;
+      takes_r  <= 0;
+    end else begin
+      copies_r <= copies_r + int'(i_copy && !i_copy_freeze);
+      takes_r  <= takes_r + int'(scan_take);
+    end
+  end
+
+  // Back-to-back scans write the last row of one beside the first of the next, so a scan's
+  // rows are tracked from the write of its row 0
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scan_written_r <= '0;
       swept_r <= '0;
     end else begin
-      if (i_copy && !i_copy_freeze) begin
-        scan_written_r <= '0;
+      if (write_r && write_row_r == '0) begin
+        scan_written_r <= write_bit;
       end else if (write_r) begin
         scan_written_r <= scan_written_r | write_bit;
       end
@@ -256,13 +304,14 @@ module eam_am_bank_count #(
 
   // A scan starts at row 0 and reads one row a cycle to the last
   a_scan_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_copy && !i_copy_freeze |=> scan_r && row_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_r && row_r == '0);
 
   a_scan_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      scan_r
-  ) |-> scan_r [* ROWS] ##1 !scan_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_r [* ROWS]);
+
+  a_scan_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_r && row_r == ROW_W'(LAST_ROW) && !scan_take |=> !scan_r);
 
   a_scan_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -271,35 +320,62 @@ module eam_am_bank_count #(
   ) + ROW_W'(1));
 
   a_no_scan_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_due_r);
+
+  // One scan per unfrozen copy, which takes its flags within a scan's time
+  a_scan_per_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) copies_r - takes_r == int'(scan_due_r));
+
+  a_take_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      scan_due_r
+  ) |-> ##[0:ROWS] scan_take);
+
+  // A pending read delays a due scan by at most the read and the last write ahead of it
+  a_take_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_due_r && (!scan_r || row_r == ROW_W'(LAST_ROW)) |-> ##[0:2] scan_take);
+
+  // The scan buffer loads the whole flag buffer at a take and holds it otherwise
+  a_scan_flags_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_flags_r == $past(
+      i_flags
+  ));
+
+  a_scan_flags_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_r != 0 && !scan_take |=> $stable(
+      scan_flags_r
+  ));
 
   // Every row exactly once per scan
   a_scan_write_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_r |-> (scan_written_r & write_bit) == '0)
+      write_r && write_row_r != '0 |-> (scan_written_r & write_bit) == '0)
   else $error("row %0d written twice in one scan", write_row_r);
 
   a_scan_write_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_r && write_row_r == ROW_W'(LAST_ROW) |-> (scan_written_r | write_bit) == '1);
 
-  // The flag buffer goes to the next copy only after road_enc and the scan are done with it
+  // The flag buffer goes to the next copy only after road_enc has released it and the scan has
+  // taken it
   a_release_after_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_copy_hold |-> !i_flag_full && !scan_r && !sweep_busy_r);
+      !o_copy_hold |-> !i_flag_full && !scan_due_r && !sweep_busy_r);
 
   a_copy_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_copy |-> !i_flag_full && !scan_r && sweep_r != SWEEP_RUN);
+      i_copy |-> !i_flag_full && !scan_due_r && sweep_r != SWEEP_RUN);
 
-  a_hold_with_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_r |-> o_copy_hold);
+  a_hold_with_due_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_due_r |-> o_copy_hold);
 
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_r && sweep_r == SWEEP_RUN));
 
   a_sweep_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r == SWEEP_RUN |-> !scan_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_r == SWEEP_RUN |-> !scan_r && !scan_due_r);
 
   // Readback
   a_read_alone :
