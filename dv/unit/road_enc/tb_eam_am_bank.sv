@@ -70,8 +70,13 @@ module tb_eam_am_bank;
   logic [PATTERNS-1:0][LAYERS-1:0] seen;  // layers matched by the event being broadcast
   int counts[PATTERNS];
   int now = 0;
-  int scan_first = -1;  // cycles of the scan under way
+  int scan_first = -1;  // read cycles of the scan taken last
   int scan_last = -1;
+  bit scan_due = 1'b0;  // a copy whose scan has not taken its flags
+  logic [PATTERNS-1:0] due_flags;
+  bit due_clear = 1'b0;
+  bit read_waits = 1'b0;  // a request the bank holds, from the cycle after it
+  bit scan_read_before = 1'b0;  // a scan read a row in the previous cycle
   int sweep_pulse = -1;  // cycle of the last sweep request
   int sweep_end = -1;  // first cycle without the last sweep
   bit sweep_seen = 1'b0;
@@ -92,6 +97,12 @@ module tb_eam_am_bank;
   int sweeps_in_scan = 0;
   int saturations = 0;
   int read_latency_max = 0;
+  int copies_in_scan = 0;
+  int sweeps_with_scan_due = 0;
+  int takes_back_to_back = 0;
+  int takes_after_read = 0;
+  int reads_at_take = 0;
+  int reads_at_last_row = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -150,7 +161,11 @@ module tb_eam_am_bank;
   int read_cycle = 0;
   int read_expected = 0;
   int read_pattern = 0;
-  bit event_freeze = 1'b0;  // setting of the event on its way to the copy
+  bit event_freeze = 1'b0;  // settings and flags of the event on its way to the copy
+  bit event_clear = 1'b0;
+  logic [PATTERNS-1:0] event_flags;
+  bit reads_at_scan_edges = 1'b0;  // requests aimed at a scan's take and last row
+  bit take_now = 1'b0;  // a scan takes its flags in this cycle
   bit full_seen = 1'b0;
 
   // One cycle: take an answer, or send a request while none is outstanding
@@ -173,6 +188,17 @@ module tb_eam_am_bank;
       end
     end else begin
       check(!count_valid, "count answer without a request");
+      if (forced_pattern < 0 && reads_allowed && reads_at_scan_edges && $urandom_range(
+              1
+          ) == 0) begin
+        if (in_scan(now) && now >= scan_last - 1 && (scan_due || take_now)) begin
+          forced_pattern = $urandom_range(PATTERNS - 1);
+          reads_at_last_row++;
+        end else if (take_now) begin
+          forced_pattern = $urandom_range(PATTERNS - 1);
+          reads_at_take++;
+        end
+      end
       if (forced_pattern >= 0 || (reads_allowed && $urandom_range(99) < read_percent)) begin
         read_pattern = forced_pattern >= 0 ? forced_pattern : $urandom_range(PATTERNS - 1);
         forced_pattern = -1;
@@ -187,35 +213,62 @@ module tb_eam_am_bank;
     end
   endtask
 
-  // The scan runs from the copy for ROWS cycles, and the copy hold is the union of road_enc's
-  // hold, the scan and the sweep
+  // The bank's order of scans and reads: a copy makes a scan due, and the scan takes the flags
+  // once the scan before it reads its last row and no request waits. A request waits from the
+  // cycle after it until a cycle in which no scan reads or writes, or until a sweep answers it.
+  task automatic schedule_cycle();
+    bit writes = scan_read_before;
+    bit issue = read_waits && !in_scan(now) && !writes && !sweep_busy;
+    take_now = scan_due && (!in_scan(now) || now == scan_last) && (!read_waits || issue);
+    if (take_now) begin
+      if (in_scan(now)) takes_back_to_back++;
+      if (read_waits) takes_after_read++;
+      scan_due   = 1'b0;
+      scan_first = now + 1;
+      scan_last  = now + ROWS;
+
+      // A sweep due or requested in this cycle runs after the scan and zeroes its counts
+      if (!sweep_busy && now != sweep_pulse) model_count(due_flags, due_clear);
+    end
+    if (read_waits && (issue || sweep_busy)) read_waits = 1'b0;
+  endtask
+
+  // The copy hold is the union of road_enc's hold, a due scan and the sweep
   always @(negedge clk) begin
     if (!rst_n || now <= reset_end) begin
       count_read <= 1'b0;
       full_seen = 1'b0;
+      scan_due = 1'b0;
+      read_waits = 1'b0;
+      scan_read_before = 1'b0;
     end else begin
       if (flag_full && !full_seen) begin
         check(scan_frozen == event_freeze, $sformatf(
               "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
+        check(!scan_due, "copy while a scan is due");
+        if (in_scan(now)) copies_in_scan++;
         if (!event_freeze) begin
-          scan_first = now;
-          scan_last  = now + ROWS - 1;
+          scan_due  = 1'b1;
+          due_flags = event_flags;
+          due_clear = event_clear;
         end
       end else begin
         check(!scan_frozen, "scan frozen without a copy");
       end
       full_seen = flag_full;
-      check(copy_hold == (flag_full || in_scan(now) || sweep_busy), $sformatf(
-            "copy hold %b in cycle %0d, flag buffer full %b, sweep %b, scan %0d to %0d",
+      check(copy_hold == (flag_full || scan_due || sweep_busy), $sformatf(
+            "copy hold %b in cycle %0d, flag buffer full %b, scan due %b, sweep %b",
             copy_hold,
             now,
             flag_full,
-            sweep_busy,
-            scan_first,
-            scan_last
+            scan_due,
+            sweep_busy
             ));
       if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      schedule_cycle();
       readback_cycle();
+      if (read_outstanding && read_cycle == now) read_waits = 1'b1;
+      scan_read_before = in_scan(now);
     end
     if (sweep_seen && !sweep_busy) sweep_end = now;
     sweep_seen = sweep_busy;
@@ -298,6 +351,7 @@ module tb_eam_am_bank;
     reads_allowed = 1'b1;
     sweeps++;
     if (in_scan(now)) sweeps_in_scan++;
+    if (scan_due) sweeps_with_scan_due++;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
     step();
     count_sweep <= 1'b0;
@@ -305,10 +359,11 @@ module tb_eam_am_bank;
 
   // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
   task automatic sweep_finish();
-    int start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
-    while (sweep_end <= sweep_pulse && now <= start + ROWS + 8) begin
+    int start;
+    while (sweep_end <= sweep_pulse && now <= sweep_pulse + 3 * ROWS + 16) begin
       step();
     end
+    start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
     check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
           "sweep requested in cycle %0d after a scan to cycle %0d ended in cycle %0d",
           sweep_pulse,
@@ -352,6 +407,8 @@ module tb_eam_am_bank;
     end
     seen = '0;
     event_freeze = ev.freeze;
+    event_clear = ev.clear;
+    event_flags = expected_flags;
     match_end <= '{
         valid: 1'b1,
         slot: SLOT_W'(ev.slot),
@@ -362,9 +419,9 @@ module tb_eam_am_bank;
         count_clear: ev.clear
     };
 
-    // No readback request while the end is on its way to the copy, where the order of the two
-    // is not defined. The next event's superstrips keep arriving, also in the end cycle.
-    reads_allowed = 1'b0;
+    // Requests meet the end on its way to the copy only in the test aimed at the scan's edges.
+    // The next event's superstrips keep arriving, also in the end cycle.
+    reads_allowed = reads_at_scan_edges;
     step();
     match_end <= '0;
     do begin
@@ -377,13 +434,11 @@ module tb_eam_am_bank;
     check(flags == expected_flags, $sformatf("flags %h, expected %h", flags, expected_flags));
     check(flag_slot == SLOT_W'(ev.slot), "flag slot");
 
-    // Count model from the copy on
+    // The monitor counts the event once its scan takes the flags
     if (ev.freeze) begin
       freeze_events++;
-    end else begin
-      model_count(expected_flags, ev.clear);
-      check(scan_first == copy_cycle, "scan window not taken at the copy");
-      if (ev.clear) clear_events++;
+    end else if (ev.clear) begin
+      clear_events++;
     end
     if (!ev.bank_on) masked_events++;
 
@@ -616,6 +671,50 @@ module tb_eam_am_bank;
     check(reads_in_scan > 0, "no read during a scan");
   endtask
 
+  // Early releases and short gaps, so that each copy comes while the scan before it runs, with
+  // requests at the cycle a scan takes its flags and at a scan's last rows
+  task automatic test_count_overlap(input int events);
+    event_t ev;
+    read_percent = 10;
+    reads_at_scan_edges = 1'b1;
+    load_bank(90);
+    for (int event_index = 0; event_index < events; event_index++) begin
+      ev = random_event(event_index, 4, 20, 10, 8);
+      ev.gap = $urandom_range(1, 3);
+      ev.release_delay = $urandom_range(3) == 0 ? $urandom_range(ROWS) : $urandom_range(2);
+      if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
+
+      // A sweep while the copy waits for the scan before it
+      if (event_index % 10 == 5) begin
+        ev.freeze = 1'b0;
+        ev.sweep_at = 1;
+        ev.release_delay = ROWS;
+      end
+      end_event(ev);
+      if (event_index % 40 == 20) read_all_counts();
+    end
+    read_all_counts();
+
+    check(freeze_events > 0 && clear_events > 0 && sweeps_with_scan_due > 0, $sformatf(
+          "events: %0d frozen, %0d clearing, %0d sweeps with a scan due",
+          freeze_events,
+          clear_events,
+          sweeps_with_scan_due
+          ));
+    check(copies_in_scan > 0 && takes_back_to_back > 0 && takes_after_read > 0, $sformatf(
+          "%0d copies during a scan, %0d takes at a last row, %0d takes after a read",
+          copies_in_scan,
+          takes_back_to_back,
+          takes_after_read
+          ));
+    check(reads_at_take > 0 && reads_at_last_row > 0 && read_latency_max == READ_BOUND, $sformatf(
+          "%0d reads at a take, %0d at a last row, longest answer %0d cycles",
+          reads_at_take,
+          reads_at_last_row,
+          read_latency_max
+          ));
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -642,6 +741,7 @@ module tb_eam_am_bank;
         check(saturations > 0, "no count saturated");
       end
       "count_reset": test_count_reset();
+      "count_overlap": test_count_overlap(300);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
@@ -649,6 +749,10 @@ module tb_eam_am_bank;
              freeze_events, clear_events, masked_events, sweeps, saturations);
     $display("%0d reads during scans, longest answer %0d cycles of %0d", reads_in_scan,
              read_latency_max, READ_BOUND);
+    $display("%0d copies during scans, %0d scans back to back, %0d after a read", copies_in_scan,
+             takes_back_to_back, takes_after_read);
+    $display("%0d reads at a take, %0d at a last row, %0d sweeps with a scan due", reads_at_take,
+             reads_at_last_row, sweeps_with_scan_due);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
