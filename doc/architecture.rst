@@ -282,15 +282,18 @@ eight ``COUNT_W``-bit counts (128 rows of 8 x 16 bits at 1,024 patterns). Every
 bank scans every event, a bank outside the event's bank mask with no flags set,
 so all banks count the same events and keep the same timing.
 
-After each copy the scan reads one row of eight flags and one row of counts per
-cycle, and writes the row back with each flag added in the next cycle, beside
-the read of the next row. A scan takes ``PATTERNS``/8 cycles whatever the flags
-and always runs to its end. Flush, deadlines and the bank mask do not stop it.
+Each copy without ``count_freeze`` makes a scan due. The scan first takes the
+whole flag buffer into a scan buffer of ``PATTERNS`` flops in one cycle, together
+with the event's ``count_clear``. It then reads one row of eight flags from the
+scan buffer and one row of counts per cycle, and writes the row back with each
+flag added in the next cycle, beside the read of the next row. A scan takes
+``PATTERNS``/8 cycles whatever the flags and always runs to its end. Flush,
+deadlines and the bank mask do not stop it.
 
 .. list-table::
    :header-rows: 1
 
-   * - cycle after the copy
+   * - cycle after the take
      - RAM read
      - RAM write
      - flag row taken
@@ -311,16 +314,28 @@ Each count saturates at its all-ones value. The match end carries two settings
 from the event's snapshot. With ``count_clear`` the scan writes each flag in
 place of the sum, so the counts restart with that event, counted once. With
 ``count_freeze`` there is no scan, the counts stay as they are and
-``o_scan_frozen`` pulses with the copy. The flag row is a 128:1 mux of 8-bit
-rows at 1,024 patterns, and the sum is an increment, which is all the logic
-the scan adds to the most replicated unit.
+``o_scan_frozen`` pulses with the copy. The scan adds the scan buffer and its
+load mux, a 128:1 mux of 8-bit flag rows at 1,024 patterns and an increment to
+the most replicated unit. We accept the area of the scan buffer.
+
+A due scan takes the flags in the first cycle after which no other scan reads,
+which is the cycle of the previous scan's last read when scans follow each
+other. Reading row 0 of the new scan beside the write of the previous scan's
+last row is a legal access of the one-read one-write RAM. A readback request
+that waits goes first and delays the take by at most two cycles. The clear of
+each scan travels with its rows, so the last write of one scan keeps its own
+setting.
 
 The flag buffer goes to the next copy once road_enc has released it and the
-scan has read its last row. ``o_copy_hold`` is the register of that condition,
-high while road_enc holds the buffer, while the scan runs and while a sweep is
-due or runs. At 1,024 patterns the scan holds the buffer for 128 cycles after
-the copy, less than road_enc holds it at one event per 144 cycles, so the
-event rate does not change.
+scan has taken it. ``o_copy_hold`` is the register of that condition, high
+while road_enc holds the buffer, in the cycle after the copy, while a scan is
+due and has not taken the flags, and while a sweep is due or runs. A running
+scan does not hold the buffer. This matters after an event closed by the input
+deadline. Its copy comes about 262 cycles after its opening and its scan runs
+to about 392, so a scan that read the flag buffer itself would hold the copy of
+the event opened 144 cycles later until then, and comb's deadline would cut
+that event. With the scan buffer that event is copied once road_enc releases
+the buffer, and its scan waits at most one scan's time for the previous one.
 
 After reset the bank writes zeros to every row before its first copy, and
 ``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for
@@ -330,16 +345,18 @@ after it. ``o_sweep_busy`` is high from the request, or from reset, to the end
 of the sweep.
 
 A readback request (``i_count_read`` with the pattern in ``i_count_addr``) is
-held until a cycle in which the scan neither reads nor writes, then reads its
-row through the RAM's read port. The read waits for the scan's last write, so
-it returns the count after an update that was under way. The answer comes
-within ``PATTERNS``/8 + 4 cycles of the request (132 at 1,024 patterns), the
-worst case being a request that meets the first read of a scan. A request that
-finds a sweep due or running is answered with zero two cycles later without a
-read. Two orders are not defined, and cfg avoids both. A request sent while a
-match end is still in the two-cycle bank pipeline reads the count before that
-event. A sweep requested while a read waits for a scan makes that read return
-zero.
+held until a cycle in which no scan reads or writes, then reads its row through
+the RAM's read port. The read waits for the last write of a scan that has taken
+its flags, so it returns the count after an update that was under way. A scan
+that is due but has not taken its flags waits for the request, so the request
+reads the count before that event. This holds as well for a request sent while
+a match end is still in the two-cycle bank pipeline. The answer comes within
+``PATTERNS``/8 + 4 cycles of the request (132 at 1,024 patterns). The worst
+case is a request in the cycle a scan takes its flags, also when it follows
+another scan directly, because the waiting request keeps the next scan from
+starting. A request that finds a sweep due or running is answered with zero two
+cycles later without a read. A sweep requested while a read waits for a scan
+makes that read return zero, and cfg avoids that order.
 
 .. list-table::
    :header-rows: 1
