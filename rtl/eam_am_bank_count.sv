@@ -59,9 +59,9 @@ module eam_am_bank_count #(
   logic [ROW_W-1:0] row_r;  // scan read or sweep write
   logic [ROW_W-1:0] row_nxt;
   logic write_r;  // scan write of the row read last
+  logic write_nxt;
   logic [ROW_W-1:0] write_row_r;
   logic [ROW_COUNTS-1:0] write_flags_r;
-  logic write_clear_r;
   sweep_state_e sweep_r;
   sweep_state_e sweep_nxt;
   logic sweep_start;
@@ -74,22 +74,23 @@ module eam_am_bank_count #(
 
   assign flag_rows = scan_flags_r;
 
-  // A due scan takes the flags once the scan under way reads its last row. A pending read goes
-  // first, so that back-to-back scans cannot starve it.
-  assign scan_take = scan_due_r && (!scan_r || row_r == ROW_W'(LAST_ROW))
-      && sweep_r != SWEEP_RUN && (!read_pending_r || read_issue);
+  // A due scan takes the flags in the first cycle in which the scan before it neither reads nor
+  // writes. Reads must not move the take, because data_org follows the copy hold of one bank for
+  // all of them, and a pending read issues beside the take instead.
+  assign scan_take = scan_due_r && !scan_r && !write_r && sweep_r == SWEEP_IDLE;
 
   // The flag buffer is free once road_enc has released it and its scan has taken it
   assign copy_hold_nxt = i_copy || (i_flag_full && !i_release) || scan_due_nxt
       || sweep_nxt != SWEEP_IDLE;
 
-  // The sweep waits for a copy in flight, its scan and the scan under way, so that it comes last
-  assign sweep_start = sweep_r == SWEEP_WAIT && !scan_due_r && !scan_r && !write_r
-      && !i_copy_next && !i_copy;
+  // The sweep waits only for a copy in flight. It drops a due scan and stops the scan under way
+  // with its pending row write, because the counts are zero after the sweep anyway.
+  assign sweep_start = sweep_r == SWEEP_WAIT && !i_copy_next && !i_copy;
 
   always_comb begin
     scan_due_nxt = scan_due_r;
     scan_nxt = scan_r;
+    write_nxt = scan_r;
     sweep_nxt = sweep_r;
     row_nxt = row_r;
 
@@ -117,7 +118,10 @@ module eam_am_bank_count #(
       SWEEP_WAIT: begin
         if (sweep_start) begin
           sweep_nxt = SWEEP_RUN;
-          row_nxt   = '0;
+          row_nxt = '0;
+          scan_due_nxt = 1'b0;
+          scan_nxt = 1'b0;
+          write_nxt = 1'b0;
         end
       end
       SWEEP_RUN: begin
@@ -142,7 +146,7 @@ module eam_am_bank_count #(
     end else begin
       scan_due_r   <= scan_due_nxt;
       scan_r       <= scan_nxt;
-      write_r      <= scan_r;
+      write_r      <= write_nxt;
       sweep_r      <= sweep_nxt;
       sweep_busy_r <= sweep_nxt != SWEEP_IDLE;
       copy_hold_r  <= copy_hold_nxt;
@@ -160,10 +164,8 @@ module eam_am_bank_count #(
       scan_clear_r <= due_clear_r;
     end
 
-    // The clear travels with the row, because the next scan can take its own at the last read
     write_row_r   <= row_r;
     write_flags_r <= flag_rows[row_r];
-    write_clear_r <= scan_clear_r;
   end
 
   // ==========================================================================
@@ -173,13 +175,17 @@ module eam_am_bank_count #(
   logic [LANE_W-1:0] read_lane_r;
   logic read_zero;
   logic read_due_r;
+  logic read_flag_r;  // flag of the due scan, added to the count read
+  logic read_clear_r;
+  logic [COUNT_W-1:0] read_count;
   logic count_valid_r;
   logic [COUNT_W-1:0] count_data_r;
   count_row_t ram_rdata;
 
-  // A read waits for the scan's last write, so that it returns the count after the update, but
-  // goes ahead of a scan that has not taken its flags. While a sweep is due or runs, the count
-  // after it is zero and no read is needed.
+  // A read waits for the scan's last write, so that it returns the count after the update. It can
+  // issue in the cycle a scan takes its flags, and then adds that scan's flag from the flag buffer,
+  // which still holds it, because the trailer of the event can already have left. While a sweep is
+  // due or runs, the count after it is zero and no read is needed.
   assign read_issue = read_pending_r && !scan_r && !write_r && !sweep_busy_r;
   assign read_zero  = read_pending_r && sweep_busy_r;
 
@@ -200,7 +206,22 @@ module eam_am_bank_count #(
       read_row_r  <= i_count_addr[INDEX_W-1:LANE_W];
       read_lane_r <= i_count_addr[LANE_W-1:0];
     end
-    count_data_r <= read_due_r ? ram_rdata[read_lane_r] : '0;
+    if (read_issue) begin
+      read_flag_r  <= scan_due_r && i_flags[{read_row_r, read_lane_r}];
+      read_clear_r <= scan_due_r && due_clear_r;
+    end
+    count_data_r <= read_due_r ? read_count : '0;
+  end
+
+  // Count plus the due flag, saturating, or the flag alone with the clear
+  always_comb begin
+    if (read_clear_r) begin
+      read_count = COUNT_W'(read_flag_r);
+    end else if (ram_rdata[read_lane_r] == '1) begin
+      read_count = ram_rdata[read_lane_r];
+    end else begin
+      read_count = ram_rdata[read_lane_r] + COUNT_W'(read_flag_r);
+    end
   end
 
   // ==========================================================================
@@ -222,7 +243,7 @@ module eam_am_bank_count #(
     for (int lane = 0; lane < ROW_COUNTS; lane++) begin
       if (!write_r) begin
         ram_wdata[lane] = '0;
-      end else if (write_clear_r) begin
+      end else if (scan_clear_r) begin
         ram_wdata[lane] = COUNT_W'(write_flags_r[lane]);
       end else if (ram_rdata[lane] == '1) begin
         ram_wdata[lane] = ram_rdata[lane];
@@ -268,22 +289,24 @@ module eam_am_bank_count #(
   assign write_bit = ROWS'(1) << write_row_r;
   assign sweep_bit = ROWS'(1) << row_r;
 
-  // Unfrozen copies and scans taken since reset
+  // Unfrozen copies, scans taken and scans dropped by a sweep since reset
   int copies_r;
   int takes_r;
+  int drops_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       copies_r <= 0;
       takes_r  <= 0;
+      drops_r  <= 0;
     end else begin
       copies_r <= copies_r + int'(i_copy && !i_copy_freeze);
       takes_r  <= takes_r + int'(scan_take);
+      drops_r  <= drops_r + int'(sweep_start && scan_due_r);
     end
   end
 
-  // Back-to-back scans write the last row of one beside the first of the next, so a scan's
-  // rows are tracked from the write of its row 0
+  // A scan's rows are tracked from the write of its row 0, which also forgets a stopped scan
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scan_written_r <= '0;
@@ -302,39 +325,50 @@ module eam_am_bank_count #(
     end
   end
 
-  // A scan starts at row 0 and reads one row a cycle to the last
+  // A scan starts at row 0 and reads one row a cycle to the last, unless a sweep stops it
   a_scan_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_r && row_r == '0);
 
   a_scan_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_r [* ROWS]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || sweep_busy_r)
+      scan_take |=> scan_r [* ROWS] ##1 !scan_r);
 
   a_scan_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_r && row_r == ROW_W'(LAST_ROW) && !scan_take |=> !scan_r);
+      scan_r && row_r == ROW_W'(LAST_ROW) |=> !scan_r);
 
   a_scan_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_r && row_r != ROW_W'(LAST_ROW) |=> scan_r && row_r == $past(
+      scan_r && row_r != ROW_W'(LAST_ROW) && !sweep_start |=> scan_r && row_r == $past(
       row_r
   ) + ROW_W'(1));
 
   a_no_scan_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_due_r);
 
-  // One scan per unfrozen copy, which takes its flags within a scan's time
+  // One scan per unfrozen copy, which takes its flags within a scan's time or is dropped by a
+  // sweep
   a_scan_per_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) copies_r - takes_r == int'(scan_due_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copies_r - takes_r - drops_r == int'(scan_due_r));
 
   a_take_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       scan_due_r
-  ) |-> ##[0:ROWS] scan_take);
+  ) |-> ##[0:ROWS] (scan_take || sweep_start));
 
-  // A pending read delays a due scan by at most the read and the last write ahead of it
-  a_take_after_read :
+  // The take depends on the copy, scan and sweep state alone, so every bank takes in the same
+  // cycle whatever reads it was sent
+  a_take_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_due_r && (!scan_r || row_r == ROW_W'(LAST_ROW)) |-> ##[0:2] scan_take);
+      scan_due_r && !scan_r && !write_r && sweep_r == SWEEP_IDLE |-> scan_take);
+
+  a_take_ram_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |-> !scan_r && !write_r);
+
+  a_read_beside_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_take && read_pending_r |-> read_issue);
 
   // The scan buffer loads the whole flag buffer at a take and holds it otherwise
   a_scan_flags_load :
@@ -375,7 +409,11 @@ module eam_am_bank_count #(
 
   a_sweep_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_r == SWEEP_RUN |-> !scan_r && !scan_due_r);
+      sweep_r == SWEEP_RUN |-> !scan_r && !write_r && !scan_due_r);
+
+  a_sweep_stops_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sweep_start |=> !scan_r && !write_r && !scan_due_r);
 
   // Readback
   a_read_alone :
@@ -388,6 +426,14 @@ module eam_am_bank_count #(
 
   a_read_not_during_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_issue |-> !ram_we);
+
+  // A read adds a flag only in the take cycle of a due scan
+  a_read_ahead_at_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_issue && scan_due_r |-> scan_take);
+
+  a_read_flag_when_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_issue && !scan_due_r |=> !read_flag_r && !read_clear_r);
 
   // The sweep writes every row once, then ends
   a_sweep_all :
