@@ -79,6 +79,7 @@ module tb_eam_am_bank;
   bit scan_read_before = 1'b0;  // a scan read a row in the previous cycle
   int sweep_pulse = -1;  // cycle of the last sweep request
   int sweep_end = -1;  // first cycle without the last sweep
+  int last_copy = -1;  // cycle of the last copy into the flag buffer
   bit sweep_seen = 1'b0;
   int reset_end = 0;  // first cycle out of reset
 
@@ -99,10 +100,13 @@ module tb_eam_am_bank;
   int read_latency_max = 0;
   int copies_in_scan = 0;
   int sweeps_with_scan_due = 0;
+  int sweeps_with_scan_queued = 0;  // a scan due behind one under way
   int takes_back_to_back = 0;
-  int takes_after_read = 0;
+  int takes_with_read = 0;
   int reads_at_take = 0;
   int reads_at_last_row = 0;
+  int reads_with_due_flag = 0;  // issued beside a take, where the due flag changes the count
+  int reads_with_due_clear = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -167,6 +171,7 @@ module tb_eam_am_bank;
   bit reads_at_scan_edges = 1'b0;  // requests aimed at a scan's take and last row
   bit take_now = 1'b0;  // a scan takes its flags in this cycle
   bit full_seen = 1'b0;
+  bit zero_expected = 1'b0;  // reads right after a sweep
 
   // One cycle: take an answer, or send a request while none is outstanding
   task automatic readback_cycle();
@@ -183,6 +188,8 @@ module tb_eam_am_bank;
         check(int'(count_data) == read_expected, $sformatf(
               "count of pattern %0d is %0d, expected %0d", read_pattern, count_data, read_expected
               ));
+        check(!zero_expected || count_data == '0, $sformatf(
+              "count of pattern %0d is %0d after a sweep", read_pattern, count_data));
         if (latency > read_latency_max) read_latency_max = latency;
         read_outstanding = 1'b0;
       end
@@ -191,8 +198,8 @@ module tb_eam_am_bank;
       if (forced_pattern < 0 && reads_allowed && reads_at_scan_edges && $urandom_range(
               1
           ) == 0) begin
-        if (in_scan(now) && now >= scan_last - 1 && (scan_due || take_now)) begin
-          forced_pattern = $urandom_range(PATTERNS - 1);
+        if (scan_due && now >= scan_last - 1 && now <= scan_last + 1) begin
+          forced_pattern = due_pattern();
           reads_at_last_row++;
         end else if (take_now) begin
           forced_pattern = $urandom_range(PATTERNS - 1);
@@ -202,7 +209,6 @@ module tb_eam_am_bank;
       if (forced_pattern >= 0 || (reads_allowed && $urandom_range(99) < read_percent)) begin
         read_pattern = forced_pattern >= 0 ? forced_pattern : $urandom_range(PATTERNS - 1);
         forced_pattern = -1;
-        read_expected = counts[read_pattern];
         read_outstanding = 1'b1;
         read_cycle = now;
         count_read <= 1'b1;
@@ -213,24 +219,48 @@ module tb_eam_am_bank;
     end
   endtask
 
-  // The bank's order of scans and reads: a copy makes a scan due, and the scan takes the flags
-  // once the scan before it reads its last row and no request waits. A request waits from the
-  // cycle after it until a cycle in which no scan reads or writes, or until a sweep answers it.
+  // A flagged pattern of the due scan more often than not, so that reads beside its take see the
+  // flag
+  function automatic int due_pattern();
+    int pattern = $urandom_range(PATTERNS - 1);
+    if (due_flags == '0 || $urandom_range(3) == 0) return pattern;
+    while (!due_flags[pattern]) pattern = (pattern + 1) % PATTERNS;
+    return pattern;
+  endfunction
+
+  // The bank's order of scans and reads. A copy makes a scan due, and the scan takes the flags in
+  // the first cycle in which no scan reads or writes and no sweep is due or runs, whatever the
+  // requests. A request waits from the cycle after it until such a cycle, which can be the take
+  // cycle, or until a sweep answers it with zero. A read beside a take returns the count after
+  // the event taken. A sweep drops a due scan and stops the scan under way.
   task automatic schedule_cycle();
-    bit writes = scan_read_before;
-    bit issue = read_waits && !in_scan(now) && !writes && !sweep_busy;
-    take_now = scan_due && (!in_scan(now) || now == scan_last) && (!read_waits || issue);
+    bit ram_free = !in_scan(now) && !scan_read_before;
+    bit issue = read_waits && ram_free && !sweep_busy;
+    take_now = scan_due && ram_free && !sweep_busy;
+    if (sweep_busy) begin
+      scan_due = 1'b0;
+      if (scan_last >= now) scan_last = now - 1;
+    end
     if (take_now) begin
-      if (in_scan(now)) takes_back_to_back++;
-      if (read_waits) takes_after_read++;
+      if (now == scan_last + 2) takes_back_to_back++;
+      if (read_waits) takes_with_read++;
+      if (issue && due_clear && counts[read_pattern] != int'(due_flags[read_pattern])) begin
+        reads_with_due_clear++;
+      end
+      if (issue && !due_clear && due_flags[read_pattern] && counts[read_pattern] < COUNT_MAX) begin
+        reads_with_due_flag++;
+      end
       scan_due   = 1'b0;
       scan_first = now + 1;
       scan_last  = now + ROWS;
 
-      // A sweep due or requested in this cycle runs after the scan and zeroes its counts
-      if (!sweep_busy && now != sweep_pulse) model_count(due_flags, due_clear);
+      // The sweep requested in this cycle stops the scan
+      if (now != sweep_pulse) model_count(due_flags, due_clear);
     end
-    if (read_waits && (issue || sweep_busy)) read_waits = 1'b0;
+    if (read_waits && (issue || sweep_busy)) begin
+      read_expected = counts[read_pattern];
+      read_waits = 1'b0;
+    end
   endtask
 
   // The copy hold is the union of road_enc's hold, a due scan and the sweep
@@ -247,6 +277,7 @@ module tb_eam_am_bank;
               "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
         check(!scan_due, "copy while a scan is due");
         if (in_scan(now)) copies_in_scan++;
+        last_copy = now - 1;
         if (!event_freeze) begin
           scan_due  = 1'b1;
           due_flags = event_flags;
@@ -266,6 +297,13 @@ module tb_eam_am_bank;
             ));
       if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
       schedule_cycle();
+      check(u_dut.u_count.scan_take == take_now, $sformatf(
+            "scan take %b in cycle %0d, expected %b, read waiting %b",
+            u_dut.u_count.scan_take,
+            now,
+            take_now,
+            read_waits
+            ));
       readback_cycle();
       if (read_outstanding && read_cycle == now) read_waits = 1'b1;
       scan_read_before = in_scan(now);
@@ -352,23 +390,25 @@ module tb_eam_am_bank;
     sweeps++;
     if (in_scan(now)) sweeps_in_scan++;
     if (scan_due) sweeps_with_scan_due++;
+    if (scan_due && (in_scan(now) || scan_read_before)) sweeps_with_scan_queued++;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
     step();
     count_sweep <= 1'b0;
   endtask
 
-  // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
+  // Waits for the end of a sweep. It starts in the cycle after the request, or after a copy then
+  // in flight, and writes one row a cycle whatever the scans.
   task automatic sweep_finish();
-    int start;
+    int start = sweep_pulse + 1;
     while (sweep_end <= sweep_pulse && now <= sweep_pulse + 3 * ROWS + 16) begin
       step();
     end
-    start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
-    check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
-          "sweep requested in cycle %0d after a scan to cycle %0d ended in cycle %0d",
+    if (last_copy > sweep_pulse && last_copy <= sweep_pulse + 2) start = last_copy + 1;
+    check(sweep_end == start + ROWS + 1 && sweep_end <= sweep_pulse + ROWS + 4, $sformatf(
+          "sweep requested in cycle %0d ended in cycle %0d, expected %0d",
           sweep_pulse,
-          scan_last,
-          sweep_end
+          sweep_end,
+          start + ROWS + 1
           ));
   endtask
 
@@ -519,6 +559,7 @@ module tb_eam_am_bank;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
     scan_first = -1;
     scan_last = -1;
+    last_copy = -1;
     read_outstanding = 1'b0;
     forced_pattern = -1;
     reset_end = now;
@@ -672,7 +713,7 @@ module tb_eam_am_bank;
   endtask
 
   // Early releases and short gaps, so that each copy comes while the scan before it runs, with
-  // requests at the cycle a scan takes its flags and at a scan's last rows
+  // requests at the cycle a scan takes its flags and ahead of a take behind a scan
   task automatic test_count_overlap(input int events);
     event_t ev;
     read_percent = 10;
@@ -684,28 +725,45 @@ module tb_eam_am_bank;
       ev.release_delay = $urandom_range(3) == 0 ? $urandom_range(ROWS) : $urandom_range(2);
       if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
 
-      // A sweep while the copy waits for the scan before it
+      // A sweep while the copy waits for the scan before it, which runs because the two events
+      // ahead are released at once. Every count reads zero after the sweep.
+      if (event_index % 10 == 3 || event_index % 10 == 4) begin
+        ev.freeze = 1'b0;
+        ev.release_delay = 0;
+        ev.sweep_at = -1;
+      end
       if (event_index % 10 == 5) begin
         ev.freeze = 1'b0;
+        ev.gap = 1;
         ev.sweep_at = 1;
         ev.release_delay = ROWS;
       end
       end_event(ev);
+      if (event_index % 10 == 5) begin
+        zero_expected = 1'b1;
+        read_all_counts();
+        zero_expected = 1'b0;
+      end
       if (event_index % 40 == 20) read_all_counts();
     end
     read_all_counts();
 
-    check(freeze_events > 0 && clear_events > 0 && sweeps_with_scan_due > 0, $sformatf(
-          "events: %0d frozen, %0d clearing, %0d sweeps with a scan due",
+    check(freeze_events > 0 && clear_events > 0 && sweeps_with_scan_queued > 0, $sformatf(
+          "events: %0d frozen, %0d clearing, %0d sweeps with a scan due behind another",
           freeze_events,
           clear_events,
-          sweeps_with_scan_due
+          sweeps_with_scan_queued
           ));
-    check(copies_in_scan > 0 && takes_back_to_back > 0 && takes_after_read > 0, $sformatf(
-          "%0d copies during a scan, %0d takes at a last row, %0d takes after a read",
+    check(copies_in_scan > 0 && takes_back_to_back > 0 && takes_with_read > 0, $sformatf(
+          "%0d copies during a scan, %0d takes right after a scan, %0d takes with a read waiting",
           copies_in_scan,
           takes_back_to_back,
-          takes_after_read
+          takes_with_read
+          ));
+    check(reads_with_due_flag > 0 && reads_with_due_clear > 0, $sformatf(
+          "reads beside a take: %0d with the due flag, %0d with the due clear",
+          reads_with_due_flag,
+          reads_with_due_clear
           ));
     check(reads_at_take > 0 && reads_at_last_row > 0 && read_latency_max == READ_BOUND, $sformatf(
           "%0d reads at a take, %0d at a last row, longest answer %0d cycles",
@@ -749,10 +807,13 @@ module tb_eam_am_bank;
              freeze_events, clear_events, masked_events, sweeps, saturations);
     $display("%0d reads during scans, longest answer %0d cycles of %0d", reads_in_scan,
              read_latency_max, READ_BOUND);
-    $display("%0d copies during scans, %0d scans back to back, %0d after a read", copies_in_scan,
-             takes_back_to_back, takes_after_read);
-    $display("%0d reads at a take, %0d at a last row, %0d sweeps with a scan due", reads_at_take,
-             reads_at_last_row, sweeps_with_scan_due);
+    $display("%0d copies during scans, %0d scans back to back, %0d with a read waiting",
+             copies_in_scan, takes_back_to_back, takes_with_read);
+    $display(
+        "%0d reads at a take, %0d at a last row, %0d sweeps with a scan due, %0d behind a scan",
+        reads_at_take, reads_at_last_row, sweeps_with_scan_due, sweeps_with_scan_queued);
+    $display("%0d reads beside a take with the due flag, %0d with the due clear",
+             reads_with_due_flag, reads_with_due_clear);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
