@@ -267,10 +267,12 @@ pipeline, so the end is seen after the last superstrip. At the end the bank
 copies its latches into the flag buffer together with the road flag and clears
 the latches for the next event in the same cycle; a superstrip of the next
 event arriving in that cycle is kept. ``o_flag_full`` stays high until road_enc
-pulses ``i_release``. The buffer is also read by the bank's usage-count scan,
-and ``o_copy_hold`` stays high until both road_enc and the scan are done with
-it. data_org issues no new end while bank 0's ``o_copy_hold`` is high or a
-previous end is still in the bank pipeline.
+pulses ``i_release``. The bank's usage-count scan takes the whole buffer into
+a scan buffer of its own, and ``o_copy_hold`` stays high until road_enc has
+released the buffer and the scan has taken it. data_org issues no new end while
+bank 0's ``o_copy_hold`` is high or a previous end is still in the bank
+pipeline. Every bank takes its scan in the same cycle, so bank 0's hold stands
+for all of them.
 
 Usage counts
 ~~~~~~~~~~~~
@@ -287,8 +289,8 @@ whole flag buffer into a scan buffer of ``PATTERNS`` flops in one cycle, togethe
 with the event's ``count_clear``. It then reads one row of eight flags from the
 scan buffer and one row of counts per cycle, and writes the row back with each
 flag added in the next cycle, beside the read of the next row. A scan takes
-``PATTERNS``/8 cycles whatever the flags and always runs to its end. Flush,
-deadlines and the bank mask do not stop it.
+``PATTERNS``/8 cycles whatever the flags and runs to its end unless a sweep
+stops it. Flush, deadlines and the bank mask do not stop it.
 
 .. list-table::
    :header-rows: 1
@@ -316,15 +318,18 @@ place of the sum, so the counts restart with that event, counted once. With
 ``count_freeze`` there is no scan, the counts stay as they are and
 ``o_scan_frozen`` pulses with the copy. The scan adds the scan buffer and its
 load mux, a 128:1 mux of 8-bit flag rows at 1,024 patterns and an increment to
-the most replicated unit. We accept the area of the scan buffer.
+the most replicated unit. The readback adds a ``PATTERNS``:1 mux of single
+flags. We accept the area of the scan buffer.
 
-A due scan takes the flags in the first cycle after which no other scan reads,
-which is the cycle of the previous scan's last read when scans follow each
-other. Reading row 0 of the new scan beside the write of the previous scan's
-last row is a legal access of the one-read one-write RAM. A readback request
-that waits goes first and delays the take by at most two cycles. The clear of
-each scan travels with its rows, so the last write of one scan keeps its own
-setting.
+A due scan takes the flags in the first cycle in which the RAM is free of
+scans, with no scan read and no scan write, and no sweep is due or runs. When
+scans follow each other, this is two cycles after the previous scan's last
+read, so a scan can start every ``PATTERNS``/8 + 2 cycles (130 at 1,024
+patterns), within the 144 cycles of an event. The take depends on the copies,
+the scans and the sweep only, never on readback requests. A request goes to
+one bank, and data_org follows bank 0's ``o_copy_hold`` for every bank. A take
+that waited for a read would let that bank fall behind the others, and a later
+copy could then overwrite flags that it had not yet taken.
 
 The flag buffer goes to the next copy once road_enc has released it and the
 scan has taken it. ``o_copy_hold`` is the register of that condition, high
@@ -339,24 +344,36 @@ the buffer, and its scan waits at most one scan's time for the previous one.
 
 After reset the bank writes zeros to every row before its first copy, and
 ``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for
-``PATTERNS``/8 cycles. It waits for a copy that is already in the bank pipeline
-and for the scan of that copy, so that it comes last and the counts read zero
-after it. ``o_sweep_busy`` is high from the request, or from reset, to the end
-of the sweep.
+``PATTERNS``/8 cycles. It waits only for a copy that is already in the bank
+pipeline (``i_copy_next``, ``i_copy``). When it starts, it drops a due scan and
+stops a running one together with that scan's pending row write, because the
+counts are zero after the sweep anyway. No scan takes flags while a sweep is
+due or runs. ``o_sweep_busy`` is high from the request, or from reset, to the
+end of the sweep, and falls ``PATTERNS``/8 + 2 cycles after the request (130 at
+1,024 patterns), or up to two cycles later when a copy is in flight.
 
 A readback request (``i_count_read`` with the pattern in ``i_count_addr``) is
 held until a cycle in which no scan reads or writes, then reads its row through
 the RAM's read port. The read waits for the last write of a scan that has taken
-its flags, so it returns the count after an update that was under way. A scan
-that is due but has not taken its flags waits for the request, so the request
-reads the count before that event. This holds as well for a request sent while
-a match end is still in the two-cycle bank pipeline. The answer comes within
-``PATTERNS``/8 + 4 cycles of the request (132 at 1,024 patterns). The worst
-case is a request in the cycle a scan takes its flags, also when it follows
-another scan directly, because the waiting request keeps the next scan from
-starting. A request that finds a sweep due or running is answered with zero two
-cycles later without a read. A sweep requested while a read waits for a scan
-makes that read return zero, and cfg avoids that order.
+its flags, so it returns the count after an update that was under way. It can
+also issue in the cycle a due scan takes its flags, one cycle ahead of that
+scan's first read, and this is the only cycle in which a read meets a due scan.
+Such a read adds the pattern's flag from the flag buffer, which still holds the
+due flags in that cycle, to the count read, saturating, or returns the flag
+alone when the scan carries ``count_clear``. The flag and the clear are
+registered with the read. A read issued after an event's copy therefore
+returns the count after that event, which matters with a low output latency,
+where the trailer can leave before the scan has taken the flags. A request sent
+while the match end is still in the two-cycle bank pipeline can read the count
+before that event.
+
+The answer comes within ``PATTERNS``/8 + 4 cycles of the request (132 at 1,024
+patterns). The worst case is a request in the cycle a scan takes its flags. It
+waits for the scan's reads and last write, then issues in the next free cycle,
+also when the next scan takes in that cycle. A request that finds a sweep due
+or running is answered with zero two cycles later without a read. A sweep
+requested while a read waits for a scan makes that read return zero, and cfg
+avoids that order.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +401,12 @@ makes that read return zero, and cfg avoids that order.
      - one cycle at each copy of an event with ``count_freeze`` set
 
 ``COUNT_W`` defaults to ``USAGE_COUNT_W`` (16). The unit test runs with 3 bits
-as well, so that counts saturate within a short test.
+as well, so that counts saturate within a short test. The unit testbench
+(``make test TESTS='am_bank*'``) compares the cycle of every take, every count
+read and the end of every sweep with its model. Its ``count_overlap`` case
+places reads beside takes, with the due flag and with the clear, and sweeps
+while a scan is due behind a running one, and reads every count as zero after
+such a sweep.
 
 Roads
 -----
