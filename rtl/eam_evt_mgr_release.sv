@@ -49,6 +49,7 @@ module eam_evt_mgr_release
   logic [SLOTS-1:0] abort_enc_r, abort_enc_nxt;
   logic [SLOTS-1:0] abort_comb_r, abort_comb_nxt;
   logic [SLOTS-1:0] abort_dup_r, abort_dup_nxt;
+  logic [SLOTS-1:0] reserve_r, reserve_nxt;  // the next event claims comb
   logic [HWM_W-1:0] hwm_latency_r, hwm_latency_nxt;
 
   logic [SLOTS-1:0] released;
@@ -104,6 +105,23 @@ module eam_evt_mgr_release
   assign older_nxt = older_from(oldest_slot_nxt);
 
   // ==========================================================================
+  // COMB RESERVE
+  // ==========================================================================
+  // Slots open in turn, so the event opened right after a slot's own sits in the slot after it.
+  // The compare takes only registers and is registered itself, off the header rules. One is
+  // added for the register, so the abort rises a cycle after the exact rule.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [SLOT_W-1:0] next;
+      next = SLOT_W'(slot) + 1'b1;
+      reserve_nxt[slot] = i_busy[slot] && i_input_deadline[slot] && i_busy[next]
+          && older_r[next][slot]
+          && {1'b0, age_r[next]} + (AGE_W + 1)'(COMB_RESERVE + 1)
+          >= (AGE_W + 1)'(i_snapshot[slot].comb_deadline);
+    end
+  end
+
+  // ==========================================================================
   // AGES AND LEVELS
   // ==========================================================================
   // Ages and levels are worked out for both outcomes, because only an opening in the header
@@ -118,7 +136,7 @@ module eam_evt_mgr_release
       held_abort_enc[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_enc_done_pre[slot]
           && held_age[slot] >= AGE_W'(i_snapshot[slot].enc_deadline)));
       held_abort_comb[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_comb_done_pre[slot]
-          && held_age[slot] >= AGE_W'(i_snapshot[slot].comb_deadline)));
+          && (held_age[slot] >= AGE_W'(i_snapshot[slot].comb_deadline) || reserve_r[slot])));
       held_abort_dup[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_dup_done_pre[slot]
           && held_age[slot] >= AGE_W'(i_snapshot[slot].dup_deadline)));
     end
@@ -174,6 +192,7 @@ module eam_evt_mgr_release
       abort_enc_r <= '0;
       abort_comb_r <= '0;
       abort_dup_r <= '0;
+      reserve_r <= '0;
       hwm_latency_r <= '0;
     end else begin
       oldest_slot_r <= oldest_slot_nxt;
@@ -184,6 +203,7 @@ module eam_evt_mgr_release
       abort_enc_r <= abort_enc_nxt;
       abort_comb_r <= abort_comb_nxt;
       abort_dup_r <= abort_dup_nxt;
+      reserve_r <= reserve_nxt;
       hwm_latency_r <= hwm_latency_nxt;
     end
   end
@@ -221,6 +241,17 @@ module eam_evt_mgr_release
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         !i_busy[slot] |-> !due_r[slot] && !abort_enc_r[slot] && !abort_comb_r[slot]
         && !abort_dup_r[slot] && age_r[slot] == '0);
+
+    localparam int NEXT = (slot + 1) % SLOTS;
+
+    // comb is cut at its deadline, or early for the event opened after a late-closed one
+    a_comb_abort_cause :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        abort_comb_r[slot] |-> i_flushed[slot]
+        || age_r[slot] >= AGE_W'(i_snapshot[slot].comb_deadline)
+        || (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot]
+        && {1'b0, age_r[NEXT]} + (AGE_W + 1)'(COMB_RESERVE)
+        >= (AGE_W + 1)'(i_snapshot[slot].comb_deadline)));
   end
 `endif
 

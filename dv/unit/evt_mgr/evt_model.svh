@@ -76,6 +76,11 @@ class evt_model;
   bit [EV_STROBES-1:0] event_strobe;
   int hwm_latency;
 
+  // The comb reserve of a late-closed event as it stood after this edge and the two before, with
+  // the opening time of the event it was worked out for
+  bit reserve_back[3][SLOTS];
+  longint reserve_open[3][SLOTS];
+
   // Accepted events in opening order, as slot and ID
   int opened_slot[$];
   int opened_id[$];
@@ -93,6 +98,7 @@ class evt_model;
       provisional[s] = 0;
     end
     order.delete();
+    foreach (reserve_back[k, s]) reserve_back[k][s] = 0;
     next_slot = 0;
     expected = -1;
     any_open = 0;
@@ -473,6 +479,14 @@ class evt_model;
     release_delayed = rel_valid;
     release_slot_delayed = rel_slot;
     now++;
+    foreach (busy[s]) begin
+      for (int k = 2; k > 0; k--) begin
+        reserve_back[k][s] = reserve_back[k-1][s];
+        reserve_open[k][s] = reserve_open[k-1][s];
+      end
+      reserve_back[0][s] = reserve_due(s);
+      reserve_open[0][s] = t_open[s];
+    end
   endfunction
 
   // OUTPUT VIEWS, as they stand after the edge
@@ -482,6 +496,22 @@ class evt_model;
 
   function bit stage_abort(int s, int deadline, bit done);
     return busy[s] && (flushed[s] || (!done && age(s) >= deadline));
+  endfunction
+
+  // A late-closed event yields comb once the event opened next is within COMB_RESERVE cycles of
+  // the earlier event's comb deadline. The unit compares a cycle ahead and registers the result.
+  function bit reserve_due(int s);
+    int next = -1;
+    if (!busy[s] || !status[s][ST_INPUT_DEADLINE]) return 0;
+    foreach (busy[n]) begin
+      if (busy[n] && t_open[n] > t_open[s] && (next < 0 || t_open[n] < t_open[next])) next = n;
+    end
+    return next >= 0 && age(next) + eam_pkg::COMB_RESERVE + 1 >= int'(snap[s].comb_deadline);
+  endfunction
+
+  function bit comb_abort(int s);
+    return stage_abort(s, snap[s].comb_deadline, comb_done[s]) || (busy[s] && !comb_done[s]
+        && reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
   endfunction
 
   function bit [LAYERS-1:0] invalid_layers(int s);

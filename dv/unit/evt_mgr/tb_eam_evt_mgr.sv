@@ -173,8 +173,8 @@ module tb_eam_evt_mgr;
       if (model.busy[s]) begin
         check(abort_enc[s] == model.stage_abort(s, model.snap[s].enc_deadline, model.enc_done[s]),
               $sformatf("slot %0d encoder abort %0b", s, abort_enc[s]));
-        check(abort_comb[s] == model.stage_abort(s, model.snap[s].comb_deadline, model.comb_done[s]
-              ), $sformatf("slot %0d comb abort %0b", s, abort_comb[s]));
+        check(abort_comb[s] == model.comb_abort(s), $sformatf(
+              "slot %0d comb abort %0b", s, abort_comb[s]));
         check(abort_dup[s] == model.stage_abort(s, model.snap[s].dup_deadline, model.dup_done[s]),
               $sformatf("slot %0d dup abort %0b", s, abort_dup[s]));
         check(joined[s] == model.joined_mask(s), $sformatf(
