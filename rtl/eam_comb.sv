@@ -98,6 +98,8 @@ module eam_comb
   logic [DISPATCH-1:0] head_valid;
   road_desc_t [DISPATCH-1:0] head;
   logic [DISPATCH_W-1:0] pop;
+  logic skip;
+  logic [SLOT_W-1:0] skip_slot;
 
   eam_comb_queue u_queue (
       .i_clk(i_clk),
@@ -107,7 +109,9 @@ module eam_comb
       .o_free(queue_free),
       .o_head_valid(head_valid),
       .o_head(head),
-      .i_pop(pop)
+      .i_pop(pop),
+      .i_skip(skip),
+      .i_skip_slot(skip_slot)
   );
 
   // ==========================================================================
@@ -140,6 +144,8 @@ module eam_comb
       .i_head_valid(head_valid),
       .i_head(head),
       .o_pop(pop),
+      .o_skip(skip),
+      .o_skip_slot(skip_slot),
       .i_abort(deal_abort_r),
       .i_lane_ready(lane_ready),
       .i_lane_pending(lane_pending),

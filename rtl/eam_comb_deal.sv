@@ -11,6 +11,8 @@ module eam_comb_deal
     input  logic       [       DISPATCH-1:0]                i_head_valid,
     input  road_desc_t [       DISPATCH-1:0]                i_head,
     output logic       [     DISPATCH_W-1:0]                o_pop,
+    output logic                                            o_skip,
+    output logic       [         SLOT_W-1:0]                o_skip_slot,
     input  logic       [          SLOTS-1:0]                i_abort,
     // Lanes
     input  logic       [          LANES-1:0]                i_lane_ready,
@@ -90,6 +92,11 @@ module eam_comb_deal
       o_pop += DISPATCH_W'(take[k]);
     end
   end
+
+  // The queue skips the stored roads of an aborted event. No skip is asked in the cycle that
+  // takes the event's end, because the queue would find no end left and skip to its write side.
+  assign o_skip = i_head_valid[0] && aborted && !i_head[0].last && end_take == '0;
+  assign o_skip_slot = i_head[0].slot;
 
   // ==========================================================================
   // ROAD RANKS

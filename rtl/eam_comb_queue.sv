@@ -10,7 +10,9 @@ module eam_comb_queue
     output logic       [        QUEUE_W-1:0] o_free,
     output logic       [       DISPATCH-1:0] o_head_valid,
     output road_desc_t [       DISPATCH-1:0] o_head,
-    input  logic       [     DISPATCH_W-1:0] i_pop
+    input  logic       [     DISPATCH_W-1:0] i_pop,
+    input  logic                             i_skip,
+    input  logic       [         SLOT_W-1:0] i_skip_slot
 );
 
   localparam int BANKS = DISPATCH;
@@ -21,6 +23,13 @@ module eam_comb_queue
   localparam int SKID_DEPTH = 16;
   localparam int SKID_W = $clog2(SKID_DEPTH);
   localparam int HEAD_W = $clog2(DISPATCH);
+
+  // Where a slot's end entry stands
+  typedef enum logic [1:0] {
+    END_NONE,    // not written yet, or already taken by the deal
+    END_STORED,  // in the RAM banks
+    END_READ     // read out, in the skid or the heads
+  } end_place_e;
 
   // ==========================================================================
   // RAM BANKS
@@ -42,6 +51,71 @@ module eam_comb_queue
 
   assign push_count = 2'(i_push[0]) + 2'(i_push[1]);
   assign stored = write_r - read_r;
+
+  // ==========================================================================
+  // SKIP OF AN ABORTED EVENT
+  // ==========================================================================
+  // The deal asks for a skip when its first head is a road of an aborted slot. Entries of one
+  // event lie together in front of its end entry, so the read side jumps to that entry if it is
+  // still stored, or to the write side if it has not been written. Only the entries left in
+  // the skid and the heads go through the deal.
+  end_place_e [SLOTS-1:0] end_place_r;
+  end_place_e [SLOTS-1:0] end_place_nxt;
+  logic [SLOTS-1:0][QUEUE_W-1:0] end_at_r;
+  logic skip_r;
+  logic [SLOT_W-1:0] skip_slot_r;
+  logic [QUEUE_W-1:0] skip_to;
+  logic jump;
+
+  always_comb begin
+    skip_to = read_r;
+    if (end_place_r[skip_slot_r] == END_STORED) begin
+      skip_to = end_at_r[skip_slot_r];
+    end else if (end_place_r[skip_slot_r] == END_NONE) begin
+      skip_to = write_r;
+    end
+  end
+
+  assign jump = skip_r && skip_to != read_r;
+
+  always_comb begin
+    end_place_nxt = end_place_r;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (end_place_r[slot] == END_STORED && end_at_r[slot] - read_r < QUEUE_W'(read_count)) begin
+        end_place_nxt[slot] = END_READ;
+      end
+    end
+    for (int k = 0; k < DISPATCH; k++) begin
+      if (DISPATCH_W'(k) < i_pop && o_head[k].last) begin
+        end_place_nxt[o_head[k].slot] = END_NONE;
+      end
+    end
+    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
+      if (i_push[k] && i_push_desc[k].last) begin
+        end_place_nxt[i_push_desc[k].slot] = END_STORED;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_place_r <= {SLOTS{END_NONE}};
+      skip_r <= 1'b0;
+      skip_slot_r <= '0;
+    end else begin
+      end_place_r <= end_place_nxt;
+      skip_r <= i_skip;
+      skip_slot_r <= i_skip_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
+      if (i_push[k] && i_push_desc[k].last) begin
+        end_at_r[i_push_desc[k].slot] <= write_r + QUEUE_W'(k);
+      end
+    end
+  end
 
   always_comb begin
     bank_we = '0;
@@ -96,10 +170,11 @@ module eam_comb_queue
 
   assign skid_room = (SKID_W + 1)'(SKID_DEPTH) - skid_count_r - (SKID_W + 1)'(fetched_r);
 
+  // No read in the cycle of a jump
   always_comb begin
     read_count = '0;
     for (int k = 1; k <= DISPATCH; k++) begin
-      if (stored >= QUEUE_W'(k) && skid_room >= (SKID_W + 1)'(k)) begin
+      if (stored >= QUEUE_W'(k) && skid_room >= (SKID_W + 1)'(k) && !jump) begin
         read_count = DISPATCH_W'(k);
       end
     end
@@ -116,8 +191,13 @@ module eam_comb_queue
       fetched_bank_r <= '0;
     end else begin
       write_r <= write_r + QUEUE_W'(push_count);
-      read_r <= read_r + QUEUE_W'(read_count);
-      pop_r <= pop_r + QUEUE_W'(i_pop);
+      if (jump) begin
+        read_r <= skip_to;
+        pop_r  <= pop_r + QUEUE_W'(i_pop) + (skip_to - read_r);
+      end else begin
+        read_r <= read_r + QUEUE_W'(read_count);
+        pop_r  <= pop_r + QUEUE_W'(i_pop);
+      end
       skid_head_r <= skid_head_r + SKID_W'(moved);
       skid_count_r <= skid_count_r + (SKID_W + 1)'(fetched_r) - (SKID_W + 1)'(moved);
       fetched_r <= read_count;
@@ -223,6 +303,59 @@ module eam_comb_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       skid_count_r + (SKID_W + 1)'(fetched_r) <= (SKID_W + 1)'(SKID_DEPTH))
   else $error("skid buffer overflow");
+
+  // Slot and end flag of every stored entry, written beside the banks
+  logic [QUEUE_DEPTH-1:0][SLOT_W-1:0] shadow_slot_r;
+  logic [QUEUE_DEPTH-1:0] shadow_last_r;
+  logic skipped_other;
+  logic skipped_end;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < ROADS_PER_CYCLE; k++) begin
+      if (i_push[k]) begin
+        shadow_slot_r[PTR_W'(write_r+QUEUE_W'(k))] <= i_push_desc[k].slot;
+        shadow_last_r[PTR_W'(write_r+QUEUE_W'(k))] <= i_push_desc[k].last;
+      end
+    end
+  end
+
+  always_comb begin
+    skipped_other = 1'b0;
+    skipped_end   = 1'b0;
+    for (int k = 0; k < QUEUE_DEPTH; k++) begin
+      if (QUEUE_W'(k) < skip_to - read_r) begin
+        skipped_other |= shadow_slot_r[PTR_W'(read_r+QUEUE_W'(k))] != skip_slot_r;
+        skipped_end |= shadow_last_r[PTR_W'(read_r+QUEUE_W'(k))];
+      end
+    end
+  end
+
+  a_skip_own_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> !skipped_other)
+  else $error("skip of slot %0d passed an entry of another slot", skip_slot_r);
+
+  a_skip_keeps_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> !skipped_end)
+  else $error("skip of slot %0d passed an event end", skip_slot_r);
+
+  a_skip_within :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> skip_to - read_r <= stored)
+  else $error("skip past the write side");
+
+  // The end a skip stops at is the slot's own
+  a_skip_to_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      jump && end_place_r[skip_slot_r] == END_STORED
+      |-> shadow_last_r[PTR_W'(skip_to)] && shadow_slot_r[PTR_W'(skip_to)] == skip_slot_r)
+  else $error("skip of slot %0d stopped off its end entry", skip_slot_r);
+
+  // One end per slot in the queue
+  for (genvar k = 0; k < ROADS_PER_CYCLE; k++) begin : g_assert_end
+    a_one_end_stored :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_push[k] && i_push_desc[k].last |-> end_place_r[i_push_desc[k].slot] == END_NONE)
+    else $error("second end of slot %0d written while one is queued", i_push_desc[k].slot);
+  end
 `endif
 
 endmodule

@@ -18,6 +18,8 @@ module tb_eam_comb
   localparam int STEADY_FROM = 2;  // first event of a stream in steady state
   localparam int ABORT_LAG = 1;  // cycles after the abort's first that may carry its combinations
   localparam int END_LIMIT = 200;  // last road beat taken to the marker of an idle unit
+  localparam int QUEUED_DROP_LIMIT = 40;  // abort to marker with the event's roads queued
+  localparam int QUEUED_LEAST = 32;  // queue entries stored at that abort
   localparam int RESET_CYCLES = 6;
   localparam int HEAVY_ROADS = 17 * COMB_CAP / 512;  // roads of 16 in the light and heavy mixes
   localparam int STREAM_KINDS = 9;  // the mixes of the stream test
@@ -740,7 +742,8 @@ module tb_eam_comb
       MIX_CUT: return "a road cut at the grant";
       MIX_LEAVE_ONE_OUT: return "leave-one-out roads";
       MIX_RANDOM: return "random kinds at the caps";
-      MIX_DEAL: return LANES == 2 ? "a single, a road of 16 and 12 singles, repeated"
+      MIX_DEAL:
+      return LANES == 2 ? "a single, a road of 16 and 12 singles, repeated"
           : "a single, a road of 16 and four empty roads, repeated";
       MIX_RUN_AHEAD: return "roads of 8 on one list among roads of 16";
       default: return "random at the caps";
@@ -824,7 +827,9 @@ module tb_eam_comb
         while (total < COMB_CAP && sizes.size() < ROAD_CAP) begin
           sizes.push_back(TWO_LISTS);
           total += 16;
-          repeat ($urandom_range(2, 14)) begin
+          repeat ($urandom_range(
+              2, 14
+          )) begin
             if (total < COMB_CAP && sizes.size() < ROAD_CAP) begin
               sizes.push_back(1);
               total++;
@@ -908,10 +913,10 @@ module tb_eam_comb
   // taken, or from the previous marker where that came later, to its own marker.
   task automatic stream_figures(string name, comb_event events[$], int alone[$], bit check_rate,
                                 bit uniform);
-    int worst_wait;
-    int worst_occupancy;
-    int span;
-    int intervals;
+    int  worst_wait;
+    int  worst_occupancy;
+    int  span;
+    int  intervals;
     real per_event;
     worst_wait = 0;
     worst_occupancy = 0;
@@ -987,8 +992,8 @@ module tb_eam_comb
       checks++;
       if (events[i].aborted) fail($sformatf("%s: cut at its deadline", events[i].name));
     end
-    stream_figures(stream_name(kind), events, alone, kind < STREAM_KINDS - 2 || kind >= MIX_TWO_LISTS,
-                   uniform_mix(kind));
+    stream_figures(stream_name(kind), events, alone,
+                   kind < STREAM_KINDS - 2 || kind >= MIX_TWO_LISTS, uniform_mix(kind));
   endtask
 
   task automatic stream_kinds();
@@ -1319,7 +1324,7 @@ module tb_eam_comb
     int first;
     int singles;
     int first_kinds[3] = '{TWO_LISTS, FOUR_BY_FOUR, 16};
-    first = first_kinds[$urandom%3];
+    first   = first_kinds[$urandom%3];
     singles = 16 * LANES * windows - 16 + $urandom_range(0, 2 * LANES) - LANES;
     sizes.push_back(first);
     repeat (singles) sizes.push_back(1);
@@ -1333,7 +1338,8 @@ module tb_eam_comb
       scenario.clear();
       ready_percent = round == 7 ? 70 : 100;
       for (int i = 0; i < 8; i++) begin
-        events.push_back(slow_end_event($sformatf("slow end %0d.%0d", round, i), 1 + (round + i) % 3));
+        events.push_back(slow_end_event($sformatf("slow end %0d.%0d", round, i), 1 + (round + i) % 3
+                         ));
       end
       run_events(events, round == 6 ? EVENT_PERIOD : 0);
     end
@@ -1397,12 +1403,13 @@ module tb_eam_comb
       comb_event events[$];
       comb_event front;
       comb_event next;
-      comb_event after[$];
+      comb_event after [$];
       scenario.clear();
       ready_percent = round >= 6 ? 70 : 100;
       front = stream_event(round % 2 == 0 ? MIX_RUN_AHEAD : MIX_TWO_LISTS,
                            $sformatf("aborted front %0d", round));
-      next = stream_event(round % 3 == 0 ? MIX_FOUR_BY_FOUR : 6, $sformatf("waiting next %0d", round));
+      next =
+          stream_event(round % 3 == 0 ? MIX_FOUR_BY_FOUR : 6, $sformatf("waiting next %0d", round));
       after.push_back(stream_event(MIX_DEAL, $sformatf("first after %0d", round)));
       after.push_back(stream_event(STREAM_KINDS - 1, $sformatf("second after %0d", round)));
       case (round % 4)
@@ -1438,17 +1445,103 @@ module tb_eam_comb
       foreach (after[i]) begin
         checks++;
         if (after[i].aborted || after[i].issued != after[i].expected.size()) begin
-          fail($sformatf("%s: %0d of %0d combinations", after[i].name, after[i].issued,
-                         after[i].expected.size()));
+          fail($sformatf(
+               "%s: %0d of %0d combinations",
+               after[i].name,
+               after[i].issued,
+               after[i].expected.size()
+               ));
         end
       end
     end
     ready_percent = 100;
     checks++;
     if (waiting < 4) begin
-      fail($sformatf("the next event's roads were all taken before the abort in %0d rounds only",
-                     waiting));
+      fail($sformatf(
+           "the next event's roads were all taken before the abort in %0d rounds only", waiting));
     end
+  endtask
+
+  // ==========================================================================
+  // ABORT OF QUEUED ROADS
+  // ==========================================================================
+  // A stall holds a heavy event in the lanes, so that most roads of the event behind it wait in
+  // the road queue, with the roads of a third event behind those. The middle event is aborted
+  // and the stall ends in the same cycle. Its marker must follow the heavy event's marker, or
+  // the abort where that came later, within QUEUED_DROP_LIMIT cycles, and the third event must
+  // come out whole.
+  function automatic int queued_entries(int slot);
+    int count;
+    int stored;
+    count  = 0;
+    stored = int'(eam_comb_pkg::QUEUE_W'(u_dut.u_queue.write_r - u_dut.u_queue.read_r));
+    for (int k = 0; k < stored; k++) begin
+      int position;
+      position = (int'(u_dut.u_queue.read_r) + k) % eam_comb_pkg::QUEUE_DEPTH;
+      if (int'(u_dut.u_queue.shadow_slot_r[position]) == slot) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic abort_queued_cases();
+    int middles[4] = '{2, 3, 2, 2};
+    int nexts[4] = '{6, 5, MIX_FOUR_BY_FOUR, 0};
+    int longest;
+    longest = 0;
+    foreach (middles[round]) begin
+      comb_event heavy;
+      comb_event middle;
+      comb_event next;
+      comb_event later[2];
+      int queued;
+      int took;
+      scenario.clear();
+      heavy  = stream_event(6, $sformatf("heavy before the queued abort %0d", round));
+      middle = stream_event(middles[round], $sformatf("aborted in the queue %0d", round));
+      next   = stream_event(nexts[round], $sformatf("after the queued abort %0d", round));
+      load_patterns();
+      push_ready(1'b1, 10);
+      push_ready(1'b0, 100000);
+      issue_event(heavy, cycle);
+      issue_event(middle, cycle);
+      issue_event(next, cycle);
+      while (next.last_accept < 0) @(posedge clk);
+      repeat (24) @(posedge clk);
+      queued = queued_entries(middle.slot);
+      middle.abort_from_issue = cycle - middle.start_cycle;
+      @(posedge clk);
+      ready_plan.delete();
+      wait_idle();
+      took = middle.report_cycle - (heavy.report_cycle > middle.abort_cycle ? heavy.report_cycle
+          : middle.abort_cycle);
+      $display("%s: %0d of its entries stored at the abort, marker %0d cycles after the %s",
+               middle.name, queued, took,
+               heavy.report_cycle > middle.abort_cycle ? "heavy event's marker" : "abort");
+      if (took > longest) longest = took;
+      checks += 3;
+      if (queued < QUEUED_LEAST) begin
+        fail($sformatf("%s: only %0d of its entries stored at the abort", middle.name, queued));
+      end
+      if (took > QUEUED_DROP_LIMIT) begin
+        fail($sformatf(
+             "%s: marker %0d cycles late, more than %0d", middle.name, took, QUEUED_DROP_LIMIT));
+      end
+      if (!middle.aborted) fail($sformatf("%s: no deadline bit", middle.name));
+      later[0] = heavy;
+      later[1] = next;
+      foreach (later[i]) begin
+        checks++;
+        if (later[i].aborted || later[i].issued != later[i].expected.size()) begin
+          fail($sformatf(
+               "%s: %0d of %0d combinations",
+               later[i].name,
+               later[i].issued,
+               later[i].expected.size()
+               ));
+        end
+      end
+    end
+    $display("queued aborts: longest marker %0d cycles late", longest);
   endtask
 
   // ==========================================================================
@@ -1462,8 +1555,11 @@ module tb_eam_comb
       comb_event events[$];
       scenario.clear();
       for (int i = 0; i < 8; i++) begin
-        events.push_back(stream_event(i % 2 == 0 ? MIX_RUN_AHEAD : MIX_ONE_LIST_SINGLES,
-                                      $sformatf("run ahead under stalls %0d.%0d", round, i)));
+        events.push_back(stream_event(
+                         i % 2 == 0 ? MIX_RUN_AHEAD : MIX_ONE_LIST_SINGLES,
+                         $sformatf(
+                             "run ahead under stalls %0d.%0d", round, i)
+                         ));
       end
       load_patterns();
       if (round < 2) begin
@@ -1621,6 +1717,7 @@ module tb_eam_comb
       "event_change": event_change_cases();
       "last_road": last_road_cases();
       "abort_waiting": abort_waiting_cases();
+      "abort_queued": abort_queued_cases();
       "run_ahead": run_ahead_cases();
       "order": begin
         order_cases();
