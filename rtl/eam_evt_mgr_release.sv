@@ -49,7 +49,8 @@ module eam_evt_mgr_release
   logic [SLOTS-1:0] abort_enc_r, abort_enc_nxt;
   logic [SLOTS-1:0] abort_comb_r, abort_comb_nxt;
   logic [SLOTS-1:0] abort_dup_r, abort_dup_nxt;
-  logic [SLOTS-1:0] reserve_r, reserve_nxt;  // the next event claims comb
+  logic [SLOTS-1:0] enc_reserve_r, enc_reserve_nxt;  // the next event claims the encoder
+  logic [SLOTS-1:0] comb_reserve_r, comb_reserve_nxt;  // and comb
   logic [HWM_W-1:0] hwm_latency_r, hwm_latency_nxt;
 
   logic [SLOTS-1:0] released;
@@ -105,18 +106,20 @@ module eam_evt_mgr_release
   assign older_nxt = older_from(oldest_slot_nxt);
 
   // ==========================================================================
-  // COMB RESERVE
+  // RESERVE FOR THE NEXT EVENT
   // ==========================================================================
   // Slots open in turn, so the event opened right after a slot's own sits in the slot after it.
-  // The compare takes only registers and is registered itself, off the header rules. One is
-  // added for the register, so the abort rises a cycle after the exact rule.
+  // The compares take only registers and are registered themselves, off the header rules. One
+  // is added for the register, so the abort rises a cycle after the exact rule.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       logic [SLOT_W-1:0] next;
+      logic late;
       next = SLOT_W'(slot) + 1'b1;
-      reserve_nxt[slot] = i_busy[slot] && i_input_deadline[slot] && i_busy[next]
-          && older_r[next][slot]
-          && {1'b0, age_r[next]} + (AGE_W + 1)'(COMB_RESERVE + 1)
+      late = i_busy[slot] && i_input_deadline[slot] && i_busy[next] && older_r[next][slot];
+      enc_reserve_nxt[slot] = late && {1'b0, age_r[next]} + (AGE_W + 1)'(ENC_RESERVE + 1)
+          >= (AGE_W + 1)'(i_snapshot[slot].enc_deadline);
+      comb_reserve_nxt[slot] = late && {1'b0, age_r[next]} + (AGE_W + 1)'(COMB_RESERVE + 1)
           >= (AGE_W + 1)'(i_snapshot[slot].comb_deadline);
     end
   end
@@ -134,9 +137,9 @@ module eam_evt_mgr_release
       held_input_due[slot] = i_busy_pre[slot]
           && held_age[slot] >= AGE_W'(i_snapshot[slot].input_deadline);
       held_abort_enc[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_enc_done_pre[slot]
-          && held_age[slot] >= AGE_W'(i_snapshot[slot].enc_deadline)));
+          && (held_age[slot] >= AGE_W'(i_snapshot[slot].enc_deadline) || enc_reserve_r[slot])));
       held_abort_comb[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_comb_done_pre[slot]
-          && (held_age[slot] >= AGE_W'(i_snapshot[slot].comb_deadline) || reserve_r[slot])));
+          && (held_age[slot] >= AGE_W'(i_snapshot[slot].comb_deadline) || comb_reserve_r[slot])));
       held_abort_dup[slot] = i_busy_pre[slot] && (i_flushed_pre[slot] || (!i_dup_done_pre[slot]
           && held_age[slot] >= AGE_W'(i_snapshot[slot].dup_deadline)));
     end
@@ -192,7 +195,8 @@ module eam_evt_mgr_release
       abort_enc_r <= '0;
       abort_comb_r <= '0;
       abort_dup_r <= '0;
-      reserve_r <= '0;
+      enc_reserve_r <= '0;
+      comb_reserve_r <= '0;
       hwm_latency_r <= '0;
     end else begin
       oldest_slot_r <= oldest_slot_nxt;
@@ -203,7 +207,8 @@ module eam_evt_mgr_release
       abort_enc_r <= abort_enc_nxt;
       abort_comb_r <= abort_comb_nxt;
       abort_dup_r <= abort_dup_nxt;
-      reserve_r <= reserve_nxt;
+      enc_reserve_r <= enc_reserve_nxt;
+      comb_reserve_r <= comb_reserve_nxt;
       hwm_latency_r <= hwm_latency_nxt;
     end
   end
@@ -244,7 +249,16 @@ module eam_evt_mgr_release
 
     localparam int NEXT = (slot + 1) % SLOTS;
 
-    // comb is cut at its deadline, or early for the event opened after a late-closed one
+    // The encoder and comb are cut at their deadlines, or early for the event opened after a
+    // late-closed one
+    a_enc_abort_cause :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        abort_enc_r[slot] |-> i_flushed[slot]
+        || age_r[slot] >= AGE_W'(i_snapshot[slot].enc_deadline)
+        || (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot]
+        && {1'b0, age_r[NEXT]} + (AGE_W + 1)'(ENC_RESERVE)
+        >= (AGE_W + 1)'(i_snapshot[slot].enc_deadline)));
+
     a_comb_abort_cause :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         abort_comb_r[slot] |-> i_flushed[slot]

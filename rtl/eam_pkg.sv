@@ -331,9 +331,11 @@ package eam_pkg;
   // rises that much earlier for the trailer to reach the port at the opening plus the latency
   localparam int DUE_LEAD = 2;
 
-  // Cycles that comb keeps for the next event. An event's comb work ends once the event opened
-  // after it is this old by the earlier event's comb deadline.
-  localparam int COMB_RESERVE = 176;
+  // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
+  // late-closed event's work in a stage ends once the next event is this close to the earlier
+  // event's deadline of that stage.
+  localparam int ENC_RESERVE = 176;
+  localparam int COMB_RESERVE = 200;
 
   // Bank pipeline, match end in to flag buffer copy
   localparam int BANK_LATENCY = 2;

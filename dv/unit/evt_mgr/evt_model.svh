@@ -76,9 +76,10 @@ class evt_model;
   bit [EV_STROBES-1:0] event_strobe;
   int hwm_latency;
 
-  // The comb reserve of a late-closed event as it stood after this edge and the two before, with
-  // the opening time of the event it was worked out for
-  bit reserve_back[3][SLOTS];
+  // The encoder and comb reserves of a late-closed event as they stood after this edge and the
+  // two before, with the opening time of the event they were worked out for
+  bit enc_reserve_back[3][SLOTS];
+  bit comb_reserve_back[3][SLOTS];
   longint reserve_open[3][SLOTS];
 
   // Accepted events in opening order, as slot and ID
@@ -98,7 +99,8 @@ class evt_model;
       provisional[s] = 0;
     end
     order.delete();
-    foreach (reserve_back[k, s]) reserve_back[k][s] = 0;
+    foreach (enc_reserve_back[k, s]) enc_reserve_back[k][s] = 0;
+    foreach (comb_reserve_back[k, s]) comb_reserve_back[k][s] = 0;
     next_slot = 0;
     expected = -1;
     any_open = 0;
@@ -431,7 +433,6 @@ class evt_model;
     started[s] = 0;
     provisional[s] = 0;
     void'(order.pop_front());
-    abort_layers(s);
   endfunction
 
   // One clock edge. Headers, closes and output starts act DECIDE_DELAY cycles after they are
@@ -464,6 +465,8 @@ class evt_model;
     for (int l = 0; l < LAYERS; l++) begin
       close(l, b.close[l]);
     end
+    // A layer whose trailer closes it in the cycle of the release is not aborted
+    if (release_delayed) abort_layers(release_slot_delayed);
     if (b.start && busy[b.start_slot]) started[b.start_slot] = 1;
     if (b.flush) flush();
     foreach (busy[s]) input_deadline(s);
@@ -481,10 +484,12 @@ class evt_model;
     now++;
     foreach (busy[s]) begin
       for (int k = 2; k > 0; k--) begin
-        reserve_back[k][s] = reserve_back[k-1][s];
+        enc_reserve_back[k][s]  = enc_reserve_back[k-1][s];
+        comb_reserve_back[k][s] = comb_reserve_back[k-1][s];
         reserve_open[k][s] = reserve_open[k-1][s];
       end
-      reserve_back[0][s] = reserve_due(s);
+      enc_reserve_back[0][s]  = reserve_due(s, eam_pkg::ENC_RESERVE, snap[s].enc_deadline);
+      comb_reserve_back[0][s] = reserve_due(s, eam_pkg::COMB_RESERVE, snap[s].comb_deadline);
       reserve_open[0][s] = t_open[s];
     end
   endfunction
@@ -498,20 +503,26 @@ class evt_model;
     return busy[s] && (flushed[s] || (!done && age(s) >= deadline));
   endfunction
 
-  // A late-closed event yields comb once the event opened next is within COMB_RESERVE cycles of
-  // the earlier event's comb deadline. The unit compares a cycle ahead and registers the result.
-  function bit reserve_due(int s);
+  // A late-closed event yields the encoder and comb once the event opened next is within the
+  // stage's reserve of the earlier event's deadline of that stage. The unit compares a cycle
+  // ahead and registers the result.
+  function bit reserve_due(int s, int reserve, int deadline);
     int next = -1;
     if (!busy[s] || !status[s][ST_INPUT_DEADLINE]) return 0;
     foreach (busy[n]) begin
       if (busy[n] && t_open[n] > t_open[s] && (next < 0 || t_open[n] < t_open[next])) next = n;
     end
-    return next >= 0 && age(next) + eam_pkg::COMB_RESERVE + 1 >= int'(snap[s].comb_deadline);
+    return next >= 0 && age(next) + reserve + 1 >= deadline;
+  endfunction
+
+  function bit enc_abort(int s);
+    return stage_abort(s, snap[s].enc_deadline, enc_done[s]) || (busy[s] && !enc_done[s]
+        && enc_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
   endfunction
 
   function bit comb_abort(int s);
     return stage_abort(s, snap[s].comb_deadline, comb_done[s]) || (busy[s] && !comb_done[s]
-        && reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
+        && comb_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
   endfunction
 
   function bit [LAYERS-1:0] invalid_layers(int s);

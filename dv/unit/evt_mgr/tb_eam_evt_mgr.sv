@@ -171,8 +171,8 @@ module tb_eam_evt_mgr;
             "slot %0d input closed %0b", s, input_closed[s]));
       check(due[s] == model.due(s), $sformatf("slot %0d due %0b", s, due[s]));
       if (model.busy[s]) begin
-        check(abort_enc[s] == model.stage_abort(s, model.snap[s].enc_deadline, model.enc_done[s]),
-              $sformatf("slot %0d encoder abort %0b", s, abort_enc[s]));
+        check(abort_enc[s] == model.enc_abort(s), $sformatf(
+              "slot %0d encoder abort %0b", s, abort_enc[s]));
         check(abort_comb[s] == model.comb_abort(s), $sformatf(
               "slot %0d comb abort %0b", s, abort_comb[s]));
         check(abort_dup[s] == model.stage_abort(s, model.snap[s].dup_deadline, model.dup_done[s]),
