@@ -334,7 +334,7 @@ package eam_pkg;
   // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
   // late-closed event's work in a stage ends once the next event is this close to the earlier
   // event's deadline of that stage.
-  localparam int ENC_RESERVE = 176;
+  localparam int ENC_RESERVE = 240;
   localparam int COMB_RESERVE = 200;
 
   // Bank pipeline, match end in to flag buffer copy
