@@ -18,7 +18,7 @@ module tb_eam_comb
   localparam int STEADY_FROM = 2;  // first event of a stream in steady state
   localparam int ABORT_LAG = 1;  // cycles after the abort's first that may carry its combinations
   localparam int END_LIMIT = 200;  // last road beat taken to the marker of an idle unit
-  localparam int QUEUED_DROP_LIMIT = 40;  // abort to marker with the event's roads queued
+  localparam int QUEUED_DROP_LIMIT = 16;  // marker after the abort or the marker before it
   localparam int QUEUED_LEAST = 32;  // queue entries stored at that abort
   localparam int RESET_CYCLES = 6;
   localparam int HEAVY_ROADS = 17 * COMB_CAP / 512;  // roads of 16 in the light and heavy mixes
