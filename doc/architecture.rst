@@ -813,6 +813,15 @@ that arrive after the abort, up to the event end:
 * The deal pops the slot's roads without a lane, and writes the end entry into
   the end queue. It takes the abort from a register, so a road dealt in the
   abort's first cycle reaches a lane, which drops it.
+* The queue skips the slot's stored roads. While the deal's first head is a
+  road of an aborted slot and the deal takes no end in that cycle, it asks for
+  a skip, and in the next cycle the queue's read side jumps to the slot's end
+  entry if that is still in the banks, or to the write side if the end has
+  not been written yet. An event's entries lie together ahead of its end, so
+  the jump passes no entry of another slot and never the end. The queue knows
+  where each slot's end is from ``end_place_r`` and ``end_at_r``, written at
+  the push of the end and cleared when the deal takes it. The entries already
+  in the skid and the heads, at most 20, still go through the deal.
 * A lane drops the slot's held roads and candidates, also a road pushed in the
   abort's first cycle, writes nothing more of the slot and clears its window
   entries of the slot. ``o_busy`` shows every slot of which the lane holds a
@@ -927,7 +936,9 @@ Stage deadlines and flush
 
 evt_mgr raises ``o_abort_enc``, ``o_abort_comb`` and ``o_abort_dup`` for a
 slot from its stage deadline until that stage reports the event done, and for
-every slot marked by a soft flush. A stage that sees the abort of the slot it
+every slot marked by a soft flush. The encoder and comb aborts of a late-closed
+event can also rise earlier, for the event opened after it (Reserve for the
+next event, below). A stage that sees the abort of the slot it
 is working on, or reaches a slot whose abort is already high, drops the rest
 of that event's work, sends its ``last`` marker and reports with its deadline
 bit. evt_mgr clears deadline bits of flushed events and sets their flushed
@@ -986,16 +997,101 @@ register at comb's output adds. The late-closed event of that test is cut in
 the encoder and in comb in the large build, and in comb in the small build. Its
 records leave at 436 to 563, once the previous trailer has left at 431.
 
-comb can end an aborted event later than this. Its deal drops the event's
-queued roads at the lanes' rate, so in a test with the roads of 16 first the
-small build's marker came 36 cycles after comb's deadline (simulator). dup's
-deadline at 432 covers that case. dup closes by 435 and the first record beat
-follows by 442.
+comb can end an aborted event later than this. The queue skips the event's
+stored roads, but each lane frees the event's held roads one per cycle, up to
+its 32 road buffers, and the marker waits until no lane holds any of them.
+With the roads of 16 first the small build's marker came about 38 cycles after
+comb's cut in ``top_late_close_stream`` (simulator). dup's deadline at 432
+covers that case for an event cut at its own comb deadline. dup closes by 435
+and the first record beat follows by 442.
+
+The queue's skip did not shorten the times we measured. In
+``comb_abort_queued`` (``make test``) the aborted event had 132 entries stored
+in the queue (63 in the small build) behind a stalled heavy event, and its
+marker came 11 cycles (7) after the heavy event's marker with the skip and
+without it, because the deal's drop of up to four entries per cycle runs
+beside the lanes' drop and the heavy event's last groups. The skip bounds the
+queue's part whatever the number of stored roads, and the lanes' one road per
+cycle is now what sets the hand-over.
 
 Every signal that link_rx, evt_mgr and out send to another unit leaves a
 register in the sender. The one exception among them is out's record ready
 (``o_track_ready``), the ready of a valid-ready pair, which out compares from
 its registered buffer fill in the cycle it is used.
+
+Reserve for the next event
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A late-closed event reaches the encoder and comb late, with roads from about
+288 cycles after its opening, and used to hold comb up to its own comb
+deadline, 260 cycles into the event opened 144 cycles after it. That event, at
+the caps, needs about 150 cycles of comb after the hand-over and was cut by its
+own comb deadline (``top_late_close_stream``). The encoder was a limit as well,
+because it issues the next event's roads only after the late-closed event's.
+With light roads only the next event's roads came at 261 to 390.
+
+The encoder and comb therefore end a late-closed event's work early, as the
+reserve rule in ``interface.rst`` (Deadlines) gives, with ``ENC_RESERVE`` = 240
+and ``COMB_RESERVE`` = 200 in ``eam_pkg``. Slots open in turn, so the event
+opened right after a slot's own sits in the next slot. For every slot, release
+compares the next slot's registered age, plus the reserve and one, with the
+slot's own encoder and comb deadlines, and takes the slot's input deadline
+bit, both busy bits and the age order, all from registers. The results are
+registered (``enc_reserve_r``, ``comb_reserve_r``) and join the aborts beside
+the compares of the slot's own age. The compares stay off the header rules'
+chain, and the abort rises a cycle after the rule holds.
+
+We first applied the comb rule to every event. In a stream of one event per
+144 cycles it then cut every event, because each has a younger one 144 cycles
+behind it, and the event after a late-closed one still had a window of 144
+cycles in comb whatever the reserve. Its end marker came at 380 to 411 with a
+reserve of 176, so the rule now applies only to events closed by the input
+deadline.
+
+The reserves were set from ``top_late_close_stream`` and
+``top_late_close_join`` (``make test``, simulator). In these a late-closed
+event at the caps with 64 kept tracks is followed 144 cycles later by a whole
+event at the caps, for three road mixes. The comb reserve is set by the heavy
+roads first in the small build, where comb is the limit: with 176 the whole
+events ended at 407 to 409, with 200 at 384. The encoder reserve is set by the
+heavy roads last in the large build, where comb needs about 101 cycles after
+an event's last road: with 176, 200 and 230 the whole events ended at 413, 412
+and 404 to 409, with 240 at 394 after a late-closed event whose lost layer
+stays silent. After one whose lost layer loses its trailer the whole event's
+first road comes at 178 to 180 whatever the encoder reserve, because the banks
+match it only after the late-closed event's input deadline. With a gap of 144
+cycles the late-closed event's encoder deadline falls at 288, so it issues
+only up to about 25 roads.
+
+The end markers of the whole events after late-closed ones, after their
+opening, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - end markers
+     - latest against 404
+   * - ``top_late_close_stream``, seeds 1 and 2
+     - small
+     - 321 to 374
+     - 30 cycles early
+   * - ``top_late_close_join``, seeds 1 and 2
+     - small
+     - 321 to 373
+     - 31 cycles early
+   * - ``top_late_close_stream_large``, seed 1
+     - large
+     - 321 to 409
+     - cut, 5 cycles late
+   * - ``top_late_close_join_large``, seed 1
+     - large
+     - 321 to 407
+     - 3 cycles late, not cut
+
+Only the large build's events with the heavy roads last after a late-closed
+event with a lost trailer end past 394. The others end by 394.
 
 Control and usage counts
 ------------------------

@@ -586,7 +586,7 @@ it. With the default registers such an event still presents its trailer at
 single roads followed by 17 roads of 16 in the large build, 111 and 9 in the
 small build) and 64 kept tracks. If its work cannot end in time, a stage
 deadline cuts it and that stage's deadline bit is set in the event's own
-trailer. The event that opens next is not cut.
+trailer.
 
 The defaults are set from this case, working back from the trailer. The 64
 records take 128 cycles on the track stream, so the first record beat must
@@ -622,6 +622,19 @@ Once a passing track of an event has reached dup, dup ends the event at its
 deadline at the latest, with the tracks it has kept by then, and drops the
 event's tracks that reach it later. Every kept track is sent. With the heavy roads last, the encoder and comb defaults cut the event
 early enough that dup ends it before its own deadline.
+
+The encoder and comb keep time for the event that opens right after a
+late-closed one. The late-closed event's work in the encoder ends once that
+next event is within ``ENC_RESERVE`` = 240 cycles of the late-closed event's
+encoder deadline, and its work in comb ends once the next event is within
+``COMB_RESERVE`` = 200 cycles of the late-closed event's comb deadline. The
+stage's deadline bit is set as for the stage's own deadline. When the next
+event opens ``G`` cycles after the late-closed one, the late-closed event's
+encoder and comb deadlines therefore come ``240 - G`` and ``200 - G`` cycles
+earlier where these are positive, at ``T_open + 288`` and ``T_open + 348`` for
+``G`` = 144 with the default registers. Both reserves are fixed. Events that
+are not closed by the input deadline keep their own deadlines. With the
+reserves the event that opens next after a late-closed one is not cut.
 
 Soft flush
 ~~~~~~~~~~

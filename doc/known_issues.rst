@@ -22,36 +22,25 @@ Test                                   Reason
 ``top_late_close_tracks_large``        Passes in the simulator on the RTL that starts out's records
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
-``top_late_close_stream``              Every trailer leaves at T_open + 576 without the late bit,
-                                       but the whole event that opens 144 cycles after each
-                                       late-closed one is cut by comb's deadline (end marker at 409
-                                       to 415, deadline 404). The late-closed event's roads reach
-                                       comb at 288 to 347 and comb works on it until its own
-                                       deadline, about 266 cycles into the next event. The banks
-                                       also hold the next event's match while they scan the
-                                       late-closed event's flags for the usage counts, so its roads
-                                       reach comb about 262 to 276 cycles after its opening. With
-                                       that hold taken out (in a copy, usage counts wrong) its roads
-                                       came at 215 to 274 and it was still cut, at 409, so comb's
-                                       time is the limit. A per-event deadline default cannot give
-                                       both events in full: with comb's deadline at 388 the whole
-                                       events were still cut. The specification says that the event
-                                       that opens next is not cut. Simulator, seeds 1 and 2.
-``top_late_close_stream_large``        The same in the large build: the whole events are cut by
-                                       comb, some also by the encoder, every trailer at 576.
-``top_late_close_join``                As top_late_close_stream, with the lost layer of the whole
-                                       event after each late-closed one joining it 8 cycles after
-                                       the late event's input deadline instead of being dead, and
-                                       the same figures.
-``top_late_close_join_large``          The same in the large build.
+``top_late_close_stream_large``        The whole event that opens 144 cycles after a late-closed one
+                                       whose lost layer loses its trailer, with the heavy roads last,
+                                       ends in comb at 406 to 409 and is cut at 409 in one of three
+                                       such events (seed 1). Its first road comes 178 to 180 cycles
+                                       after its opening, because the banks match it only after the
+                                       late-closed event's input deadline, and comb then needs about
+                                       101 cycles after its last road. The encoder and comb reserves
+                                       do not move that first road. After a late-closed event whose
+                                       lost layer stays silent the whole event ends at 394, and with
+                                       the other two road mixes at 358 to 369.
 ``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
-                                       tracks, need 258 output beats, so the second and the whole
-                                       event after it leave 34 and 23 cycles late with the late bit
-                                       (small build, seeds 1 and 2). The test expects both on time.
+                                       tracks, need 258 output beats. With the encoder and comb
+                                       reserves the first is cut by the encoder after one road and
+                                       the second keeps 48 tracks, which leave 2 and 1 cycles late
+                                       with the late bit (small build, seeds 1 and 2). The whole
+                                       event after them is on time. The test expects all on time.
                                        The specification promises the fixed output time only at one
                                        event per 144 cycles, so this expectation goes past it. The
                                        flushed event and the events after the flush are as required.
-``top_late_close_pair_large``          The same in the large build, 32 and 22 cycles late.
 ``top_late_close_backpressure``        Passes in the simulator on the RTL that starts out's records
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
@@ -158,10 +147,12 @@ Weaknesses found by reasoning or in review
   Those tests place their flushes away from output starts. The usage tests apply a flush after
   the cycle's output and trailers and spare the event opened in the same cycle.
 
-- comb drops the queued roads of an aborted event at the lanes' rate. With the roads of 16
-  first and 64 kept tracks in the small build, comb's end marker came 36 cycles after its
-  deadline (440), and dup's close at its own deadline keeps the trailer on time (records at 442
-  to 569).
+- comb's lanes free an aborted event's held roads one per cycle, up to their 32 road buffers,
+  and the marker waits for them. The queue now skips the event's stored roads, but that did not
+  shorten any time we measured. With the roads of 16 first and 64 kept tracks in the small
+  build, comb's end marker came 36 cycles after its deadline (440), and dup's close at its own
+  deadline keeps the trailer on time (records at 442 to 569). In ``top_late_close_stream`` it
+  came about 38 cycles after the reserve cut.
 - After dup closes an event at its deadline, the testbench's dup monitor opens a second pass
   for the event's marker, which arrives later. Timing lines of later events of the same slot
   can then show the wrong first input cycle.
