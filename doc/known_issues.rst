@@ -16,9 +16,6 @@ Test                                   Reason
                                        roads of 16, 64 kept tracks) is cut by the encoder and comb,
                                        its records leave at 436 to 563 and its trailer at 576
                                        without the late bit.
-``top_late_close_tracks``              Passes in the simulator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its
-                                       deadline, and has not yet been run in Verilator on it.
 ``top_late_close_tracks_large``        Passes in the simulator on the RTL that starts out's records
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
@@ -36,14 +33,12 @@ Test                                   Reason
                                        tracks, need 258 output beats. With the encoder and comb
                                        reserves the first is cut by the encoder after one road and
                                        the second keeps 48 tracks, which leave 2 and 1 cycles late
-                                       with the late bit (small build, seeds 1 and 2). The whole
+                                       with the late bit (small build, simulator seeds 1 and 2,
+                                       Verilator seed 1, which passes with seed 2). The whole
                                        event after them is on time. The test expects all on time.
                                        The specification promises the fixed output time only at one
                                        event per 144 cycles, so this expectation goes past it. The
                                        flushed event and the events after the flush are as required.
-``top_late_close_backpressure``        Passes in the simulator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its
-                                       deadline, and has not yet been run in Verilator on it.
 ``top_late_close_backpressure_large``  Passes in the simulator on the RTL that starts out's records
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
