@@ -152,7 +152,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +19 ps, comb +22 ps, dup +47 ps); in the netlist's own timing every unit but comb (least: evt_mgr +22 ps), which misses by 39 ps inside a lane's walker (known issue) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +8 ps, comb +22 ps, dup +47 ps); in the netlist's own timing every unit but comb (least: evt_mgr +46 ps), which misses by 39 ps inside a lane's walker (known issue) | `make synth` |
 | clock at the slow corner, whole small build (RTL before comb's second revision and the usage counts) | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances (RTL before comb's second revision and the usage counts) | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank then +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps) | `make pnr` |
