@@ -484,11 +484,11 @@ class evt_model;
     now++;
     foreach (busy[s]) begin
       for (int k = 2; k > 0; k--) begin
-        enc_reserve_back[k][s]  = enc_reserve_back[k-1][s];
+        enc_reserve_back[k][s] = enc_reserve_back[k-1][s];
         comb_reserve_back[k][s] = comb_reserve_back[k-1][s];
         reserve_open[k][s] = reserve_open[k-1][s];
       end
-      enc_reserve_back[0][s]  = reserve_due(s, eam_pkg::ENC_RESERVE, snap[s].enc_deadline);
+      enc_reserve_back[0][s] = reserve_due(s, eam_pkg::ENC_RESERVE, snap[s].enc_deadline);
       comb_reserve_back[0][s] = reserve_due(s, eam_pkg::COMB_RESERVE, snap[s].comb_deadline);
       reserve_open[0][s] = t_open[s];
     end
@@ -516,13 +516,13 @@ class evt_model;
   endfunction
 
   function bit enc_abort(int s);
-    return stage_abort(s, snap[s].enc_deadline, enc_done[s]) || (busy[s] && !enc_done[s]
-        && enc_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
+    return stage_abort(s, snap[s].enc_deadline, enc_done[s]) ||
+        (busy[s] && !enc_done[s] && enc_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
   endfunction
 
   function bit comb_abort(int s);
-    return stage_abort(s, snap[s].comb_deadline, comb_done[s]) || (busy[s] && !comb_done[s]
-        && comb_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
+    return stage_abort(s, snap[s].comb_deadline, comb_done[s]) ||
+        (busy[s] && !comb_done[s] && comb_reserve_back[2][s] && reserve_open[2][s] == t_open[s]);
   endfunction
 
   function bit [LAYERS-1:0] invalid_layers(int s);
