@@ -331,6 +331,12 @@ package eam_pkg;
   // rises that much earlier for the trailer to reach the port at the opening plus the latency
   localparam int DUE_LEAD = 2;
 
+  // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
+  // late-closed event's work in a stage ends once the next event is this close to the earlier
+  // event's deadline of that stage.
+  localparam int ENC_RESERVE = 240;
+  localparam int COMB_RESERVE = 200;
+
   // Bank pipeline, match end in to flag buffer copy
   localparam int BANK_LATENCY = 2;
 
