@@ -9,16 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_comb_late_close_large``          Passes in the simulator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its
-                                       deadline, and has not yet been run in Verilator on it. The
-                                       event closed by the input deadline (239 single roads, then 17
-                                       roads of 16, 64 kept tracks) is cut by the encoder and comb,
-                                       its records leave at 436 to 563 and its trailer at 576
-                                       without the late bit.
-``top_late_close_tracks_large``        Passes in the simulator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its
-                                       deadline, and has not yet been run in Verilator on it.
 ``top_late_close_stream_large``        The whole event that opens 144 cycles after a late-closed one
                                        whose lost layer loses its trailer, with the heavy roads last,
                                        ends in comb at 406 to 409 and is cut at 409 in one of three
@@ -39,9 +29,6 @@ Test                                   Reason
                                        The specification promises the fixed output time only at one
                                        event per 144 cycles, so this expectation goes past it. The
                                        flushed event and the events after the flush are as required.
-``top_late_close_backpressure_large``  Passes in the simulator on the RTL that starts out's records
-                                       during dup's drain and closes an event in dup at its
-                                       deadline, and has not yet been run in Verilator on it.
 =====================================  ================================================================
 
 Missed targets
