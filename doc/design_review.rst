@@ -149,8 +149,36 @@ run that covers it. A test that has not landed yet is marked as such.
      - top-level test ``top_count_wildcard`` (clear then N events reads N, clear while stopped reads zero); bank unit test ``am_bank_count``.
    * - Reset at row 64 of a scan left the event counted for patterns 0 to 511 only; the count RAM started random, and saturating adds kept an X. A flush that ended the scan as work on an unstarted event did the same.
      - high
-     - Every bank writes zeros to all rows after reset before its first copy, and a scan always runs to its end, whatever flushes, deadlines and the bank mask do.
+     - Every bank writes zeros to all rows after reset before its first copy, and a scan always runs to its end, whatever flushes, deadlines and the bank mask do. Only a sweep, which zeroes every count, stops a scan.
      - top-level tests ``top_count_reset`` and ``top_count_flush``, each also in the large build; bank unit test ``am_bank_count_reset``.
+   * - The whole event opened 144 cycles after an event closed by the input deadline was cut by comb's deadline. The banks' usage scan held its match until about 392 cycles after the late event's opening, and the encoder and comb worked on the late event up to their own deadlines, so at the caps the next event had about 144 cycles of comb left where it needs about 150 and the hand-over.
+     - high
+     - The scan takes the flag buffer into a scan buffer of its own, so the buffer is free for the next copy once road_enc has released it. The encoder and comb keep fixed reserves for the event that opens after a late-closed one (240 and 212 cycles before the late event's deadlines of those stages). comb's default deadline is 416, because the next event's match can start only after the late event's input deadline. comb's queue skips an aborted event's stored roads.
+     - top-level tests ``top_late_close_stream`` and ``top_late_close_join`` (every other event late-closed, three road mixes), ``top_late_close_gaps`` (gaps of 144 to 216 cycles), ``top_late_close_heavy_next`` and ``top_late_close_counts``, each also in the large build; bank unit test ``am_bank_count_overlap``; comb unit test ``comb_abort_queued``.
+   * - A comb reserve for every event, whatever closed it, cut each event of a stream at the caps once the layers were 24 cycles apart: the input closed near 155, comb ended near 380 to 386, and the reserve for the event 144 cycles behind cut at 372.
+     - high
+     - The reserves apply only to an event closed by the input deadline.
+     - ``evt_mgr`` unit test (the reserves in its model, random traffic on seeds 1 to 8); top-level test ``top_late_close_gaps``, whose whole events are not cut.
+   * - A corrupted header that opened a jump event 20 cycles after a clean event at the caps would have cut the clean event's comb work at 248 cycles, before its encoder had ended. With a comb deadline below the reserve the cut came at the next opening, and the sum of a saturated age and the reserve could wrap.
+     - high
+     - As above, only a late-closed event yields. The compare adds the reserve to the next event's age in one bit more than the age.
+     - ``evt_mgr`` unit test; top-level test ``top_corrupt_id``.
+   * - With comb's reserve alone the encoder was the limit: after a late-closed event with light roads only, the next event's roads came at 261 to 390 cycles after its opening.
+     - high
+     - The encoder keeps a reserve of its own for the next event.
+     - top-level tests ``top_late_close_stream`` and ``top_late_close_stream_large``.
+   * - A readback request held back a due scan in its own bank only. data_org follows one bank's copy hold, so after a few back-to-back scans with reads between them a lagging bank had its flag buffer written by the next copy before its scan took it, and an event was lost from its counts.
+     - high
+     - A scan takes the flags in the first cycle in which the count RAM is free of the scan, whatever the reads, so every bank takes in the same cycle. A pending read goes to the RAM in that cycle.
+     - bank unit test ``am_bank_count_overlap`` (the take cycle checked against the testbench's model in every cycle, reads aimed at the take).
+   * - With a low output latency a trailer can leave before its event's scan has taken the flags, and a read issued then returned the count without that event.
+     - medium
+     - A read in a take cycle returns the count plus the pattern's flag from the flag buffer, saturating, or the flag alone when the scan clears.
+     - bank unit test ``am_bank_count_overlap``.
+   * - A clear written with no slot busy started its sweep only after a scan due behind a running one, up to two scans later, past the 140 cycles that the specification gives for STATUS bit 6.
+     - medium
+     - A sweep drops a due scan and stops a running one, with its pending row write, since every count becomes zero.
+     - bank unit test ``am_bank_count_overlap`` (sweeps requested with a scan due behind a running one, their end and zero counts checked).
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies
