@@ -1,8 +1,9 @@
-// Top-level tests of the usage sweep that a clear written while stopped starts.
+// Top-level tests of the usage sweep and of the events that follow a late-closed one.
 package eam_tb_sweep_pkg;
   import eam_tb_pkg::*;
   import eam_tb_model_pkg::*;
   import eam_tb_env_pkg::*;
+  import eam_tb_probe_pkg::*;
   import eam_tb_tests_pkg::*;
 
   localparam int STATUS_RUN = 4;
@@ -562,6 +563,206 @@ package eam_tb_sweep_pkg;
       expect_wildcards(BEFORE, "after reset in a scan and events");
       check_all_usage("after reset in a scan and events");
       env.check_counters();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // EVENTS AFTER A LATE-CLOSED EVENT
+  // ==========================================================================
+  class tb_late_gap_tests extends tb_sweep_tests;
+    // Comb's reserve for the next event. When the next event opens fewer cycles than this after
+    // an event, that event's comb deadline moves earlier by the difference. The value is not
+    // settled yet, so it is kept here alone.
+    localparam int COMB_RESERVE = 176;
+    localparam int GAPS = 5;
+    localparam int DRAIN_GAP = 720;  // from a whole event to the next late one, the block empty
+    localparam int STREAM_ROUNDS = 12;  // late-closed and whole pairs of the count stream
+    localparam int FULL_READ_PATTERNS = 2048;  // every count read back up to this build size
+    // Reads during the stream start in this window after the schedule's settings writes, so
+    // that a read held by a scan for its whole bound ends before the next event's opening
+    localparam int READ_AFTER_WRITES = 30;
+    localparam int READ_WINDOW = 16;
+
+    int gap_case[GAPS] = '{144, 152, 168, 184, 216};
+    int stream_read_count;
+
+    function new(tb_env env);
+      super.new(env);
+      stream_read_count = 0;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_late_close_gaps": late_gaps();
+        "top_late_close_counts": late_counts();
+        "top_late_close_heavy_next": late_heavy_next();
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // CHECKS
+    // ------------------------------------------------------------------------
+    // With its heavy roads last, a late-closed event that comb cut has been ended by dup before
+    // dup's own deadline
+    function void check_late_bits(string label, planned_event plan[$], int first);
+      foreach (plan[k]) begin
+        ref_event ev = find_event(first + k);
+        if (plan[k].loss == 0 || plan[k].mix != MIX_LAST) continue;
+        if (ev == null || ev.presented == 0 || ev.flushed) continue;
+        if (ev.seen_trailer[48+ST_COMB_DEADLINE]) begin
+          check_value({label, ": dup deadline bit of ", ev.name(), ", cut by comb"},
+                      ev.seen_trailer[48+ST_DUP_DEADLINE], 0);
+        end
+      end
+    endfunction
+
+    // Comb deadline of an event after the reserve for the event opened next
+    function int reserved_deadline(ref_event ev, ref_event following);
+      int deadline = int'(ev.snap.comb_deadline);
+      if (following != null && following.t_open - ev.t_open < COMB_RESERVE) begin
+        deadline -= COMB_RESERVE - int'(following.t_open - ev.t_open);
+      end
+      return deadline;
+    endfunction
+
+    // Comb's end against the deadline that the reserve gives, for the log. The end marker is
+    // seen at comb's output, a few cycles after the deadline's decision, so it is not checked.
+    // The comb passes are put back for the timing lines of the schedule.
+    function void reserve_lines(string label, planned_event plan[$], int first);
+      comb_pass_t saved[$] = comb_timing::combs;
+      foreach (plan[k]) begin
+        ref_event ev = find_event(first + k);
+        ref_event following = find_event(first + k + 1);
+        comb_pass_t combs;
+        string opening = "no event after it";
+        if (ev == null || ev.presented == 0 || ev.flushed) continue;
+        if (!comb_timing::take(1, ev.slot, combs)) continue;
+        if (following != null) begin
+          opening = $sformatf("next opening %0d cycles later", following.t_open - ev.t_open);
+        end
+        $display("%s: %s, %s, comb deadline %0d, comb end at %0d, comb bit %0d", label, ev.name(),
+                 opening, reserved_deadline(ev, following), combs.last - ev.t_open,
+                 ev.seen_trailer[48+ST_COMB_DEADLINE]);
+      end
+      comb_timing::combs = saved;
+    endfunction
+
+    task check_gaps(string label, planned_event plan[$], int first);
+      reserve_lines(label, plan, first);
+      check_schedule(label, plan, first);
+      check_late_bits(label, plan, first);
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // GAPS AFTER A LATE-CLOSED EVENT
+    // ------------------------------------------------------------------------
+    // A late-closed event at the caps with its heavy roads last and 64 kept tracks, then a
+    // whole event of single roads at each gap, and the block left to empty before the next
+    // pair. The whole event must be exact and uncut, every trailer on time.
+    task late_gaps();
+      planned_event plan[$];
+      planned_event whole;
+      int first;
+      mix_setup();
+      whole = new(MIX_LAST, 0, 0);
+      plan.push_back(whole);
+      for (int g = 0; g < GAPS; g++) begin
+        plan.push_back(late_event(MIX_LAST, 1 + g % 2, DRAIN_GAP, TRACK_CAP));
+        plan.push_back(after_late(MIX_LIGHT, gap_case[g]));
+      end
+      mark_calibration(plan, env.model.serial);
+      run_schedule(plan, first);
+      check_gaps("late close gaps", plan, first);
+    endtask
+
+    // As above at 144 cycles, with the whole event at the caps with its heavy roads last, once
+    // with its 64 lowest chi-square values passing and once with every track passing
+    task late_heavy_next();
+      planned_event plan[$];
+      planned_event whole;
+      planned_event after;
+      int first;
+      mix_setup();
+      whole = new(MIX_LAST, 0, 0);
+      plan.push_back(whole);
+      for (int n = 0; n < 2; n++) begin
+        plan.push_back(late_event(MIX_LAST, 1 + n, DRAIN_GAP, TRACK_CAP));
+        after = after_late(MIX_LAST, PERIOD);
+        after.kept = n == 0 ? TRACK_CAP : ALL_PASS;
+        plan.push_back(after);
+      end
+      mark_calibration(plan, env.model.serial);
+      run_schedule(plan, first);
+      check_gaps("heavy event after a late close", plan, first);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // USAGE COUNTS ACROSS LATE-CLOSED EVENTS
+    // ------------------------------------------------------------------------
+    // One event every 144 cycles, every other one late-closed with the heavy roads last or
+    // first, and the whole events on every mix. Counts are read while the stream runs and
+    // compared with the model at the end.
+    task late_counts();
+      int late_mix[2] = '{MIX_LAST, MIX_FIRST};
+      planned_event plan[$];
+      planned_event whole;
+      int pool[$];
+      int first;
+      longint start;
+      mix_setup();
+      read_all = env.banks * env.patterns_per_bank <= FULL_READ_PATTERNS;
+      for (int mix = 0; mix < MIXES; mix++) begin
+        foreach (mix_plan[mix].ids[r]) pool.push_back(mix_plan[mix].ids[r]);
+      end
+      whole = new(MIX_LAST, 0, 0);
+      plan.push_back(whole);
+      for (int r = 0; r < STREAM_ROUNDS; r++) begin
+        plan.push_back(late_event(late_mix[r%2], 1 + r % 2, PERIOD, ALL_PASS));
+        plan.push_back(after_late(r % MIXES, PERIOD));
+      end
+      mark_calibration(plan, env.model.serial);
+      start = env.now + LEAD_IN;
+      fork
+        run_schedule(plan, first);
+        stream_reads(plan, start, pool);
+      join
+      $display("%0d usage reads during the stream", stream_read_count);
+      check_gaps("late close counts", plan, first);
+      check_all_usage("after the stream");
+      foreach (env.model.scanned[i])
+        env.coverage.sample_usage_scan(env.model.scanned[i], env.banks);
+      $display("%0d usage reads, the longest done at most %0d cycles after its address write",
+               reads, read_cycles_max);
+    endtask
+
+    // Reads of random loaded patterns after each of the schedule's settings writes, midway
+    // after every opening, then until the stream has left the block. A read that waits for a
+    // scan holds the bus for up to its bound, and a waiting write would not get it between
+    // two reads, so reads start only in a short window after the writes.
+    task stream_reads(planned_event plan[$], longint start, int pool[$]);
+      longint at = start;
+      for (int k = 1; k < plan.size(); k++) begin
+        longint from = at + MIDWAY + READ_AFTER_WRITES;
+        at += plan[k].gap;
+        // A read held past this window's writes skips the window, so that the writes go first
+        if (env.now > from) continue;
+        env.wait_until(from);
+        while (env.now < from + READ_WINDOW) begin
+          check_usage(pool[$urandom%pool.size()], "read during the stream");
+          stream_read_count++;
+        end
+      end
+      while (!env.inputs_idle() || env.model.busy.size() > 0) begin
+        check_usage(pool[$urandom%pool.size()], "read during the stream");
+        stream_read_count++;
+      end
     endtask
   endclass
 

@@ -189,9 +189,9 @@ module tb_eam_top;
   // TEST
   // ==========================================================================
   initial begin
-    tb_env         env;
-    tb_sweep_tests tests;
-    string   name;
+    tb_env            env;
+    tb_late_gap_tests tests;
+    string            name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
              PATTERNS_PER_BANK, LANES, COMB_CAP);
