@@ -572,7 +572,7 @@ package eam_tb_sweep_pkg;
   class tb_late_gap_tests extends tb_sweep_tests;
     // Comb's reserve for the next event. When the next event opens fewer cycles than this after
     // an event, that event's comb deadline moves earlier by the difference. The value is not
-    // settled yet, so it is kept here alone.
+    // settled yet, so every check takes it from here.
     localparam int COMB_RESERVE = 176;
     localparam int GAPS = 5;
     localparam int DRAIN_GAP = 720;  // from a whole event to the next late one, the block empty
@@ -630,30 +630,45 @@ package eam_tb_sweep_pkg;
       return deadline;
     endfunction
 
-    // Comb's end against the deadline that the reserve gives, for the log. The end marker is
-    // seen at comb's output, a few cycles after the deadline's decision, so it is not checked.
-    // The comb passes are put back for the timing lines of the schedule.
-    function void reserve_lines(string label, planned_event plan[$], int first);
+    // A stage drops an event's work only at its deadline, so comb's end marker of an event
+    // with the comb deadline bit leaves at its deadline at the earliest. A marker that leaves
+    // later without the bit is not checked, because it is seen at comb's output a few cycles
+    // after the stage has ended. The comb passes are put back for the schedule's timing lines.
+    function void check_comb_reserve(string label, planned_event plan[$], int first);
       comb_pass_t saved[$] = comb_timing::combs;
       foreach (plan[k]) begin
         ref_event ev = find_event(first + k);
         ref_event following = find_event(first + k + 1);
         comb_pass_t combs;
         string opening = "no event after it";
+        int deadline;
+        int comb_end;
+        bit cut;
         if (ev == null || ev.presented == 0 || ev.flushed) continue;
         if (!comb_timing::take(1, ev.slot, combs)) continue;
         if (following != null) begin
           opening = $sformatf("next opening %0d cycles later", following.t_open - ev.t_open);
         end
+        deadline = reserved_deadline(ev, following);
+        comb_end = int'(combs.last - ev.t_open);
+        cut = ev.seen_trailer[48+ST_COMB_DEADLINE];
         $display("%s: %s, %s, comb deadline %0d, comb end at %0d, comb bit %0d", label, ev.name(),
-                 opening, reserved_deadline(ev, following), combs.last - ev.t_open,
-                 ev.seen_trailer[48+ST_COMB_DEADLINE]);
+                 opening, deadline, comb_end, cut);
+        if (cut && comb_end < deadline) begin
+          env.fail($sformatf(
+                   "%s: %s cut by comb, its end marker at %0d before its comb deadline %0d",
+                   label,
+                   ev.name(),
+                   comb_end,
+                   deadline
+                   ));
+        end
       end
       comb_timing::combs = saved;
     endfunction
 
     task check_gaps(string label, planned_event plan[$], int first);
-      reserve_lines(label, plan, first);
+      check_comb_reserve(label, plan, first);
       check_schedule(label, plan, first);
       check_late_bits(label, plan, first);
       check_one_trailer_each(first);
