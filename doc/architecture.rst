@@ -267,10 +267,12 @@ pipeline, so the end is seen after the last superstrip. At the end the bank
 copies its latches into the flag buffer together with the road flag and clears
 the latches for the next event in the same cycle; a superstrip of the next
 event arriving in that cycle is kept. ``o_flag_full`` stays high until road_enc
-pulses ``i_release``. The buffer is also read by the bank's usage-count scan,
-and ``o_copy_hold`` stays high until both road_enc and the scan are done with
-it. data_org issues no new end while bank 0's ``o_copy_hold`` is high or a
-previous end is still in the bank pipeline.
+pulses ``i_release``. The bank's usage-count scan takes the whole buffer into
+a scan buffer of its own, and ``o_copy_hold`` stays high until road_enc has
+released the buffer and the scan has taken it. data_org issues no new end while
+bank 0's ``o_copy_hold`` is high or a previous end is still in the bank
+pipeline. Every bank takes its scan in the same cycle, so bank 0's hold stands
+for all of them.
 
 Usage counts
 ~~~~~~~~~~~~
@@ -282,15 +284,18 @@ eight ``COUNT_W``-bit counts (128 rows of 8 x 16 bits at 1,024 patterns). Every
 bank scans every event, a bank outside the event's bank mask with no flags set,
 so all banks count the same events and keep the same timing.
 
-After each copy the scan reads one row of eight flags and one row of counts per
-cycle, and writes the row back with each flag added in the next cycle, beside
-the read of the next row. A scan takes ``PATTERNS``/8 cycles whatever the flags
-and always runs to its end. Flush, deadlines and the bank mask do not stop it.
+Each copy without ``count_freeze`` makes a scan due. The scan first takes the
+whole flag buffer into a scan buffer of ``PATTERNS`` flops in one cycle, together
+with the event's ``count_clear``. It then reads one row of eight flags from the
+scan buffer and one row of counts per cycle, and writes the row back with each
+flag added in the next cycle, beside the read of the next row. A scan takes
+``PATTERNS``/8 cycles whatever the flags and runs to its end unless a sweep
+stops it. Flush, deadlines and the bank mask do not stop it.
 
 .. list-table::
    :header-rows: 1
 
-   * - cycle after the copy
+   * - cycle after the take
      - RAM read
      - RAM write
      - flag row taken
@@ -311,35 +316,64 @@ Each count saturates at its all-ones value. The match end carries two settings
 from the event's snapshot. With ``count_clear`` the scan writes each flag in
 place of the sum, so the counts restart with that event, counted once. With
 ``count_freeze`` there is no scan, the counts stay as they are and
-``o_scan_frozen`` pulses with the copy. The flag row is a 128:1 mux of 8-bit
-rows at 1,024 patterns, and the sum is an increment, which is all the logic
-the scan adds to the most replicated unit.
+``o_scan_frozen`` pulses with the copy. The scan adds the scan buffer and its
+load mux, a 128:1 mux of 8-bit flag rows at 1,024 patterns and an increment to
+the most replicated unit. The readback adds a ``PATTERNS``:1 mux of single
+flags. We accept the area of the scan buffer.
+
+A due scan takes the flags in the first cycle in which the RAM is free of
+scans, with no scan read and no scan write, and no sweep is due or runs. When
+scans follow each other, this is two cycles after the previous scan's last
+read, so a scan can start every ``PATTERNS``/8 + 2 cycles (130 at 1,024
+patterns), within the 144 cycles of an event. The take depends on the copies,
+the scans and the sweep only, never on readback requests. A request goes to
+one bank, and data_org follows bank 0's ``o_copy_hold`` for every bank. A take
+that waited for a read would let that bank fall behind the others, and a later
+copy could then overwrite flags that it had not yet taken.
 
 The flag buffer goes to the next copy once road_enc has released it and the
-scan has read its last row. ``o_copy_hold`` is the register of that condition,
-high while road_enc holds the buffer, while the scan runs and while a sweep is
-due or runs. At 1,024 patterns the scan holds the buffer for 128 cycles after
-the copy, less than road_enc holds it at one event per 144 cycles, so the
-event rate does not change.
+scan has taken it. ``o_copy_hold`` is the register of that condition, high
+while road_enc holds the buffer, in the cycle after the copy, while a scan is
+due and has not taken the flags, and while a sweep is due or runs. A running
+scan does not hold the buffer. This matters after an event closed by the input
+deadline. Its copy comes about 262 cycles after its opening and its scan runs
+to about 392, so a scan that read the flag buffer itself would hold the copy of
+the event opened 144 cycles later until then, and comb's deadline would cut
+that event. With the scan buffer that event is copied once road_enc releases
+the buffer, and its scan waits at most one scan's time for the previous one.
 
 After reset the bank writes zeros to every row before its first copy, and
 ``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for
-``PATTERNS``/8 cycles. It waits for a copy that is already in the bank pipeline
-and for the scan of that copy, so that it comes last and the counts read zero
-after it. ``o_sweep_busy`` is high from the request, or from reset, to the end
-of the sweep.
+``PATTERNS``/8 cycles. It waits only for a copy that is already in the bank
+pipeline (``i_copy_next``, ``i_copy``). When it starts, it drops a due scan and
+stops a running one together with that scan's pending row write, because the
+counts are zero after the sweep anyway. No scan takes flags while a sweep is
+due or runs. ``o_sweep_busy`` is high from the request, or from reset, to the
+end of the sweep, and falls ``PATTERNS``/8 + 2 cycles after the request (130 at
+1,024 patterns), or up to two cycles later when a copy is in flight.
 
 A readback request (``i_count_read`` with the pattern in ``i_count_addr``) is
-held until a cycle in which the scan neither reads nor writes, then reads its
-row through the RAM's read port. The read waits for the scan's last write, so
-it returns the count after an update that was under way. The answer comes
-within ``PATTERNS``/8 + 4 cycles of the request (132 at 1,024 patterns), the
-worst case being a request that meets the first read of a scan. A request that
-finds a sweep due or running is answered with zero two cycles later without a
-read. Two orders are not defined, and cfg avoids both. A request sent while a
-match end is still in the two-cycle bank pipeline reads the count before that
-event. A sweep requested while a read waits for a scan makes that read return
-zero.
+held until a cycle in which no scan reads or writes, then reads its row through
+the RAM's read port. The read waits for the last write of a scan that has taken
+its flags, so it returns the count after an update that was under way. It can
+also issue in the cycle a due scan takes its flags, one cycle ahead of that
+scan's first read, and this is the only cycle in which a read meets a due scan.
+Such a read adds the pattern's flag from the flag buffer, which still holds the
+due flags in that cycle, to the count read, saturating, or returns the flag
+alone when the scan carries ``count_clear``. The flag and the clear are
+registered with the read. A read issued after an event's copy therefore
+returns the count after that event, which matters with a low output latency,
+where the trailer can leave before the scan has taken the flags. A request sent
+while the match end is still in the two-cycle bank pipeline can read the count
+before that event.
+
+The answer comes within ``PATTERNS``/8 + 4 cycles of the request (132 at 1,024
+patterns). The worst case is a request in the cycle a scan takes its flags. It
+waits for the scan's reads and last write, then issues in the next free cycle,
+also when the next scan takes in that cycle. A request that finds a sweep due
+or running is answered with zero two cycles later without a read. A sweep
+requested while a read waits for a scan makes that read return zero, and cfg
+avoids that order.
 
 .. list-table::
    :header-rows: 1
@@ -367,7 +401,12 @@ zero.
      - one cycle at each copy of an event with ``count_freeze`` set
 
 ``COUNT_W`` defaults to ``USAGE_COUNT_W`` (16). The unit test runs with 3 bits
-as well, so that counts saturate within a short test.
+as well, so that counts saturate within a short test. The unit testbench
+(``make test TESTS='am_bank*'``) compares the cycle of every take, every count
+read and the end of every sweep with its model. Its ``count_overlap`` case
+places reads beside takes, with the due flag and with the clear, and sweeps
+while a scan is due behind a running one, and reads every count as zero after
+such a sweep.
 
 Roads
 -----
@@ -796,6 +835,15 @@ that arrive after the abort, up to the event end:
 * The deal pops the slot's roads without a lane, and writes the end entry into
   the end queue. It takes the abort from a register, so a road dealt in the
   abort's first cycle reaches a lane, which drops it.
+* The queue skips the slot's stored roads. While the deal's first head is a
+  road of an aborted slot and the deal takes no end in that cycle, it asks for
+  a skip, and in the next cycle the queue's read side jumps to the slot's end
+  entry if that is still in the banks, or to the write side if the end has
+  not been written yet. An event's entries lie together ahead of its end, so
+  the jump passes no entry of another slot and never the end. The queue knows
+  where each slot's end is from ``end_place_r`` and ``end_at_r``, written at
+  the push of the end and cleared when the deal takes it. The entries already
+  in the skid and the heads, at most 20, still go through the deal.
 * A lane drops the slot's held roads and candidates, also a road pushed in the
   abort's first cycle, writes nothing more of the slot and clears its window
   entries of the slot. ``o_busy`` shows every slot of which the lane holds a
@@ -910,7 +958,9 @@ Stage deadlines and flush
 
 evt_mgr raises ``o_abort_enc``, ``o_abort_comb`` and ``o_abort_dup`` for a
 slot from its stage deadline until that stage reports the event done, and for
-every slot marked by a soft flush. A stage that sees the abort of the slot it
+every slot marked by a soft flush. The encoder and comb aborts of a late-closed
+event can also rise earlier, for the event opened after it (Reserve for the
+next event, below). A stage that sees the abort of the slot it
 is working on, or reaches a slot whose abort is already high, drops the rest
 of that event's work, sends its ``last`` marker and reports with its deadline
 bit. evt_mgr clears deadline bits of flushed events and sets their flushed
@@ -969,16 +1019,101 @@ register at comb's output adds. The late-closed event of that test is cut in
 the encoder and in comb in the large build, and in comb in the small build. Its
 records leave at 436 to 563, once the previous trailer has left at 431.
 
-comb can end an aborted event later than this. Its deal drops the event's
-queued roads at the lanes' rate, so in a test with the roads of 16 first the
-small build's marker came 36 cycles after comb's deadline (simulator). dup's
-deadline at 432 covers that case. dup closes by 435 and the first record beat
-follows by 442.
+comb can end an aborted event later than this. The queue skips the event's
+stored roads, but each lane frees the event's held roads one per cycle, up to
+its 32 road buffers, and the marker waits until no lane holds any of them.
+With the roads of 16 first the small build's marker came about 38 cycles after
+comb's cut in ``top_late_close_stream`` (simulator). dup's deadline at 432
+covers that case for an event cut at its own comb deadline. dup closes by 435
+and the first record beat follows by 442.
+
+The queue's skip did not shorten the times we measured. In
+``comb_abort_queued`` (``make test``) the aborted event had 132 entries stored
+in the queue (63 in the small build) behind a stalled heavy event, and its
+marker came 11 cycles (7) after the heavy event's marker with the skip and
+without it, because the deal's drop of up to four entries per cycle runs
+beside the lanes' drop and the heavy event's last groups. The skip bounds the
+queue's part whatever the number of stored roads, and the lanes' one road per
+cycle is now what sets the hand-over.
 
 Every signal that link_rx, evt_mgr and out send to another unit leaves a
 register in the sender. The one exception among them is out's record ready
 (``o_track_ready``), the ready of a valid-ready pair, which out compares from
 its registered buffer fill in the cycle it is used.
+
+Reserve for the next event
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A late-closed event reaches the encoder and comb late, with roads from about
+288 cycles after its opening, and used to hold comb up to its own comb
+deadline, 260 cycles into the event opened 144 cycles after it. That event, at
+the caps, needs about 150 cycles of comb after the hand-over and was cut by its
+own comb deadline (``top_late_close_stream``). The encoder was a limit as well,
+because it issues the next event's roads only after the late-closed event's.
+With light roads only the next event's roads came at 261 to 390.
+
+The encoder and comb therefore end a late-closed event's work early, as the
+reserve rule in ``interface.rst`` (Deadlines) gives, with ``ENC_RESERVE`` = 240
+and ``COMB_RESERVE`` = 200 in ``eam_pkg``. Slots open in turn, so the event
+opened right after a slot's own sits in the next slot. For every slot, release
+compares the next slot's registered age, plus the reserve and one, with the
+slot's own encoder and comb deadlines, and takes the slot's input deadline
+bit, both busy bits and the age order, all from registers. The results are
+registered (``enc_reserve_r``, ``comb_reserve_r``) and join the aborts beside
+the compares of the slot's own age. The compares stay off the header rules'
+chain, and the abort rises a cycle after the rule holds.
+
+We first applied the comb rule to every event. In a stream of one event per
+144 cycles it then cut every event, because each has a younger one 144 cycles
+behind it, and the event after a late-closed one still had a window of 144
+cycles in comb whatever the reserve. Its end marker came at 380 to 411 with a
+reserve of 176, so the rule now applies only to events closed by the input
+deadline.
+
+The reserves were set from ``top_late_close_stream`` and
+``top_late_close_join`` (``make test``, simulator). In these a late-closed
+event at the caps with 64 kept tracks is followed 144 cycles later by a whole
+event at the caps, for three road mixes. The comb reserve is set by the heavy
+roads first in the small build, where comb is the limit: with 176 the whole
+events ended at 407 to 409, with 200 at 384. The encoder reserve is set by the
+heavy roads last in the large build, where comb needs about 101 cycles after
+an event's last road: with 176, 200 and 230 the whole events ended at 413, 412
+and 404 to 409, with 240 at 394 after a late-closed event whose lost layer
+stays silent. After one whose lost layer loses its trailer the whole event's
+first road comes at 178 to 180 whatever the encoder reserve, because the banks
+match it only after the late-closed event's input deadline. With a gap of 144
+cycles the late-closed event's encoder deadline falls at 288, so it issues
+only up to about 25 roads.
+
+The end markers of the whole events after late-closed ones, after their
+opening, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - end markers
+     - latest against 404
+   * - ``top_late_close_stream``, seeds 1 and 2
+     - small
+     - 321 to 374
+     - 30 cycles early
+   * - ``top_late_close_join``, seeds 1 and 2
+     - small
+     - 321 to 373
+     - 31 cycles early
+   * - ``top_late_close_stream_large``, seed 1
+     - large
+     - 321 to 409
+     - cut, 5 cycles late
+   * - ``top_late_close_join_large``, seed 1
+     - large
+     - 321 to 407
+     - 3 cycles late, not cut
+
+Only the large build's events with the heavy roads last after a late-closed
+event with a lost trailer end past 394. The others end by 394.
 
 Control and usage counts
 ------------------------

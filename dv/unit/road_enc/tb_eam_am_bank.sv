@@ -70,10 +70,16 @@ module tb_eam_am_bank;
   logic [PATTERNS-1:0][LAYERS-1:0] seen;  // layers matched by the event being broadcast
   int counts[PATTERNS];
   int now = 0;
-  int scan_first = -1;  // cycles of the scan under way
+  int scan_first = -1;  // read cycles of the scan taken last
   int scan_last = -1;
+  bit scan_due = 1'b0;  // a copy whose scan has not taken its flags
+  logic [PATTERNS-1:0] due_flags;
+  bit due_clear = 1'b0;
+  bit read_waits = 1'b0;  // a request the bank holds, from the cycle after it
+  bit scan_read_before = 1'b0;  // a scan read a row in the previous cycle
   int sweep_pulse = -1;  // cycle of the last sweep request
   int sweep_end = -1;  // first cycle without the last sweep
+  int last_copy = -1;  // cycle of the last copy into the flag buffer
   bit sweep_seen = 1'b0;
   int reset_end = 0;  // first cycle out of reset
 
@@ -92,6 +98,15 @@ module tb_eam_am_bank;
   int sweeps_in_scan = 0;
   int saturations = 0;
   int read_latency_max = 0;
+  int copies_in_scan = 0;
+  int sweeps_with_scan_due = 0;
+  int sweeps_with_scan_queued = 0;  // a scan due behind one under way
+  int takes_back_to_back = 0;
+  int takes_with_read = 0;
+  int reads_at_take = 0;
+  int reads_at_last_row = 0;
+  int reads_with_due_flag = 0;  // issued beside a take, where the due flag changes the count
+  int reads_with_due_clear = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -150,8 +165,13 @@ module tb_eam_am_bank;
   int read_cycle = 0;
   int read_expected = 0;
   int read_pattern = 0;
-  bit event_freeze = 1'b0;  // setting of the event on its way to the copy
+  bit event_freeze = 1'b0;  // settings and flags of the event on its way to the copy
+  bit event_clear = 1'b0;
+  logic [PATTERNS-1:0] event_flags;
+  bit reads_at_scan_edges = 1'b0;  // requests aimed at a scan's take and last row
+  bit take_now = 1'b0;  // a scan takes its flags in this cycle
   bit full_seen = 1'b0;
+  bit zero_expected = 1'b0;  // reads right after a sweep
 
   // One cycle: take an answer, or send a request while none is outstanding
   task automatic readback_cycle();
@@ -168,15 +188,27 @@ module tb_eam_am_bank;
         check(int'(count_data) == read_expected, $sformatf(
               "count of pattern %0d is %0d, expected %0d", read_pattern, count_data, read_expected
               ));
+        check(!zero_expected || count_data == '0, $sformatf(
+              "count of pattern %0d is %0d after a sweep", read_pattern, count_data));
         if (latency > read_latency_max) read_latency_max = latency;
         read_outstanding = 1'b0;
       end
     end else begin
       check(!count_valid, "count answer without a request");
+      if (forced_pattern < 0 && reads_allowed && reads_at_scan_edges && $urandom_range(
+              1
+          ) == 0) begin
+        if (scan_due && now >= scan_last - 1 && now <= scan_last + 1) begin
+          forced_pattern = due_pattern();
+          reads_at_last_row++;
+        end else if (take_now) begin
+          forced_pattern = $urandom_range(PATTERNS - 1);
+          reads_at_take++;
+        end
+      end
       if (forced_pattern >= 0 || (reads_allowed && $urandom_range(99) < read_percent)) begin
         read_pattern = forced_pattern >= 0 ? forced_pattern : $urandom_range(PATTERNS - 1);
         forced_pattern = -1;
-        read_expected = counts[read_pattern];
         read_outstanding = 1'b1;
         read_cycle = now;
         count_read <= 1'b1;
@@ -187,35 +219,94 @@ module tb_eam_am_bank;
     end
   endtask
 
-  // The scan runs from the copy for ROWS cycles, and the copy hold is the union of road_enc's
-  // hold, the scan and the sweep
+  // A flagged pattern of the due scan more often than not, so that reads beside its take see the
+  // flag
+  function automatic int due_pattern();
+    int pattern = $urandom_range(PATTERNS - 1);
+    if (due_flags == '0 || $urandom_range(3) == 0) return pattern;
+    while (!due_flags[pattern]) pattern = (pattern + 1) % PATTERNS;
+    return pattern;
+  endfunction
+
+  // The bank's order of scans and reads. A copy makes a scan due, and the scan takes the flags in
+  // the first cycle in which no scan reads or writes and no sweep is due or runs, whatever the
+  // requests. A request waits from the cycle after it until such a cycle, which can be the take
+  // cycle, or until a sweep answers it with zero. A read beside a take returns the count after
+  // the event taken. A sweep drops a due scan and stops the scan under way.
+  task automatic schedule_cycle();
+    bit ram_free = !in_scan(now) && !scan_read_before;
+    bit issue = read_waits && ram_free && !sweep_busy;
+    take_now = scan_due && ram_free && !sweep_busy;
+    if (sweep_busy) begin
+      scan_due = 1'b0;
+      if (scan_last >= now) scan_last = now - 1;
+    end
+    if (take_now) begin
+      if (now == scan_last + 2) takes_back_to_back++;
+      if (read_waits) takes_with_read++;
+      if (issue && due_clear && counts[read_pattern] != int'(due_flags[read_pattern])) begin
+        reads_with_due_clear++;
+      end
+      if (issue && !due_clear && due_flags[read_pattern] && counts[read_pattern] < COUNT_MAX) begin
+        reads_with_due_flag++;
+      end
+      scan_due   = 1'b0;
+      scan_first = now + 1;
+      scan_last  = now + ROWS;
+
+      // The sweep requested in this cycle stops the scan
+      if (now != sweep_pulse) model_count(due_flags, due_clear);
+    end
+    if (read_waits && (issue || sweep_busy)) begin
+      read_expected = counts[read_pattern];
+      read_waits = 1'b0;
+    end
+  endtask
+
+  // The copy hold is the union of road_enc's hold, a due scan and the sweep
   always @(negedge clk) begin
     if (!rst_n || now <= reset_end) begin
       count_read <= 1'b0;
       full_seen = 1'b0;
+      scan_due = 1'b0;
+      read_waits = 1'b0;
+      scan_read_before = 1'b0;
     end else begin
       if (flag_full && !full_seen) begin
         check(scan_frozen == event_freeze, $sformatf(
               "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
+        check(!scan_due, "copy while a scan is due");
+        if (in_scan(now)) copies_in_scan++;
+        last_copy = now - 1;
         if (!event_freeze) begin
-          scan_first = now;
-          scan_last  = now + ROWS - 1;
+          scan_due  = 1'b1;
+          due_flags = event_flags;
+          due_clear = event_clear;
         end
       end else begin
         check(!scan_frozen, "scan frozen without a copy");
       end
       full_seen = flag_full;
-      check(copy_hold == (flag_full || in_scan(now) || sweep_busy), $sformatf(
-            "copy hold %b in cycle %0d, flag buffer full %b, sweep %b, scan %0d to %0d",
+      check(copy_hold == (flag_full || scan_due || sweep_busy), $sformatf(
+            "copy hold %b in cycle %0d, flag buffer full %b, scan due %b, sweep %b",
             copy_hold,
             now,
             flag_full,
-            sweep_busy,
-            scan_first,
-            scan_last
+            scan_due,
+            sweep_busy
             ));
       if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
+      schedule_cycle();
+      check(u_dut.u_count.scan_take == take_now, $sformatf(
+            "scan take %b in cycle %0d, expected %b, read waiting %b",
+            u_dut.u_count.scan_take,
+            now,
+            take_now,
+            read_waits
+            ));
       readback_cycle();
+      if (read_outstanding && read_cycle == now) read_waits = 1'b1;
+      scan_read_before = in_scan(now);
     end
     if (sweep_seen && !sweep_busy) sweep_end = now;
     sweep_seen = sweep_busy;
@@ -298,22 +389,26 @@ module tb_eam_am_bank;
     reads_allowed = 1'b1;
     sweeps++;
     if (in_scan(now)) sweeps_in_scan++;
+    if (scan_due) sweeps_with_scan_due++;
+    if (scan_due && (in_scan(now) || scan_read_before)) sweeps_with_scan_queued++;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
     step();
     count_sweep <= 1'b0;
   endtask
 
-  // Waits for the end of a sweep, which runs one row a cycle once the scan under way is done
+  // Waits for the end of a sweep. It starts in the cycle after the request, or after a copy then
+  // in flight, and writes one row a cycle whatever the scans.
   task automatic sweep_finish();
-    int start = sweep_pulse > scan_last ? sweep_pulse : scan_last;
-    while (sweep_end <= sweep_pulse && now <= start + ROWS + 8) begin
+    int start = sweep_pulse + 1;
+    while (sweep_end <= sweep_pulse && now <= sweep_pulse + 3 * ROWS + 16) begin
       step();
     end
-    check(sweep_end >= start + ROWS && sweep_end <= start + ROWS + 3, $sformatf(
-          "sweep requested in cycle %0d after a scan to cycle %0d ended in cycle %0d",
+    if (last_copy > sweep_pulse && last_copy <= sweep_pulse + 2) start = last_copy + 1;
+    check(sweep_end == start + ROWS + 1 && sweep_end <= sweep_pulse + ROWS + 4, $sformatf(
+          "sweep requested in cycle %0d ended in cycle %0d, expected %0d",
           sweep_pulse,
-          scan_last,
-          sweep_end
+          sweep_end,
+          start + ROWS + 1
           ));
   endtask
 
@@ -352,6 +447,8 @@ module tb_eam_am_bank;
     end
     seen = '0;
     event_freeze = ev.freeze;
+    event_clear = ev.clear;
+    event_flags = expected_flags;
     match_end <= '{
         valid: 1'b1,
         slot: SLOT_W'(ev.slot),
@@ -362,9 +459,9 @@ module tb_eam_am_bank;
         count_clear: ev.clear
     };
 
-    // No readback request while the end is on its way to the copy, where the order of the two
-    // is not defined. The next event's superstrips keep arriving, also in the end cycle.
-    reads_allowed = 1'b0;
+    // Requests meet the end on its way to the copy only in the test aimed at the scan's edges.
+    // The next event's superstrips keep arriving, also in the end cycle.
+    reads_allowed = reads_at_scan_edges;
     step();
     match_end <= '0;
     do begin
@@ -377,13 +474,11 @@ module tb_eam_am_bank;
     check(flags == expected_flags, $sformatf("flags %h, expected %h", flags, expected_flags));
     check(flag_slot == SLOT_W'(ev.slot), "flag slot");
 
-    // Count model from the copy on
+    // The monitor counts the event once its scan takes the flags
     if (ev.freeze) begin
       freeze_events++;
-    end else begin
-      model_count(expected_flags, ev.clear);
-      check(scan_first == copy_cycle, "scan window not taken at the copy");
-      if (ev.clear) clear_events++;
+    end else if (ev.clear) begin
+      clear_events++;
     end
     if (!ev.bank_on) masked_events++;
 
@@ -464,6 +559,7 @@ module tb_eam_am_bank;
     for (int pattern = 0; pattern < PATTERNS; pattern++) counts[pattern] = 0;
     scan_first = -1;
     scan_last = -1;
+    last_copy = -1;
     read_outstanding = 1'b0;
     forced_pattern = -1;
     reset_end = now;
@@ -616,6 +712,67 @@ module tb_eam_am_bank;
     check(reads_in_scan > 0, "no read during a scan");
   endtask
 
+  // Early releases and short gaps, so that each copy comes while the scan before it runs, with
+  // requests at the cycle a scan takes its flags and ahead of a take behind a scan
+  task automatic test_count_overlap(input int events);
+    event_t ev;
+    read_percent = 10;
+    reads_at_scan_edges = 1'b1;
+    load_bank(90);
+    for (int event_index = 0; event_index < events; event_index++) begin
+      ev = random_event(event_index, 4, 20, 10, 8);
+      ev.gap = $urandom_range(1, 3);
+      ev.release_delay = $urandom_range(3) == 0 ? $urandom_range(ROWS) : $urandom_range(2);
+      if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
+
+      // A sweep while the copy waits for the scan before it, which runs because the two events
+      // ahead are released at once. Every count reads zero after the sweep.
+      if (event_index % 10 == 3 || event_index % 10 == 4) begin
+        ev.freeze = 1'b0;
+        ev.release_delay = 0;
+        ev.sweep_at = -1;
+      end
+      if (event_index % 10 == 5) begin
+        ev.freeze = 1'b0;
+        ev.gap = 1;
+        ev.sweep_at = 1;
+        ev.release_delay = ROWS;
+      end
+      end_event(ev);
+      if (event_index % 10 == 5) begin
+        zero_expected = 1'b1;
+        read_all_counts();
+        zero_expected = 1'b0;
+      end
+      if (event_index % 40 == 20) read_all_counts();
+    end
+    read_all_counts();
+
+    check(freeze_events > 0 && clear_events > 0 && sweeps_with_scan_queued > 0, $sformatf(
+          "events: %0d frozen, %0d clearing, %0d sweeps with a scan due behind another",
+          freeze_events,
+          clear_events,
+          sweeps_with_scan_queued
+          ));
+    check(copies_in_scan > 0 && takes_back_to_back > 0 && takes_with_read > 0, $sformatf(
+          "%0d copies during a scan, %0d takes right after a scan, %0d takes with a read waiting",
+          copies_in_scan,
+          takes_back_to_back,
+          takes_with_read
+          ));
+    check(reads_with_due_flag > 0 && reads_with_due_clear > 0, $sformatf(
+          "reads beside a take: %0d with the due flag, %0d with the due clear",
+          reads_with_due_flag,
+          reads_with_due_clear
+          ));
+    check(reads_at_take > 0 && reads_at_last_row > 0 && read_latency_max == READ_BOUND, $sformatf(
+          "%0d reads at a take, %0d at a last row, longest answer %0d cycles",
+          reads_at_take,
+          reads_at_last_row,
+          read_latency_max
+          ));
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -642,6 +799,7 @@ module tb_eam_am_bank;
         check(saturations > 0, "no count saturated");
       end
       "count_reset": test_count_reset();
+      "count_overlap": test_count_overlap(300);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
@@ -649,6 +807,13 @@ module tb_eam_am_bank;
              freeze_events, clear_events, masked_events, sweeps, saturations);
     $display("%0d reads during scans, longest answer %0d cycles of %0d", reads_in_scan,
              read_latency_max, READ_BOUND);
+    $display("%0d copies during scans, %0d scans back to back, %0d with a read waiting",
+             copies_in_scan, takes_back_to_back, takes_with_read);
+    $display(
+        "%0d reads at a take, %0d at a last row, %0d sweeps with a scan due, %0d behind a scan",
+        reads_at_take, reads_at_last_row, sweeps_with_scan_due, sweeps_with_scan_queued);
+    $display("%0d reads beside a take with the due flag, %0d with the due clear",
+             reads_with_due_flag, reads_with_due_clear);
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
