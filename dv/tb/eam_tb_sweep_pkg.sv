@@ -570,10 +570,12 @@ package eam_tb_sweep_pkg;
   // EVENTS AFTER A LATE-CLOSED EVENT
   // ==========================================================================
   class tb_late_gap_tests extends tb_sweep_tests;
-    // Comb's reserve for the next event. When the next event opens fewer cycles than this after
-    // an event, that event's comb deadline moves earlier by the difference. The value is not
-    // settled yet, so every check takes it from here.
-    localparam int COMB_RESERVE = 176;
+    // Reserves of the encoder and comb for the event after a late-closed one. When the next
+    // event opens fewer cycles than a reserve after a late-closed event, that stage's deadline
+    // of the late event moves earlier by the difference. The values may still change, so every
+    // check takes them from here.
+    localparam int ENC_RESERVE = 240;
+    localparam int COMB_RESERVE = 200;
     localparam int GAPS = 5;
     localparam int DRAIN_GAP = 720;  // from a whole event to the next late one, the block empty
     localparam int STREAM_ROUNDS = 12;  // late-closed and whole pairs of the count stream
@@ -621,54 +623,62 @@ package eam_tb_sweep_pkg;
       end
     endfunction
 
-    // Comb deadline of an event after the reserve for the event opened next
-    function int reserved_deadline(ref_event ev, ref_event following);
-      int deadline = int'(ev.snap.comb_deadline);
-      if (following != null && following.t_open - ev.t_open < COMB_RESERVE) begin
-        deadline -= COMB_RESERVE - int'(following.t_open - ev.t_open);
-      end
+    // Encoder (stage 0) or comb (stage 1) deadline of an event, after the reserve for the event
+    // opened next where the event was closed by the input deadline
+    function int reserved_deadline(ref_event ev, ref_event following, int stage);
+      int deadline = stage == 0 ? int'(ev.snap.enc_deadline) : int'(ev.snap.comb_deadline);
+      int reserve = stage == 0 ? ENC_RESERVE : COMB_RESERVE;
+      int gap;
+      if (following == null || !ev.status[ST_INPUT_DEADLINE]) return deadline;
+      gap = int'(following.t_open - ev.t_open);
+      if (gap < reserve) deadline -= reserve - gap;
       return deadline;
     endfunction
 
-    // A stage drops an event's work only at its deadline, so comb's end marker of an event
-    // with the comb deadline bit leaves at its deadline at the earliest. A marker that leaves
-    // later without the bit is not checked, because it is seen at comb's output a few cycles
-    // after the stage has ended. The comb passes are put back for the schedule's timing lines.
-    function void check_comb_reserve(string label, planned_event plan[$], int first);
-      comb_pass_t saved[$] = comb_timing::combs;
+    // A stage drops an event's work only at its deadline, so an event with the encoder
+    // deadline bit ends its roads into comb, and one with the comb deadline bit sends comb's
+    // end marker, at that deadline at the earliest. An end later than the deadline without the
+    // bit is not checked, because it is seen at the next unit's port a few cycles after the
+    // stage has ended. The comb passes are put back for the schedule's timing lines.
+    function void check_reserves(string label, planned_event plan[$], int first);
+      comb_pass_t saved_roads[$] = comb_timing::roads;
+      comb_pass_t saved_combs[$] = comb_timing::combs;
       foreach (plan[k]) begin
         ref_event ev = find_event(first + k);
         ref_event following = find_event(first + k + 1);
-        comb_pass_t combs;
+        comb_pass_t pass[2];
+        string stage_name[2] = '{"encoder", "comb"};
         string opening = "no event after it";
-        int deadline;
-        int comb_end;
-        bit cut;
         if (ev == null || ev.presented == 0 || ev.flushed) continue;
-        if (!comb_timing::take(1, ev.slot, combs)) continue;
         if (following != null) begin
           opening = $sformatf("next opening %0d cycles later", following.t_open - ev.t_open);
         end
-        deadline = reserved_deadline(ev, following);
-        comb_end = int'(combs.last - ev.t_open);
-        cut = ev.seen_trailer[48+ST_COMB_DEADLINE];
-        $display("%s: %s, %s, comb deadline %0d, comb end at %0d, comb bit %0d", label, ev.name(),
-                 opening, deadline, comb_end, cut);
-        if (cut && comb_end < deadline) begin
-          env.fail($sformatf(
-                   "%s: %s cut by comb, its end marker at %0d before its comb deadline %0d",
-                   label,
-                   ev.name(),
-                   comb_end,
-                   deadline
-                   ));
+        for (int stage = 0; stage < 2; stage++) begin
+          int deadline = reserved_deadline(ev, following, stage);
+          bit cut = ev.seen_trailer[48+ST_ENC_DEADLINE+stage];
+          int stage_end;
+          if (!comb_timing::take(stage, ev.slot, pass[stage])) continue;
+          stage_end = int'(pass[stage].last - ev.t_open);
+          $display("%s: %s, %s, %s deadline %0d, end at %0d, bit %0d", label, ev.name(), opening,
+                   stage_name[stage], deadline, stage_end, cut);
+          if (cut && stage_end < deadline) begin
+            env.fail($sformatf(
+                     "%s: %s cut by the %s at %0d, before its deadline %0d",
+                     label,
+                     ev.name(),
+                     stage_name[stage],
+                     stage_end,
+                     deadline
+                     ));
+          end
         end
       end
-      comb_timing::combs = saved;
+      comb_timing::roads = saved_roads;
+      comb_timing::combs = saved_combs;
     endfunction
 
     task check_gaps(string label, planned_event plan[$], int first);
-      check_comb_reserve(label, plan, first);
+      check_reserves(label, plan, first);
       check_schedule(label, plan, first);
       check_late_bits(label, plan, first);
       check_one_trailer_each(first);
