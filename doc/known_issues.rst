@@ -42,33 +42,12 @@ Test                                   Reason
 ``top_late_close_backpressure_large``  Passes in the simulator on the RTL that starts out's records
                                        during dup's drain and closes an event in dup at its
                                        deadline, and has not yet been run in Verilator on it.
-``top_late_close_gaps``                The whole event of single roads after a late-closed one is
-                                       cut when it opens 143 or 152 cycles after it, as in
-                                       top_late_close_stream. At 143 the encoder and comb cut it
-                                       (last road at 392, end marker at 418), at 152 comb alone (end
-                                       marker at 409). At 168, 185 and 216 cycles it passes (end
-                                       markers at 407, 375 and 359). Every trailer leaves at 576
-                                       without the late bit. Simulator and Verilator, seeds 1 and
-                                       2, except that in Verilator's seed 1 the event opened 153
-                                       cycles after passes, so only the one at 144 is cut.
-``top_late_close_gaps_large``          The same in the large build, where the whole event is also
-                                       cut by comb at 167 cycles (end marker at 409) and passes at
-                                       185 and 216. Simulator only, not yet run in Verilator.
-``top_late_close_counts``              Every whole event of the stream is cut, by comb and in some
-                                       by the encoder or dup, as in top_late_close_stream. The usage
-                                       counts match the model in all 2,050 reads after the stream and
-                                       in the 48 reads during it. Simulator and Verilator, seeds 1
-                                       and 2.
-``top_late_close_counts_large``        The same in the large build, with 815 reads after the
-                                       stream. Simulator only, not yet run in Verilator.
-``top_late_close_heavy_next``          The whole event at the caps with its heavy roads last, opened
-                                       144 cycles after a late-closed one, is cut by comb in both
-                                       pairs (end markers at 411 and 412). In the first, whose 64
-                                       lowest chi-square values should pass, no record leaves.
-                                       Simulator and Verilator, seeds 1 and 2.
-``top_late_close_heavy_next_large``    The same in the large build, cut by the encoder and comb in
-                                       the first pair and by comb in the second. Simulator only, not
-                                       yet run in Verilator.
+``top_late_close_gaps_large``          Passes in the simulator on the RTL with the encoder and comb
+                                       reserves, and has not yet been run in Verilator on it.
+``top_late_close_counts_large``        Passes in the simulator on the RTL with the encoder and comb
+                                       reserves, and has not yet been run in Verilator on it.
+``top_late_close_heavy_next_large``    Passes in the simulator on the RTL with the encoder and comb
+                                       reserves, and has not yet been run in Verilator on it.
 =====================================  ================================================================
 
 Missed targets
