@@ -1013,11 +1013,19 @@ stages were measured in ``top_comb_late_close_large`` (``make test``):
 This gives the latest ends in the specification: the first record beat at 448,
 dup's close at 441, comb's marker at 427 and the last road at 409. With the
 encoder deadline at 384 the last road leaves by 392 and comb's marker follows
-by 410, and with comb's deadline at 404 the marker comes by 415. dup then closes
-by 429, 12 cycles before its latest end, which leaves room for the cycle that a
-register at comb's output adds. The late-closed event of that test is cut in
-the encoder and in comb in the large build, and in comb in the small build. Its
-records leave at 436 to 563, once the previous trailer has left at 431.
+by 410 once comb is aborted. With comb's deadline at 416 the marker comes by
+427, comb's latest end. dup would then close by 441, but its own deadline at
+432 closes the event at 435 with the tracks it has kept, and the first record
+beat follows by 442. In that test the late-closed event is cut in the encoder
+alone in the large build, where comb's marker comes at 419 with every issued
+road combined, and in comb and dup in the small build, where the marker comes
+at 424. All 64 records leave at 440 to 567 (large) and 442 to 569 (small), and
+the trailer at 576 without the late bit.
+
+comb's deadline was 404 at first, with the marker by 415 and dup's close by
+429. We raised it to 416, which comb's latest end still allows, because the
+whole event opened 144 cycles after a late-closed one ends in comb as late as
+408 (Reserve for the next event, below).
 
 comb can end an aborted event later than this. The queue skips the event's
 stored roads, but each lane frees the event's held roads one per cycle, up to
@@ -1054,7 +1062,7 @@ With light roads only the next event's roads came at 261 to 390.
 
 The encoder and comb therefore end a late-closed event's work early, as the
 reserve rule in ``interface.rst`` (Deadlines) gives, with ``ENC_RESERVE`` = 240
-and ``COMB_RESERVE`` = 200 in ``eam_pkg``. Slots open in turn, so the event
+and ``COMB_RESERVE`` = 212 in ``eam_pkg``. Slots open in turn, so the event
 opened right after a slot's own sits in the next slot. For every slot, release
 compares the next slot's registered age, plus the reserve and one, with the
 slot's own encoder and comb deadlines, and takes the slot's input deadline
@@ -1071,9 +1079,9 @@ reserve of 176, so the rule now applies only to events closed by the input
 deadline.
 
 The reserves were set from ``top_late_close_stream`` and
-``top_late_close_join`` (``make test``, simulator). In these a late-closed
-event at the caps with 64 kept tracks is followed 144 cycles later by a whole
-event at the caps, for three road mixes. The comb reserve is set by the heavy
+``top_late_close_join`` (``make test``, simulator), with comb's deadline still
+at 404. In these a late-closed event at the caps with 64 kept tracks is
+followed 144 cycles later by a whole event at the caps, for three road mixes. The comb reserve is set by the heavy
 roads first in the small build, where comb is the limit: with 176 the whole
 events ended at 407 to 409, with 200 at 384. The encoder reserve is set by the
 heavy roads last in the large build, where comb needs about 101 cycles after
@@ -1085,8 +1093,14 @@ match it only after the late-closed event's input deadline. With a gap of 144
 cycles the late-closed event's encoder deadline falls at 288, so it issues
 only up to about 25 roads.
 
+That whole event, with the heavy roads last, ended in comb at 406 to 409 and
+was cut by comb's deadline in one of three such events. No reserve moves its
+first road, so we raised comb's deadline to 416 and the comb reserve to 212
+with it. The late-closed event's comb cut stays where it was, at the next
+event's age 204 (348 after the late-closed event's opening at a gap of 144).
+
 The end markers of the whole events after late-closed ones, after their
-opening, are:
+opening, are now:
 
 .. list-table::
    :header-rows: 1
@@ -1094,26 +1108,28 @@ opening, are:
    * - test
      - build
      - end markers
-     - latest against 404
+     - latest against 416
    * - ``top_late_close_stream``, seeds 1 and 2
      - small
      - 321 to 374
-     - 30 cycles early
+     - 42 cycles early
    * - ``top_late_close_join``, seeds 1 and 2
      - small
      - 321 to 373
-     - 31 cycles early
+     - 43 cycles early
    * - ``top_late_close_stream_large``, seed 1
      - large
-     - 321 to 409
-     - cut, 5 cycles late
+     - 321 to 408
+     - 8 cycles early
    * - ``top_late_close_join_large``, seed 1
      - large
      - 321 to 407
-     - 3 cycles late, not cut
+     - 9 cycles early
 
 Only the large build's events with the heavy roads last after a late-closed
-event with a lost trailer end past 394. The others end by 394.
+event with a lost trailer end past 394. The others end by 394. In Verilator
+(``make test SIMS=verilator``) ``top_late_close_stream`` ends at 321 to 375 and
+``top_late_close_stream_large`` at 321 to 406, all uncut.
 
 Control and usage counts
 ------------------------

@@ -133,7 +133,7 @@ run that covers it. A test that has not landed yet is marked as such.
      - comb unit tests ``comb_event_change`` and ``comb_event_change_small`` (an event ending in slow single-list roads followed at once by one whose first road is a road of 16, every combination against the model, under the cycle watchdog); the window's assertion that no entry is written twice.
    * - 239 single roads then 17 roads of 16 reach comb in the encoder's last cycles and need about 80 cycles more on four lanes, so comb ends near 225 cycles after the input close. Closed by the input deadline at 256 cycles after the opening, with 64 kept tracks, the records end past the trailer time of 576.
      - high
-     - The deadline defaults are set back from the trailer (encoder 384, comb 404, dup 432), dup closes an event at its own deadline with the tracks it has kept, and out starts an event's records while dup still hands on its kept tracks. The event is cut by a stage deadline with its bit and leaves its trailer at 576.
+     - The deadline defaults are set back from the trailer (encoder 384, comb 416, dup 432), dup closes an event at its own deadline with the tracks it has kept, and out starts an event's records while dup still hands on its kept tracks. The event is cut by a stage deadline with its bit and leaves its trailer at 576.
      - top-level tests ``top_comb_late_close`` and ``top_comb_late_close_large``, ``top_late_close_tracks`` (0 to 64 kept tracks, three mixes), ``top_late_close_backpressure`` and ``top_deadline_cut``, each also in the large build.
    * - The grant wrote the end entry when the event's last road passed it, but roads entered the road-order queue only when dealt, so a last road that waited a cycle for a lane landed behind the end entry and its combination followed the marker into the next event.
      - high

@@ -574,7 +574,7 @@ clear. The event's report to the event manager follows its last road beat.
      - 384
      - match and road output
    * - comb
-     - 404
+     - 416
      - combinations
    * - dup
      - 432
@@ -612,7 +612,7 @@ trailer on time are:
    * - comb
      - the event's end marker is sent
      - 427
-     - 404
+     - 416
    * - encoder
      - the event's last road is issued
      - 409
@@ -620,17 +620,18 @@ trailer on time are:
 
 Once a passing track of an event has reached dup, dup ends the event at its
 deadline at the latest, with the tracks it has kept by then, and drops the
-event's tracks that reach it later. Every kept track is sent. With the heavy roads last, the encoder and comb defaults cut the event
-early enough that dup ends it before its own deadline.
+event's tracks that reach it later. Every kept track is sent. With the heavy
+roads last, dup's deadline can be the one that ends the event, and its first
+record beat still leaves by ``T_open + 448``.
 
 The encoder and comb keep time for the event that opens right after a
 late-closed one. The late-closed event's work in the encoder ends once that
 next event is within ``ENC_RESERVE`` = 240 cycles of the late-closed event's
 encoder deadline, and its work in comb ends once the next event is within
-``COMB_RESERVE`` = 200 cycles of the late-closed event's comb deadline. The
+``COMB_RESERVE`` = 212 cycles of the late-closed event's comb deadline. The
 stage's deadline bit is set as for the stage's own deadline. When the next
 event opens ``G`` cycles after the late-closed one, the late-closed event's
-encoder and comb deadlines therefore come ``240 - G`` and ``200 - G`` cycles
+encoder and comb deadlines therefore come ``240 - G`` and ``212 - G`` cycles
 earlier where these are positive, at ``T_open + 288`` and ``T_open + 348`` for
 ``G`` = 144 with the default registers. Both reserves are fixed. Events that
 are not closed by the input deadline keep their own deadlines. With the
@@ -856,7 +857,7 @@ time.
    * - 0x028
      - COMB_DEADLINE
      - RW
-     - 404
+     - 416
      - [9:0]
    * - 0x02C
      - DUP_DEADLINE

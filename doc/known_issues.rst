@@ -9,16 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_late_close_stream_large``        The whole event that opens 144 cycles after a late-closed one
-                                       whose lost layer loses its trailer, with the heavy roads last,
-                                       ends in comb at 406 to 409 and is cut at 409 in one of three
-                                       such events (seed 1). Its first road comes 178 to 180 cycles
-                                       after its opening, because the banks match it only after the
-                                       late-closed event's input deadline, and comb then needs about
-                                       101 cycles after its last road. The encoder and comb reserves
-                                       do not move that first road. After a late-closed event whose
-                                       lost layer stays silent the whole event ends at 394, and with
-                                       the other two road mixes at 358 to 369.
 ``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
                                        tracks, need 258 output beats. With the encoder and comb
                                        reserves the first is cut by the encoder after one road and

@@ -248,7 +248,7 @@ package eam_pkg;
   localparam logic [9:0] RESET_OUT_LATENCY = 10'd576;
   localparam logic [9:0] RESET_INPUT_DEADLINE = 10'd256;
   localparam logic [9:0] RESET_ENC_DEADLINE = 10'd384;
-  localparam logic [9:0] RESET_COMB_DEADLINE = 10'd404;
+  localparam logic [9:0] RESET_COMB_DEADLINE = 10'd416;
   localparam logic [9:0] RESET_DUP_DEADLINE = 10'd432;
 
   // ==========================================================================
@@ -335,7 +335,7 @@ package eam_pkg;
   // late-closed event's work in a stage ends once the next event is this close to the earlier
   // event's deadline of that stage.
   localparam int ENC_RESERVE = 240;
-  localparam int COMB_RESERVE = 200;
+  localparam int COMB_RESERVE = 212;
 
   // Bank pipeline, match end in to flag buffer copy
   localparam int BANK_LATENCY = 2;

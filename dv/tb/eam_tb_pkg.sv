@@ -210,7 +210,7 @@ package eam_tb_pkg;
     regs.out_latency = 10'd576;
     regs.input_deadline = 10'd256;
     regs.enc_deadline = 10'd384;
-    regs.comb_deadline = 10'd404;
+    regs.comb_deadline = 10'd416;
     regs.dup_deadline = 10'd432;
     regs.usage_freeze = 1'b0;
     regs.usage_clear = 1'b0;

@@ -338,7 +338,7 @@ package eam_tb_tests_pkg;
       env.expect_read(REG_OUT_LATENCY, 32'd576, "reset");
       env.expect_read(REG_INPUT_DEADLINE, 32'd256, "reset");
       env.expect_read(REG_ENC_DEADLINE, 32'd384, "reset");
-      env.expect_read(REG_COMB_DEADLINE, 32'd404, "reset");
+      env.expect_read(REG_COMB_DEADLINE, 32'd416, "reset");
       env.expect_read(REG_DUP_DEADLINE, 32'd432, "reset");
       env.expect_read(REG_LOADER_STATUS, 32'd0, "reset");
       env.expect_read(REG_READBACK_STATUS, 32'd0, "reset");

@@ -229,7 +229,7 @@ module tb_eam_cfg;
     model_rw[int'(REG_OUT_LATENCY)] = 32'd576;
     model_rw[int'(REG_INPUT_DEADLINE)] = 32'd256;
     model_rw[int'(REG_ENC_DEADLINE)] = 32'd384;
-    model_rw[int'(REG_COMB_DEADLINE)] = 32'd404;
+    model_rw[int'(REG_COMB_DEADLINE)] = 32'd416;
     model_rw[int'(REG_DUP_DEADLINE)] = 32'd432;
     model_rw[int'(REG_USAGE_CTRL)] = 32'd0;
     model_discard_flag = 1'b0;
