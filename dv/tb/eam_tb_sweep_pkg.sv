@@ -575,7 +575,7 @@ package eam_tb_sweep_pkg;
     // of the late event moves earlier by the difference. The values may still change, so every
     // check takes them from here.
     localparam int ENC_RESERVE = 240;
-    localparam int COMB_RESERVE = 200;
+    localparam int COMB_RESERVE = 212;
     localparam int GAPS = 5;
     localparam int DRAIN_GAP = 720;  // from a whole event to the next late one, the block empty
     localparam int STREAM_ROUNDS = 12;  // late-closed and whole pairs of the count stream
