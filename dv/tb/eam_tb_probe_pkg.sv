@@ -7,12 +7,12 @@ package eam_tb_probe_pkg;
   // One event through duplicate removal, as seen at its ports
   typedef struct {
     int     slot;
-    longint first_in;   // first fitted track or end marker of any lane
-    longint last_in;    // last end marker of any lane
-    longint end_out;    // end marker taken at the output
+    longint first_in;    // first fitted track or end marker of any lane
+    longint last_in;     // last end marker of any lane
+    longint end_out;     // end marker taken at the output
     int     tracks_in;
     int     tracks_out;
-    int     ready_low;  // cycles with the ready to comb low while the event was in the unit
+    int     ready_low;   // cycles with the ready to comb low while the event was in the unit
   } dup_pass_t;
 
   class dup_timing;

@@ -572,8 +572,7 @@ package eam_tb_sweep_pkg;
   class tb_late_gap_tests extends tb_sweep_tests;
     // Reserves of the encoder and comb for the event after a late-closed one. When the next
     // event opens fewer cycles than a reserve after a late-closed event, that stage's deadline
-    // of the late event moves earlier by the difference. The values may still change, so every
-    // check takes them from here.
+    // of the late event moves earlier by the difference.
     localparam int ENC_RESERVE = 240;
     localparam int COMB_RESERVE = 212;
     localparam int GAPS = 5;

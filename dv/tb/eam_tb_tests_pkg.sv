@@ -4446,12 +4446,12 @@ package eam_tb_tests_pkg;
           0: new_value = old_value == 32'(all) ? 32'd1 : 32'(all);
           1: new_value = old_value == LATENCY_HIGH ? LATENCY_LOW : LATENCY_HIGH;
           default: begin
-            new_value = usage_values[usage_step % usage_values.size()];
+            new_value = usage_values[usage_step%usage_values.size()];
             usage_step++;
           end
         endcase
 
-        start = env.now + LEAD_IN;
+        start  = env.now + LEAD_IN;
         target = start + open_lead + offset;
         env.send(tracks_event(tracks, 6, 0, 0), start);
         env.wait_until(target - write_lead);
@@ -4463,8 +4463,12 @@ package eam_tb_tests_pkg;
         $display("%s: 0x%03h written with effect at %0d (%0d from the opening), 0x%0h to 0x%0h",
                  ev.name(), address[kind], effect, effect - ev.t_open, old_value, new_value);
         if (effect - ev.t_open != longint'(offset)) begin
-          env.fail($sformatf("stimulus: %s: write took effect at %0d, planned %0d", ev.name(),
-                             effect, ev.t_open + offset));
+          env.fail($sformatf(
+                   "stimulus: %s: write took effect at %0d, planned %0d",
+                   ev.name(),
+                   effect,
+                   ev.t_open + offset
+                   ));
         end
         case (kind)
           0: taken = 32'(ev.snap.bank_enable);
@@ -4476,11 +4480,15 @@ package eam_tb_tests_pkg;
         check_value($sformatf("%s: model snapshot of 0x%03h", ev.name(), address[kind]), taken,
                     offset < 0 ? new_value : old_value);
         if (kind == 0 && (wildcards[1] inside {ev.flagged}) != taken[1]) begin
-          env.fail($sformatf("stimulus: %s: wildcard of bank 1 flagged %0d under bank enable %b",
-                             ev.name(), wildcards[1] inside {ev.flagged}, taken));
+          env.fail($sformatf(
+                   "stimulus: %s: wildcard of bank 1 flagged %0d under bank enable %b",
+                   ev.name(),
+                   wildcards[1] inside {ev.flagged},
+                   taken
+                   ));
         end
-        foreach (wildcards[b]) check_usage(wildcards[b], $sformatf("%s: wildcard of bank %0d",
-                                                                  ev.name(), b));
+        foreach (wildcards[b])
+        check_usage(wildcards[b], $sformatf("%s: wildcard of bank %0d", ev.name(), b));
         check_not_scanned(ev.name());
       end
       check_one_trailer_each(first);
@@ -4629,8 +4637,13 @@ package eam_tb_tests_pkg;
                  seen.snap.bank_enable);
         if (seen_kind != kind || seen.snap.usage_freeze != freeze
             || seen.snap.usage_clear != clear) begin
-          env.fail($sformatf("stimulus: %s planned as kind %0d with freeze %0d and clear %0d",
-                             seen.name(), kind, freeze, clear));
+          env.fail($sformatf(
+                   "stimulus: %s planned as kind %0d with freeze %0d and clear %0d",
+                   seen.name(),
+                   kind,
+                   freeze,
+                   clear
+                   ));
         end
         frozen += freeze;
         kinds_count(seen, low, high);

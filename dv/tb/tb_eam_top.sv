@@ -119,9 +119,9 @@ module tb_eam_top;
   bind eam_road_enc eam_tb_road_side_monitor #(
       .COMB_SIDE(0)
   ) u_road_side_monitor (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_road(o_road),
+      .i_road (o_road),
       .i_valid(o_road_valid),
       .i_ready(i_road_ready)
   );
@@ -129,9 +129,9 @@ module tb_eam_top;
   bind eam_comb eam_tb_road_side_monitor #(
       .COMB_SIDE(1)
   ) u_road_side_monitor (
-      .i_clk(i_clk),
+      .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_road(i_road),
+      .i_road (i_road),
       .i_valid(i_road_valid),
       .i_ready(o_road_ready)
   );
@@ -179,8 +179,8 @@ module tb_eam_top;
       release dut.road_ready;
       if (!road_stall::force_reaches_comb) release dut.road_valid;
       road_stall::holding = 0;
-      road_stall::armed = 0;
-      road_stall::ended = cycle;
+      road_stall::armed   = 0;
+      road_stall::ended   = cycle;
     end
   end
 `endif

@@ -421,7 +421,7 @@ package tb_eam_comb_pkg;
         int size;
         int factors[$];
         size = sizes[r];
-        dc = '{0, 0, 0, 0, 0, 0};
+        dc   = '{0, 0, 0, 0, 0, 0};
         for (int layer = 2; layer < LAYERS; layer++) ss[layer] = base + $urandom % SINGLES;
         first = 1;
         case (size)

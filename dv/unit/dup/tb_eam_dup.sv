@@ -450,7 +450,7 @@ module tb_eam_dup;
       end
     end
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     driving = 1'b0;
     foreach (expect_kept[k]) discarded += int'(expect_kept[k].last);
     issue_q.delete();

@@ -292,8 +292,7 @@ module tb_eam_fit;
   task automatic write_stray_address_bits();
     logic [LOADER_DATA_W-1:0] ones = '1;
     for (int group = 0; group < FIT_GROUPS; group++) begin
-      write_word(const_addr(1, 2, group) | LOADER_ADDR_W'(1 << (9 + group)), ones,
-                 TGT_FIT_CONST);
+      write_word(const_addr(1, 2, group) | LOADER_ADDR_W'(1 << (9 + group)), ones, TGT_FIT_CONST);
     end
     end_writes();
     check_read(const_addr(1, 2, 1) | LOADER_ADDR_W'(1 << 20), TGT_FIT_CONST, 1'b1,
