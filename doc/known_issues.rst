@@ -42,18 +42,16 @@ Missed targets
   loads cost the rest. The whole builds have not been synthesized with the reserve compares. This was the second
   attempt at these paths. The next step is a prefix form of the header rules' chain, so that
   the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 356,110
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+100 ps).
-- comb's layout misses setup at the slow corner after two attempts on the RTL of the first
-  rebuild (``make pnr``, ``doc/layout.rst``). Laid out whole at its large-build size (383,591
-  cells, 80 macros), it missed by 57 ps (775 ps in total) on paths from its head-row input
-  through the count stage's superstrip mask and stub-count sum. The head rows are now registered
-  on entry to comb, a cycle more in the count stage. Each lane's window has since grown to 32
-  groups and moved into register files, and its road buffers grew to 32, so comb now has 232
-  macros (32 ``fakeram7_2048x39``, 96 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24
-  ``fakeregfile_64x64`` by ``make build/synth/eam_comb/summary.json``). The layout has not been
-  run on this RTL.
+  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
+- comb's layout misses timing after three attempts (``make pnr``, ``doc/layout.rst``). Laid out
+  whole on the RTL that ships (547,106 cells, 232 macros, 671 um), it routed without DRC
+  violations but misses WC setup by 49 ps, on paths from the abort input through each lane's
+  decode of its slot's abort, and hold by 11 ps (WC) and 9 ps (BC), from the windows' register
+  files to the merge, where hold repair stopped at its buffer limit. The first rebuild's best
+  layout missed WC setup by 57 ps. The next steps are a register for the abort on entry to comb
+  and macro columns with their own branch of the clock tree.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
@@ -73,8 +71,6 @@ Not built yet
   pin edges), which would need about six times the lane's die area.
 - The road encoder at 16 banks (16,384 flag inputs) is laid out only at the small build's two
   banks.
-- comb is not laid out on the RTL that ships (356,110 cells by synthesis and 232 macros); its
-  last layout is of the first rebuild.
 - No layout of the small build as a whole (2.7 million cells).
 
 Weaknesses found by reasoning or in review
@@ -132,6 +128,15 @@ Weaknesses found by reasoning or in review
   build, comb's end marker came 36 cycles after its deadline (440), and dup's close at its own
   deadline keeps the trailer on time (records at 442 to 569). In ``top_late_close_stream`` it
   came about 38 cycles after the reserve cut.
+- An event closed by the input deadline gives way to the event opened after it. With the next
+  event 144 cycles behind, the encoder reserve ends its roads 288 cycles after its opening, so
+  it issues about 25 roads at most, and in ``top_late_close_pair`` the first late event issues
+  one. Its trailer still leaves on time with the encoder deadline bit.
+- The usage tests check reads while events are busy against the model's range, which for an
+  event with the encoder deadline bit counts the flags of the roads it sent. The specification
+  allows a rise of zero or one on every loaded pattern for such an event. Since late-closed
+  events now usually carry that bit, these reads are checked more tightly than the
+  specification asks. No test has failed on it.
 - After dup closes an event at its deadline, the testbench's dup monitor opens a second pass
   for the event's marker, which arrives later. Timing lines of later events of the same slot
   can then show the wrong first input cycle.

@@ -155,23 +155,35 @@ layouts of the earlier RTL. fit_const's first equivalence check ran out of its b
 undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
 equal in 398 s. The checks of fit and the stub mapper took 377 s and 111 s.
 
-The layout below was made on comb's first rebuild, before its second revision (lanes that
-issue any ready combination into a window, deal by size, registered head rows). It routed
-without DRC violations and was proved equal (its check took 826 s), but missed setup at the slow
-corner. comb has not been laid out on the RTL that ships, which has 128 register-file tiles and
-about 772,000 cells by synthesis.
+comb was laid out whole on the RTL that ships, and before that twice on its first rebuild
+(lanes that issued a road's combinations in order, before the windows, the deal by size and the
+registered head rows). The first rebuild's second attempt routed without DRC violations and was
+proved equal (its check took 826 s), but missed setup at the slow corner. The layout of the RTL
+that ships routed without DRC violations too, and misses setup at the slow corner and hold at
+both corners.
 
-=================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
-=================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_comb           383,591  80      601 x 601  -57 / -775  31 / 0    504 / 0   1 / 0     0    0         2971   equal
-=================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
+=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+Layout             Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
+=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   EQUIV_RESULT
+eam_comb, earlier  383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
+=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 
-- ``eam_comb`` missed by 57 ps (775 ps in total over its failing endpoints), on paths from its
-  head-row input (``i_head_row``, with the constraints' 900 ps input delay) through the count
-  stage's mask of the pattern's superstrips and the sum of their stub counts into ``sum_r``.
-  Hold, DRC and routing passed. The head rows are now registered on entry to comb, which costs
-  one cycle of the count stage.
+- On the RTL that ships, setup misses by 49 ps on paths from the abort input (``i_abort``, with
+  the constraints' 900 ps input delay) through each lane's decode of its slot's abort to the
+  lane's read register. The fix is a register for the abort on entry to comb, as the head rows
+  have, at one cycle more between a deadline and comb's end marker.
+- Hold misses by 11 ps at the slow corner and 9 ps at the fast one, from the windows'
+  register-file outputs to the merge's beat registers. After the clock tree 19,073 endpoints
+  missed hold, because the tree reaches the macros' clock pins well before the flops they feed
+  (434 against 705 ps on the worst path), and hold repair stopped at its buffer limit after
+  95,599 buffers.
+  Macros in columns with their own branch of the tree, as for the data organizer's lane, would
+  shorten that difference. Neither fix was tried, since this was the third attempt at comb.
+- The first rebuild missed by 57 ps (775 ps in total over its failing endpoints), on paths from
+  its head-row input (``i_head_row``) through the count stage's mask of the pattern's
+  superstrips and the sum of their stub counts into ``sum_r``. The head rows have since been
+  registered on entry to comb.
 
 The synthesis of each layout is part of ``make pnr`` and is not listed.
 
