@@ -132,8 +132,8 @@ Weaknesses found by reasoning or in review
   event 144 cycles behind, the encoder reserve ends its roads 288 cycles after its opening, so
   it issues about 25 roads at most, and in ``top_late_close_pair`` the first late event issues
   one. Its trailer still leaves on time with the encoder deadline bit.
-- The usage tests check reads while events are busy against the model's range, which for an
-  event with the encoder deadline bit counts the flags of the roads it sent. The specification
+- The usage tests check reads while events are busy against the model's range, which for a
+  busy event counts the patterns whose road flags the model sets. The specification
   allows a rise of zero or one on every loaded pattern for such an event. Since late-closed
   events now usually carry that bit, these reads are checked more tightly than the
   specification asks. No test has failed on it.
