@@ -575,6 +575,7 @@ package eam_tb_sweep_pkg;
     // of the late event moves earlier by the difference.
     localparam int ENC_RESERVE = 240;
     localparam int COMB_RESERVE = 212;
+    localparam int FIRST_RECORD_LATEST = 448;  // 64 records before the trailer at 576
     localparam int GAPS = 5;
     localparam int DRAIN_GAP = 720;  // from a whole event to the next late one, the block empty
     localparam int STREAM_ROUNDS = 12;  // late-closed and whole pairs of the count stream
@@ -608,16 +609,21 @@ package eam_tb_sweep_pkg;
     // ------------------------------------------------------------------------
     // CHECKS
     // ------------------------------------------------------------------------
-    // With its heavy roads last, a late-closed event that comb cut has been ended by dup before
-    // dup's own deadline
-    function void check_late_bits(string label, planned_event plan[$], int first);
+    // With its heavy roads last, a late-closed event leaves its first record beat by the opening
+    // plus 448, whichever stage ended it
+    function void check_late_records(string label, planned_event plan[$], int first);
       foreach (plan[k]) begin
         ref_event ev = find_event(first + k);
         if (plan[k].loss == 0 || plan[k].mix != MIX_LAST) continue;
-        if (ev == null || ev.presented == 0 || ev.flushed) continue;
-        if (ev.seen_trailer[48+ST_COMB_DEADLINE]) begin
-          check_value({label, ": dup deadline bit of ", ev.name(), ", cut by comb"},
-                      ev.seen_trailer[48+ST_DUP_DEADLINE], 0);
+        if (ev == null || ev.presented == 0 || ev.flushed || ev.records_first < 0) continue;
+        if (ev.records_first - ev.t_open > FIRST_RECORD_LATEST) begin
+          env.fail($sformatf(
+                   "%s: first record of %s at %0d after its opening, past %0d",
+                   label,
+                   ev.name(),
+                   ev.records_first - ev.t_open,
+                   FIRST_RECORD_LATEST
+                   ));
         end
       end
     endfunction
@@ -679,7 +685,7 @@ package eam_tb_sweep_pkg;
     task check_gaps(string label, planned_event plan[$], int first);
       check_reserves(label, plan, first);
       check_schedule(label, plan, first);
-      check_late_bits(label, plan, first);
+      check_late_records(label, plan, first);
       check_one_trailer_each(first);
       env.check_counters();
     endtask
