@@ -31,17 +31,17 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``): the large build
-  -328 ps, from the event manager's busy bits (``busy_r``) through the header rules to
-  ``jump_expected_r`` (70 levels), and the small build -265 ps, from the event manager's age
-  order (``older_r``) to the same register (64 levels). Both paths now lie inside the event
-  manager. Before every signal between units left a register, they started in out's flush
-  history and at the slot release (-432 and -269 ps). The event manager alone gives +8 ps by
-  the estimate and +46 ps in its own netlist (``make build/synth/eam_evt_mgr/summary.json``).
-  Synthesis of the unit sizes its cells for the unit's own ports, and the whole build's extra
-  loads cost the rest. The whole builds have not been synthesized with the reserve compares. This was the second
-  attempt at these paths. The next step is a prefix form of the header rules' chain, so that
-  the opening, the jump bit and the refusals no longer pass through each layer's rules.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +80 ps large and
+  +35 ps small). In the large build it misses by 362 ps on the road encoder's mask address,
+  whose last inverter drives the address input of all 16 banks' timing models (1,616 ps on that
+  net), and by 211 ps inside the event manager, from its age order (``older_r``) through the
+  header rules to ``jump_expected_r``. In the small build it misses by 344 ps inside the event
+  manager, from the header rules' jump slot to the slot table's input close (69 levels). The
+  event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
+  (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
+  Two attempts were made at the event manager's paths. The next steps are a copy of the mask
+  address per group of banks in the road encoder, and a prefix form of the header rules' chain,
+  so that the opening, the jump bit and the refusals no longer pass through each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
@@ -144,10 +144,10 @@ Weaknesses found by reasoning or in review
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
-- The event manager's estimate slack is 8 ps at 2,777 ps (55 levels, from a layer's restart
-  history to the compare's ID hit), and the netlist's own timing +46 ps. With the reserve
-  compares for the event after a late-closed one the estimate fell from 22 ps on the same run of
-  the unit before them, on paths that do not pass through them. Synthesis spends spare time on area, so these figures do not show how deep the
+- The event manager's estimate slack is 13 ps at 2,777 ps (54 levels, from a layer's restart
+  history to the compare's ID hit), and the netlist's own timing +36 ps. Its estimate was 22 ps
+  before the reserve compares for the event after a late-closed one, on paths that do not pass
+  through them. Synthesis spends spare time on area, so these figures do not show how deep the
   logic is. At 1,700 ps (port delays a third of the period) the unit misses by 80 ps by the
   estimate (39 levels, from a slot's busy bit through the header rules to the jump slot) and by
   150 ps in the netlist's own timing (from a header port through the stale compare). Before the

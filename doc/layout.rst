@@ -159,13 +159,14 @@ comb was laid out whole on the RTL that ships, and before that twice on its firs
 (lanes that issued a road's combinations in order, before the windows, the deal by size and the
 registered head rows). The first rebuild's second attempt routed without DRC violations and was
 proved equal (its check took 826 s), but missed setup at the slow corner. The layout of the RTL
-that ships routed without DRC violations too, and misses setup at the slow corner and hold at
-both corners.
+that ships (``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``) routed
+without DRC violations too and was proved equal (about 850 s), but misses setup at the slow
+corner and hold at both corners.
 
 =================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   EQUIV_RESULT
+eam_comb           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
 eam_comb, earlier  383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
 =================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 
@@ -225,36 +226,34 @@ from the area, and is listed beside it. Figures are in ps.
 ==============  =========  =========  ========  ======  =============  ======
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
-eam_am_bank     385,420    88,748     +228      8       +943           137
-eam_top_small   1,674,834  356,782    +137      72      -265           818
-eam_top_large   1,525,275  278,819    +60       67      -328           677
+eam_am_bank     389,432    89,777     +246      8       +1058          34
+eam_top_small   1,739,271  370,527    +35       72      -344           580
+eam_top_large   1,634,798  292,112    +80       67      -362           573
 eam_road_enc    134,567    24,298     +133      1       +474           42
-eam_comb        356,110    77,317     +17       6       +100           67
-eam_cfg         23,475     5,012      +109      4       +523           10
+eam_comb        354,501    77,409     +17       6       +81            36
+eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,272    24,988     +704      5       +649           81
 eam_ssid_map    142,959    34,413     +459      3       +1165          58
-eam_evt_mgr     23,158     2,919      +19       55      +22            41
+eam_evt_mgr     25,136     3,053      +13       54      +36            15
 eam_fit         122,517    13,872     +171      45      +130           59
 eam_fit_const   79,141     21,241     +551      9       +352           26
-eam_dup         249,396    40,523     +47       33      +402           104
+eam_dup         250,597    40,540     +52       41      +394           81
 eam_link_rx     4,214      959        +356      2       +603           2
-eam_out         3,212      802        +667      4       +741           2
+eam_out         3,228      797        +668      5       +724           1
 ==============  =========  =========  ========  ======  =============  ======
 
-The ``eam_ssid_map``, ``eam_am_bank`` and ``eam_comb`` rows were taken again on the RTL that
-ships, each by its own target (``make build/synth/<unit>/summary.json``). The whole builds were
-not synthesized again after the stub mapper's change, the usage counts and comb's second
-revision, so their rows are of the earlier RTL.
+Every row was taken on the RTL that ships, the units each by its own target
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs.
 
-Levels are those of the estimate's worst path. The whole large build's least slack is +60 ps,
-from a link receiver's registered header request through the event manager's header rules to
-``jump_expected_r`` (67 levels). The bank's own least slack is +142 ps. In the whole small build
-the least slack is +137 ps. Synthesis trades spare time for area, so a unit's estimate near zero
-(evt_mgr +19 ps, comb +17 ps) says that the unit met the clock, not how deep its logic is.
+Levels are those of the estimate's worst path. The whole large build's least slack by the
+estimate is +80 ps, from the event manager's busy bits through its header rules to
+``jump_expected_r`` (67 levels), and the whole small build's +35 ps, from the event manager's
+input-deadline levels to the same register (72 levels). Synthesis trades spare time for area, so
+a unit's estimate near zero (evt_mgr +13 ps, comb +17 ps) says that the unit met the clock, not
+how deep its logic is.
 
 comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
-and +100 ps in the netlist's own timing (from the road queue to a lane's pending count of a
-slot, 44 levels). It has 356,110 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+and +81 ps in the netlist's own timing (inside its count stage, 35 levels). It has 354,501 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
@@ -263,6 +262,9 @@ bit per written stub position, and each walker reads the buffer at its pointer i
 before the list search. Before the last, the netlist's own timing missed by 39 to 110 ps in a
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
-The netlist's own timing is negative in the two whole builds, on paths inside the event manager:
-from its busy bits (large build, 70 levels) and from its age order (small build, 64 levels)
-through the header rules to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
+The netlist's own timing is negative in the two whole builds. In the small build it misses by
+344 ps inside the event manager, from the header rules' jump slot to the slot table's input
+close (69 levels). In the large build it misses by 362 ps on the road encoder's mask address,
+where one inverter drives the address input of all 16 banks' timing models (1,616 ps on that
+net without the buffer tree that the estimate adds), and by 211 ps inside the event manager, from
+its age order to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
