@@ -229,16 +229,16 @@ Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 eam_am_bank     389,432    89,777     +246      8       +1058          34
 eam_top_small   1,739,271  370,527    +35       72      -344           580
 eam_top_large   1,634,798  292,112    +80       67      -362           573
-eam_road_enc    134,567    24,298     +133      1       +474           42
+eam_road_enc    134,567    24,298     +133      1       +474           21
 eam_comb        354,501    77,409     +17       6       +81            36
 eam_cfg         24,270     5,085      +104      3       +626           3
-eam_data_org    118,272    24,988     +704      5       +649           81
-eam_ssid_map    142,959    34,413     +459      3       +1165          58
+eam_data_org    118,264    24,990     +657      5       +662           45
+eam_ssid_map    142,959    34,413     +459      3       +1165          9
 eam_evt_mgr     25,136     3,053      +13       54      +36            15
-eam_fit         122,517    13,872     +171      45      +130           59
-eam_fit_const   79,141     21,241     +551      9       +352           26
+eam_fit         122,501    13,872     +166      43      +109           26
+eam_fit_const   79,141     21,241     +551      9       +352           10
 eam_dup         250,597    40,540     +52       41      +394           81
-eam_link_rx     4,214      959        +356      2       +603           2
+eam_link_rx     4,214      959        +356      2       +603           1
 eam_out         3,228      797        +668      5       +724           1
 ==============  =========  =========  ========  ======  =============  ======
 

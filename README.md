@@ -8,12 +8,11 @@ four linear fitters, cleaned of duplicates and sent out with one trailer per
 event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
 cycles. Every signal between units leaves a register, apart from the readies
-of valid-ready pairs and RAM read data. Synthesis of the whole large build met
-2,777 ps at the slow corner with 60 ps to spare by its estimate of the layout
-(`make synth`) on the RTL before comb's second revision and the usage counts,
-and has not been run on the RTL that ships. The netlist's own timing without
-placement is negative inside the event manager and in comb's lanes (see the
-results). This is release 1.0, and the
+of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
+2,777 ps at the slow corner with 80 ps to spare by its estimate of the layout
+(`make synth`), and the small build with 35 ps. The netlist's own timing
+without placement is negative in both, on the road encoder's mask address and
+inside the event manager (see the results). This is release 1.0, and the
 VERSION register reads 1.0.
 
 ```
@@ -136,6 +135,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 440 and 569 and the trailer at 576, cut by comb and dup (small build) and by the encoder (large); the events after it uncut and on time (simulator, not yet run in Verilator with comb's deadline at 416) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
 | events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | as required at every count and mix in both builds (simulator) | `make test` (`top_late_close_tracks`) |
 | the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | every trailer at 576 without the late bit. With the encoder and comb reserves (240 and 212 cycles) and comb's deadline at 416 the whole event after each late-closed one ends in comb by 375 in the small build and by 408 in the large build, uncut (simulator, and Verilator for the two stream tests; the join tests not yet in Verilator with comb's deadline at 416) | `make test` (`top_late_close_stream`, `top_late_close_join`, `top_late_close_stream_large`, `top_late_close_join_large`) |
+| a late-closed event at the caps followed by a whole event 144, 152, 168, 184 and 216 cycles later; the same with the heaviest mix next; a stream with every other event late-closed and the usage counts read back | the whole events uncut, bit-exact and on time, every late-closed event's stages ended no earlier than its reserves allow, counts equal to the model | as required in both builds (simulator), and in Verilator on the small build | `make test` (`top_late_close_gaps`, `top_late_close_heavy_next`, `top_late_close_counts`) |
 | two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | in the small build the second of the pair leaves 1 or 2 cycles late with the late bit, since two events of 64 records need 258 output beats, and the event after it is on time (known issue). As required in the large build (simulator). The flushed event and the events after the flush as required | `make test` (`top_late_close_pair`) |
 | track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records and trailers held and none lost, the late bit exactly when the trailer is first presented after its due cycle | as required in both builds (simulator) | `make test` (`top_late_close_backpressure`) |
 | comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds (simulator) | `make test` (`top_deadline_cut`) |
@@ -152,9 +152,9 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +8 ps, comb +22 ps, dup +47 ps); in the netlist's own timing every unit but comb (least: evt_mgr +46 ps), which misses by 39 ps inside a lane's walker (known issue) | `make synth` |
-| clock at the slow corner, whole small build (RTL before comb's second revision and the usage counts) | 2,777 ps | +137 ps by the synthesis estimate; the netlist's own timing -265 ps (inside the event manager, its age order to the header rules, 64 levels) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances (RTL before comb's second revision and the usage counts) | 2,777 ps | +60 ps by the synthesis estimate (a link receiver's header register through the event manager's header rules), the bank then +142 ps; the netlist's own timing -328 ps (inside the event manager, its busy bits to the header rules, 70 levels) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps) | `make pnr` |
 | routed netlists equal to their RTL | proved | the 13 layouts of the shipped RTL proved equal; comb's layout of its first rebuild was proved equal to that RTL | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -169,28 +169,27 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 ### Synthesis
 
-`make synth` at 2,777 ps at the slow corner, slack in ps. The estimate places the cells, adds
-the clock tree and buffers wide nets, and decides. The netlist's own timing takes an ideal clock
-and area wire loads. The ssid_map row is from its own target on the RTL that ships
-(`make build/synth/eam_ssid_map/summary.json`), and so are the am_bank and comb rows. The whole builds
-were not synthesized again on it. `doc/layout.rst` gives cells, levels and run times.
+`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships. The estimate
+places the cells, adds the clock tree and buffers wide nets, and decides. The netlist's own
+timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, levels and run
+times.
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +60 | -328 |
-| whole small build | +137 | -265 |
-| am_bank (1,024 patterns) | +228 | +943 |
+| whole large build (bank's timing model for its 16 instances) | +80 | -362 |
+| whole small build | +35 | -344 |
+| am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +474 |
-| comb | +17 | +100 |
-| cfg | +109 | +523 |
-| data_org | +704 | +649 |
+| comb | +17 | +81 |
+| cfg | +104 | +626 |
+| data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
-| evt_mgr | +19 | +22 |
-| fit | +171 | +130 |
+| evt_mgr | +13 | +36 |
+| fit | +166 | +109 |
 | fit_const | +551 | +352 |
-| dup | +47 | +402 |
+| dup | +52 | +394 |
 | link_rx | +356 | +603 |
-| out | +667 | +741 |
+| out | +668 | +724 |
 
 ### Layouts
 
