@@ -160,8 +160,8 @@ Weaknesses found by reasoning or in review
   select adds a level per layer. A split that helps must cover those passes as well.
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left, the lane chain and the spread of the last lane's
-  decision to all 72 valid bits. It has +47 ps by the synthesis estimate (33 levels) and
-  +402 ps in the netlist's own timing (39 levels) at 2,777 ps. Most of the estimate's loss
+  decision to all 72 valid bits. It has +52 ps by the synthesis estimate (41 levels) and
+  +394 ps in the netlist's own timing (38 levels) at 2,777 ps. Most of the estimate's loss
   is in the high fanout of the valid bits and of the lane decisions.
 - Each fitter keeps a copy of the coordinates for each of its 12 rows, about 1,700 flops,
   so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
