@@ -19,11 +19,11 @@ Test                                   Reason
                                        The specification promises the fixed output time only at one
                                        event per 144 cycles, so this expectation goes past it. The
                                        flushed event and the events after the flush are as required.
+``top_late_close_pair_large``          As ``top_late_close_pair``, in the large build. It passes in the
+                                       simulator and fails in Verilator (seed 1), where the second
+                                       late event keeps 50 tracks and leaves 5 cycles late with the
+                                       late bit.
 ``top_late_close_gaps_large``          Passes in the simulator on the RTL with the encoder and comb
-                                       reserves, and has not yet been run in Verilator on it.
-``top_late_close_counts_large``        Passes in the simulator on the RTL with the encoder and comb
-                                       reserves, and has not yet been run in Verilator on it.
-``top_late_close_heavy_next_large``    Passes in the simulator on the RTL with the encoder and comb
                                        reserves, and has not yet been run in Verilator on it.
 =====================================  ================================================================
 
