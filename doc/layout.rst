@@ -96,17 +96,20 @@ slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three
 other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
 its eight cores, at times above 100.
 
-The layouts below were made on the RTL that ships. out, cfg and dup were laid out again by
-their own targets on commit 3b9b640, after out's early start of an event's records, dup's close
-at its deadline and the lower deadline defaults in the package. Their equivalence checks took
-1 s, 8 s and 111 s. The others were made from sources equal in every file that their top reads,
-apart from the deadline defaults in the package, which only cfg's netlist uses.
+The layouts below were made on the RTL that ships, apart from the bank at 1,024 patterns.
+evt_mgr, cfg and the bank at 64 and 256 patterns were laid out again by their own targets after
+the bank's scan buffer, the reserves for late-closed events and comb's deadline default of 416.
+Their equivalence checks took 107 s, 8 s, 7 s and 24 s. out and dup were laid out on the RTL
+just before those changes, and the other layouts earlier, from sources equal in every file that
+their top reads apart from constants of the package that only evt_mgr and cfg use. The bank at
+1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
+after synthesis) and has not been laid out again.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        30,423   0       86 x 86    308 / 0     45 / 0    1211 / 0  10 / 0    0    0         168    equal
-eam_cfg            30,525   0       89 x 89    567 / 0     60 / 0    756 / 0   17 / 0    0    0         71     equal
+eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
+eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
 eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
 eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   12 / 0    0    0         55     equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
@@ -115,8 +118,8 @@ eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  1
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
 eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
 eam_dup            294,829  15      285 x 285  751 / 0     52 / 0    1338 / 0  12 / 0    0    0         531    equal
-eam_am_bank_p64    31,304   0       100 x 100  1384 / 0    39 / 0    1629 / 0  9 / 0     0    0         148    equal
-eam_am_bank_p256   123,643  0       192 x 192  1122 / 0    43 / 0    1513 / 0  10 / 0    0    0         727    equal
+eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
+eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
 eam_am_bank        431,313  2       354 x 354  727 / 0     47 / 0    1303 / 0  13 / 0    0    0         7455   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
@@ -231,10 +234,10 @@ eam_top_small   1,739,271  370,527    +35       72      -344           580
 eam_top_large   1,634,798  292,112    +80       67      -362           573
 eam_road_enc    134,567    24,298     +133      1       +474           21
 eam_comb        354,501    77,409     +17       6       +81            36
-eam_cfg         24,270     5,085      +104      3       +626           3
+eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,136     3,053      +13       54      +36            15
+eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
 eam_fit         122,501    13,872     +166      43      +109           26
 eam_fit_const   79,141     21,241     +551      9       +352           10
 eam_dup         250,597    40,540     +52       41      +394           81

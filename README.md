@@ -155,8 +155,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns; comb is not laid out on the shipped RTL (its first rebuild missed WC setup by 57 ps) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 13 layouts of the shipped RTL proved equal; comb's layout of its first rebuild was proved equal to that RTL | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks) and comb, and the bank at 64 and 256 patterns. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
+| routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -194,16 +194,16 @@ times.
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
-extracted layout. ssid_map, fit, fit_const, dup, out, cfg and the bank's two were made again on
-their own, by `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every
-layout has every net routed and no router DRC violation, and all were made on the RTL that
-ships (out, cfg and dup on commit 3b9b640). Sizes, total slack, run times and reasons are in
-`doc/layout.rst`.
+extracted layout. Most were made again on their own, by
+`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
+has every net routed and no router DRC violation, and all but the bank at 1,024 patterns were
+made on the RTL that ships. That one predates the bank's scan buffer. Sizes, total slack, run
+times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 30,423 | 86 x 86 | 308 | 45 | 1,211 | 10 | 0 | equal |
-| cfg | 30,525 | 89 x 89 | 567 | 60 | 756 | 17 | 0 | equal |
+| evt_mgr | 32,856 | 88 x 88 | 228 | 53 | 1,169 | 14 | 0 | equal |
+| cfg | 29,896 | 89 x 89 | 638 | 48 | 784 | 14 | 0 | equal |
 | road_enc, 2 banks | 24,403 | 87 x 87 | 1,200 | 41 | 1,551 | 9 | 0 | equal |
 | out | 5,342 | 63 x 63 | 684 | 48 | 811 | 12 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
@@ -212,14 +212,15 @@ ships (out, cfg and dup on commit 3b9b640). Sizes, total slack, run times and re
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
 | dup | 294,829 | 285 x 285 | 751 | 52 | 1,338 | 12 | 0 | equal |
-| am_bank, 64 patterns | 31,304 | 100 x 100 | 1,384 | 39 | 1,629 | 9 | 0 | equal |
-| am_bank, 256 patterns | 123,643 | 192 x 192 | 1,122 | 43 | 1,513 | 10 | 0 | equal |
+| am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
+| am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
 
-comb has not been laid out on the RTL that ships, whose windows and road buffers grew for the
-rate on heavy roads (232 macros, about 389,000 cells by synthesis). Its layout of the
-first rebuild (383,591 cells, 80 macros) missed WC setup by 57 ps on the head-row input, which is
-now registered. ssid_map passes with the usual
+comb, laid out whole on the RTL that ships (547,106 cells, 232 macros, 671 um), routed with no
+DRC violation and was proved equal, but misses WC setup by 49 ps on paths from its abort input
+and hold by 11 ps (WC) and 9 ps (BC) from its windows' register files to the merge, where hold
+repair stopped at its buffer limit. This was the third attempt at comb, and the first rebuild's
+best layout missed WC setup by 57 ps. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
