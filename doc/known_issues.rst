@@ -23,8 +23,6 @@ Test                                   Reason
                                        simulator and fails in Verilator (seed 1), where the second
                                        late event keeps 50 tracks and leaves 5 cycles late with the
                                        late bit.
-``top_late_close_gaps_large``          Passes in the simulator on the RTL with the encoder and comb
-                                       reserves, and has not yet been run in Verilator on it.
 =====================================  ================================================================
 
 Missed targets

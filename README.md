@@ -135,7 +135,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 440 and 569 and the trailer at 576, cut by comb and dup (small build) and by the encoder (large); the events after it uncut and on time (both simulators) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
 | events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | as required at every count and mix in both builds (simulator) | `make test` (`top_late_close_tracks`) |
 | the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | every trailer at 576 without the late bit. With the encoder and comb reserves (240 and 212 cycles) and comb's deadline at 416 the whole event after each late-closed one ends in comb by 375 in the small build and by 408 in the large build, uncut (both simulators) | `make test` (`top_late_close_stream`, `top_late_close_join`, `top_late_close_stream_large`, `top_late_close_join_large`) |
-| a late-closed event at the caps followed by a whole event 144, 152, 168, 184 and 216 cycles later; the same with the heaviest mix next; a stream with every other event late-closed and the usage counts read back | the whole events uncut, bit-exact and on time, every late-closed event's stages ended no earlier than its reserves allow, counts equal to the model | as required in both builds (simulator), and in Verilator on the small build | `make test` (`top_late_close_gaps`, `top_late_close_heavy_next`, `top_late_close_counts`) |
+| a late-closed event at the caps followed by a whole event 144, 152, 168, 184 and 216 cycles later; the same with the heaviest mix next; a stream with every other event late-closed and the usage counts read back | the whole events uncut, bit-exact and on time, every late-closed event's stages ended no earlier than its reserves allow, counts equal to the model | as required in both builds and both simulators | `make test` (`top_late_close_gaps`, `top_late_close_heavy_next`, `top_late_close_counts`) |
 | two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | in the small build the second of the pair leaves 1 or 2 cycles late with the late bit, since two events of 64 records need 258 output beats, and the event after it is on time (known issue). In the large build as required in the simulator, and in Verilator the second of the pair leaves 5 cycles late (known issue). The flushed event and the events after the flush as required | `make test` (`top_late_close_pair`) |
 | track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records and trailers held and none lost, the late bit exactly when the trailer is first presented after its due cycle | as required in both builds (simulator) | `make test` (`top_late_close_backpressure`) |
 | comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds (simulator) | `make test` (`top_deadline_cut`) |
