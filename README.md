@@ -97,26 +97,28 @@ build that is slow on few cores runs to its end while a hung one still fails. Ei
 fails the test, and the reason is written at the end of its log (`dv/tests.list`).
 
 On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
-2,716 s on the RTL that ships (547 runs: 541 passed and the 6 runs of the 2 tests listed in
-`doc/known_issues.rst` failed as known). Verilator builds comb's unit testbench without
-optimization (`dv/tests.list` gives the reason), and the runner queues a run only once its
-build has ended. On two cores this tree has not been run; with twice the runs of the earlier
-tree it would take about two hours, the limit of a CI run. Restricted to two cores
-(`taskset -c 0,1` with `JOBS=2`), on a clean clone of the tree before the rebuild of comb and
-the registers between units (193 tests), it passed in 3,524 s, while other runs shared the
-machine (load 15 to 36). In the two-core run no build or run was stopped by a limit. The Verilator build of
-the large top-level testbench took about 15 minutes, with up to 575 s between two files written,
-and the longest run took 110 s. An earlier two-core run, whose runner counted only output and
-changed files as progress, stopped that build after 1,081 s while the compiler was still at
-work on its first files, so CPU time now counts as progress too.
+2,206 s on the RTL that ships (653 runs: 649 passed, 4 of them runs of tests listed in
+`doc/known_issues.rst` that passed, and the 4 other runs of the 2 listed tests failed as
+known), while synthesis, layouts and the physics study shared the machine (load up to 45).
+Verilator builds comb's unit testbench without optimization (`dv/tests.list` gives the
+reason), and the runner queues a run only once its build has ended. On two cores this tree
+has not been run; with more than twice the runs of the earlier tree it would take about two
+hours, the limit of a CI run. Restricted to two cores (`taskset -c 0,1` with `JOBS=2`), on a
+clean clone of the tree before the rebuild of comb and the registers between units (193
+tests), it passed in 3,524 s, while other runs shared the machine (load 15 to 36). In the
+two-core run no build or run was stopped by a limit. The Verilator build of the large
+top-level testbench took about 15 minutes, with up to 575 s between two files written, and the
+longest run took 110 s. An earlier two-core run, whose runner counted only output and changed
+files as progress, stopped that build after 1,081 s while the compiler was still at work on its
+first files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 50 | 60 |
-| `make test` | 2,092 | 2,797 |
-| `make elab` | 26 | 35 |
-| `make mutants`, with `make formal` beside it | 128 and 405 | 450 and 625 |
-| `make coverage` | 15 | 6 |
+| `make lint` | 46 | 60 |
+| `make test` | 1,863 | 2,797 |
+| `make elab` | 19 | 35 |
+| `make mutants`, with `make formal` beside it | 92 and 268 | 450 and 625 |
+| `make coverage` | 10 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -148,7 +150,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles); the test of each setting on each kind of event in both simulators on the small build and in the simulator alone on the large build (known issue) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.6% of lines (797 of 800), 99.1% of branches (1,037 of 1,046) before the usage test of every setting and kind; cover bins: all 57 of the usage covergroups on the new testbench (four runs of the small build), the other 217 in the last full run; `make coverage` not run whole on this tree (known issue) | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.8% of lines (825 of 827), 99.2% of branches (1,083 of 1,092), all 274 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
