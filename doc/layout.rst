@@ -234,10 +234,10 @@ eam_top_small   1,739,271  370,527    +35       72      -344           580
 eam_top_large   1,634,798  292,112    +80       67      -362           573
 eam_road_enc    134,567    24,298     +133      1       +474           21
 eam_comb        354,501    77,409     +17       6       +81            36
-eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
+eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
+eam_evt_mgr     25,136     3,053      +13       54      +36            15
 eam_fit         122,501    13,872     +166      43      +109           26
 eam_fit_const   79,141     21,241     +551      9       +352           10
 eam_dup         250,597    40,540     +52       41      +394           81
