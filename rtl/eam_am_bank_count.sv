@@ -44,6 +44,14 @@ module eam_am_bank_count #(
     SWEEP_RUN
   } sweep_state_e;
 
+  // Count after an event: saturating add of its flag, or the flag alone with the clear
+  function automatic logic [COUNT_W-1:0] counted(input logic [COUNT_W-1:0] count, input logic flag,
+                                                 input logic clear);
+    if (clear) return COUNT_W'(flag);
+    if (count == '1) return count;
+    return count + COUNT_W'(flag);
+  endfunction
+
   // ==========================================================================
   // SCAN AND SWEEP
   // ==========================================================================
@@ -213,16 +221,7 @@ module eam_am_bank_count #(
     count_data_r <= read_due_r ? read_count : '0;
   end
 
-  // Count plus the due flag, saturating, or the flag alone with the clear
-  always_comb begin
-    if (read_clear_r) begin
-      read_count = COUNT_W'(read_flag_r);
-    end else if (ram_rdata[read_lane_r] == '1) begin
-      read_count = ram_rdata[read_lane_r];
-    end else begin
-      read_count = ram_rdata[read_lane_r] + COUNT_W'(read_flag_r);
-    end
-  end
+  assign read_count = counted(ram_rdata[read_lane_r], read_flag_r, read_clear_r);
 
   // ==========================================================================
   // COUNT RAM
@@ -238,18 +237,10 @@ module eam_am_bank_count #(
   assign ram_we = write_r || sweep_r == SWEEP_RUN;
   assign ram_waddr = write_r ? write_row_r : row_r;
 
-  // Saturating add, or with the clear the flags alone
+  // The sweep writes zeros
   always_comb begin
     for (int lane = 0; lane < ROW_COUNTS; lane++) begin
-      if (!write_r) begin
-        ram_wdata[lane] = '0;
-      end else if (scan_clear_r) begin
-        ram_wdata[lane] = COUNT_W'(write_flags_r[lane]);
-      end else if (ram_rdata[lane] == '1) begin
-        ram_wdata[lane] = ram_rdata[lane];
-      end else begin
-        ram_wdata[lane] = ram_rdata[lane] + COUNT_W'(write_flags_r[lane]);
-      end
+      ram_wdata[lane] = write_r ? counted(ram_rdata[lane], write_flags_r[lane], scan_clear_r) : '0;
     end
   end
 
