@@ -255,8 +255,8 @@ ID becomes the last refused ID. A later header with the last refused ID is
 refused too while no open event has that ID.
 
 At the opening the event takes a snapshot of the threshold registers
-(majority, dead layers, bank enable, chi-square cut, duplicate threshold,
-output latency and the four deadlines) as they were at the start of the
+(majority, dead layers, bank enable, the two chi-square cuts, duplicate
+threshold, output latency and the four deadlines) as they were at the start of the
 opening cycle. A register write in the same cycle applies from the next
 opening on. Every stage uses the snapshot of the event that it works on.
 
@@ -427,6 +427,19 @@ coefficients ``c[s][r][j]`` (signed, 18 bits, 12 fraction bits) and an offset
 ``sat18`` saturates to the signed range -131,072 to 131,071. The parameters
 are signed, the chi-square unsigned.
 
+Every set has a kind bit, loaded with its constants (see Loader). A set of
+kind 1 is a five-parameter set, whose rows are read as five parameters and
+seven chi-square components, for tracks that miss the beam line::
+
+   param[k] = v[k]          for k = 0 to 4
+   chi2     = min(262143, sum over k = 0 to 6 of v[5 + k]^2)
+   pass     = chi2 <= five-parameter chi-square cut of the snapshot
+
+Nothing else changes with the kind. A set with a missing layer has two
+coordinates less, so its rows 10 and 11 are loaded as zero whatever its kind.
+A track of a five-parameter set is a five-parameter track. Events may mix both
+kinds, because the kind follows the set of each combination.
+
 Duplicate removal
 ~~~~~~~~~~~~~~~~~
 
@@ -443,13 +456,19 @@ removal):
 * If 64 tracks remain kept, the new track is dropped instead and the
   track-cap status bit is set.
 
+The rules compare chi-squares whatever the kinds of the two tracks, so a
+five-parameter track and a four-parameter track that share stubs keep the one
+with the lower chi-square. Software that mixes kinds sets the two cuts to a
+common scale.
+
 The kept tracks leave in the order of the kept list.
 
 Track stream
 ------------
 
 Each kept track is one record of two beats. The event ends with one trailer
-beat with TLAST.
+beat with TLAST. Bit 63 of a record's first beat is set in a five-parameter
+record and clear in a four-parameter record.
 
 .. list-table::
    :header-rows: 1
@@ -466,6 +485,24 @@ beat with TLAST.
    * - 2
      - trailer
      - [15:0] event ID, [22:16] tracks, [31:23] roads, [41:32] combinations, [47:42] invalid layers, [63:48] status
+
+A five-parameter record keeps TUSER 0 and 1 and holds its fields as follows.
+It carries the combination index and one bit of the constant set, which is set
+when the set is not 0 (a layer missing or left out). The whole set follows
+from the road, the index and the event's stubs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER
+     - beat
+     - TDATA
+   * - 0
+     - five-parameter record, first beat
+     - [17:0] parameter 0, [35:18] parameter 1, [53:36] parameter 2, [57:54] road ID bits 13 to 10, [61:58] combination index, [62] constant set not 0, [63] one
+   * - 1
+     - five-parameter record, second beat
+     - [17:0] parameter 3, [35:18] chi-square, [53:36] parameter 4, [63:54] road ID bits 9 to 0
 
 The trailer counts are the records of the event, the roads reported, and the
 combinations granted. The event ID is the agreed ID.
@@ -692,7 +729,11 @@ A loader beat is a complete table write.
    * - 3
      - fit constants
      - [8:6] set, [5:2] row, [1:0] group
-     - group 0 to 2: [18i+17:18i] coefficient 4 x group + i, for i = 0 to 3; group 3: [35:0] offset
+     - group 0 to 2: [18i+17:18i] coefficient 4 x group + i, for i = 0 to 3; group 3: [35:0] offset, and in row 0 also [36] kind (1 five-parameter)
+
+The kind bit of a set is written by the group-3 beat of the set's row 0,
+follows the loader's rules like the rows, and keeps its value through reset.
+Bit 36 of a group-3 beat of another row is ignored and reads back as zero.
 
 A beat is written when the run bit is clear and no slot is busy. While the run
 bit is clear and a slot is busy, ``o_ld_tready`` is low. While the run bit is
@@ -914,6 +955,11 @@ time.
      - RO
      - 0
      - [15:0] usage count, [31] done
+   * - 0x060
+     - CHI2_CUT_5P
+     - RW
+     - 0x3FFFF
+     - [17:0] chi-square cut of five-parameter sets
    * - 0x100 + 0x80 L + 4 c
      - layer counters
      - RO
@@ -925,7 +971,8 @@ time.
      - 0
      - event counter i
 
-The threshold registers (0x008 to 0x02C) and USAGE_CTRL are the active copy.
+The threshold registers (0x008 to 0x02C), USAGE_CTRL and CHI2_CUT_5P are the
+active copy.
 Each event takes its snapshot at its opening, so a write never changes an
 event that is already open.
 
@@ -1045,8 +1092,8 @@ every TVALID, BVALID and RVALID output is low, so no port accepts a transfer
 during reset. Reset frees every slot, clears status, counters and the ID state,
 sets every register to its reset value and clears the banks' loaded bits, so no
 pattern matches until it is loaded. It does not clear the other tables
-(pattern words, module maps, hot-strip masks, fit constants), which keep their
-contents. The usage counts read zero after reset. Every port accepts a
+(pattern words, module maps, hot-strip masks, fit constants and their kind
+bits), which keep their contents. The usage counts read zero after reset. Every port accepts a
 transfer in the first cycle after reset.
 
 Requests that meet
@@ -1091,3 +1138,7 @@ Requests that meet
      - the run bit takes effect after the sweep
    * - a loader write of a pattern
      - the pattern's usage count is unchanged
+   * - a four-parameter and a five-parameter track of one event that share the duplicate threshold of stubs
+     - the lower chi-square is kept, whatever the kinds, and the kept track on a tie
+   * - a fit-constant beat with the kind bit while run is set
+     - taken and discarded, flagged and counted, and the kind is unchanged

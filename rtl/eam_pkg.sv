@@ -57,6 +57,7 @@ package eam_pkg;
   localparam int Z_POS_W = 5;
   localparam int FIT_COORDS = 12;
   localparam int FIT_PARAMS = 4;
+  localparam int FIVE_PARAM_ROW = FIT_PARAMS;  // parameter 4 of a five-parameter set
   localparam int CHI_TERMS = 8;
   localparam int FIT_ROWS = FIT_PARAMS + CHI_TERMS;
   localparam int FIT_SETS = 7;  // set 0 has all layers, set 1 + L misses layer L
@@ -140,6 +141,27 @@ package eam_pkg;
     logic [FIT_W-1:0] param3;
   } track_word1_t;
 
+  // Five-parameter record, marked by bit 63 of its first beat
+  localparam int ROAD_LOW_W = 10;
+  localparam int ROAD_HIGH_W = ROAD_ID_W - ROAD_LOW_W;
+
+  typedef struct packed {
+    logic five_param;  // one
+    logic set_not_zero;
+    logic [COMB_IDX_W-1:0] index;
+    logic [ROAD_HIGH_W-1:0] road_high;
+    logic [FIT_W-1:0] param2;
+    logic [FIT_W-1:0] param1;
+    logic [FIT_W-1:0] param0;
+  } track5_word0_t;
+
+  typedef struct packed {
+    logic [ROAD_LOW_W-1:0] road_low;
+    logic [FIT_W-1:0] param4;
+    logic [FIT_W-1:0] chi2;
+    logic [FIT_W-1:0] param3;
+  } track5_word1_t;
+
   // ==========================================================================
   // LOADER STREAM
   // ==========================================================================
@@ -179,6 +201,10 @@ package eam_pkg;
   // Fit constant address: set, row, group (0 to 2 coefficients 4g to 4g + 3, 3 offset)
   localparam int FIT_GROUPS = 4;
   localparam int FIT_GROUP_COEFS = 4;
+
+  // A set's kind bit rides on the offset beat of its row 0
+  localparam int FIT_KIND_ROW = 0;
+  localparam int FIT_KIND_BIT = OFFSET_W;
 
   // Loader write and readback, shared by every table owner
   typedef struct packed {
@@ -229,6 +255,7 @@ package eam_pkg;
   localparam logic [11:0] REG_USAGE_CTRL = 12'h054;
   localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
   localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
+  localparam logic [11:0] REG_CHI2_CUT_5P = 12'h060;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;  // layer * 0x80 + class * 4
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;  // index * 4
 
@@ -244,6 +271,7 @@ package eam_pkg;
 
   localparam logic [2:0] RESET_MAJORITY = 3'd5;
   localparam logic [17:0] RESET_CHI2_CUT = 18'h3FFFF;
+  localparam logic [17:0] RESET_CHI2_CUT_5P = 18'h3FFFF;
   localparam logic [2:0] RESET_DUP_THRESHOLD = 3'd3;
   localparam logic [9:0] RESET_OUT_LATENCY = 10'd576;
   localparam logic [9:0] RESET_INPUT_DEADLINE = 10'd256;
@@ -311,6 +339,7 @@ package eam_pkg;
     logic [LAYERS-1:0] dead_layers;
     logic [15:0] bank_enable;
     logic [FIT_W-1:0] chi2_cut;
+    logic [FIT_W-1:0] chi2_cut_5p;  // five-parameter sets
     logic [2:0] dup_threshold;
     logic [9:0] out_latency;
     logic [9:0] input_deadline;
@@ -489,6 +518,8 @@ package eam_pkg;
     logic [FIT_PARAMS-1:0][FIT_W-1:0] param;
     logic [FIT_W-1:0] chi2;
     logic pass;
+    logic five_param;  // fitted by a five-parameter set
+    logic [FIT_W-1:0] param4;  // zero in a four-parameter track
   } track_t;
 
   typedef struct packed {

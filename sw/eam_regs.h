@@ -28,6 +28,7 @@
 #define EAM_REG_USAGE_CTRL        0x054u
 #define EAM_REG_USAGE_ADDR        0x058u
 #define EAM_REG_USAGE_DATA        0x05Cu
+#define EAM_REG_CHI2_CUT_5P       0x060u /* five-parameter sets */
 
 /* Layer counter of class c on layer l, and event counter i */
 #define EAM_REG_LAYER_COUNTER(l, c) (0x100u + 0x80u * (uint32_t)(l) + 4u * (uint32_t)(c))
@@ -96,6 +97,7 @@
 #define EAM_RESET_DEAD_LAYERS     0u
 #define EAM_RESET_BANK_ENABLE(banks) ((uint32_t)((1ull << (banks)) - 1u))
 #define EAM_RESET_CHI2_CUT        0x0003FFFFu
+#define EAM_RESET_CHI2_CUT_5P     0x0003FFFFu
 #define EAM_RESET_DUP_THRESHOLD   3u
 #define EAM_RESET_OUT_LATENCY     576u
 #define EAM_RESET_INPUT_DEADLINE  256u
@@ -120,6 +122,30 @@ enum eam_target {
 #define EAM_HOT_ADDR(layer, word)   ((((uint32_t)(layer) & 7u) << 12) | ((uint32_t)(word) & 0xFu))
 #define EAM_CONST_ADDR(set, row, group) \
   ((((uint32_t)(set) & 7u) << 6) | (((uint32_t)(row) & 0xFu) << 2) | ((uint32_t)(group) & 3u))
+
+/* Kind bit of a set: data bit 36 of the offset beat (group 3) of row 0 */
+#define EAM_CONST_OFFSET_GROUP    3u
+#define EAM_CONST_KIND_ROW        0u
+#define EAM_CONST_KIND_BIT        36
+#define EAM_CONST_KIND_FIVE_PARAM 1u
+
+/* TRACK RECORDS: first beat bit 63 marks a five-parameter record */
+#define EAM_RECORD_FIVE_PARAM     (1ull << 63)
+#define EAM_FIELD18(word, lsb)    ((int32_t)((((word) >> (lsb)) & 0x3FFFFull) ^ 0x20000u) - 0x20000)
+/* four-parameter record */
+#define EAM_RECORD4_ROAD(word1)   ((uint32_t)(((word1) >> 36) & 0x3FFFu))
+#define EAM_RECORD4_INDEX(word1)  ((uint32_t)(((word1) >> 50) & 0xFu))
+#define EAM_RECORD4_SET(word1)    ((uint32_t)(((word1) >> 54) & 0x7u))
+/* five-parameter record */
+#define EAM_RECORD5_ROAD(word0, word1) \
+  ((uint32_t)((((word0) >> 54) & 0xFu) << 10) | (uint32_t)(((word1) >> 54) & 0x3FFu))
+#define EAM_RECORD5_INDEX(word0)  ((uint32_t)(((word0) >> 58) & 0xFu))
+#define EAM_RECORD5_SET_NOT_ZERO(word0) ((uint32_t)(((word0) >> 62) & 1u))
+#define EAM_RECORD5_PARAM4(word1) EAM_FIELD18(word1, 36)
+/* both kinds: parameters 0 to 2 in the first beat, parameter 3 and chi-square in the second */
+#define EAM_RECORD_PARAM(word0, k) EAM_FIELD18(word0, 18 * (k))
+#define EAM_RECORD_PARAM3(word1)  EAM_FIELD18(word1, 0)
+#define EAM_RECORD_CHI2(word1)    ((uint32_t)(((word1) >> 18) & 0x3FFFFu))
 
 /* LAYER COUNTER CLASSES */
 enum eam_layer_class {
