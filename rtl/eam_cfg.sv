@@ -163,6 +163,7 @@ module eam_cfg
   logic [LAYERS-1:0] dead_layers_r;
   logic [BANKS-1:0] bank_enable_r;
   logic [FIT_W-1:0] chi2_cut_r;
+  logic [FIT_W-1:0] chi2_cut_5p_r;
   logic [2:0] dup_threshold_r;
   logic [DEADLINE_W-1:0] out_latency_r;
   logic [DEADLINE_W-1:0] input_deadline_r;
@@ -188,6 +189,7 @@ module eam_cfg
       dead_layers_r <= '0;
       bank_enable_r <= RESET_BANK_ENABLE;
       chi2_cut_r <= RESET_CHI2_CUT;
+      chi2_cut_5p_r <= RESET_CHI2_CUT_5P;
       dup_threshold_r <= RESET_DUP_THRESHOLD;
       out_latency_r <= RESET_OUT_LATENCY;
       input_deadline_r <= RESET_INPUT_DEADLINE;
@@ -213,6 +215,9 @@ module eam_cfg
         end
         if (hit(wr_word, REG_CHI2_CUT)) begin
           chi2_cut_r <= FIT_W'(merge(DATA_W'(chi2_cut_r), wr_data, wr_mask));
+        end
+        if (hit(wr_word, REG_CHI2_CUT_5P)) begin
+          chi2_cut_5p_r <= FIT_W'(merge(DATA_W'(chi2_cut_5p_r), wr_data, wr_mask));
         end
         if (hit(wr_word, REG_DUP_THRESHOLD)) begin
           dup_threshold_r <= 3'(merge(DATA_W'(dup_threshold_r), wr_data, wr_mask));
@@ -253,6 +258,7 @@ module eam_cfg
           dead_layers: dead_layers_r,
           bank_enable: bank_enable_wide,
           chi2_cut: chi2_cut_r,
+          chi2_cut_5p: chi2_cut_5p_r,
           dup_threshold: dup_threshold_r,
           out_latency: out_latency_r,
           input_deadline: input_deadline_r,
@@ -580,6 +586,7 @@ module eam_cfg
       REG_DEAD_LAYERS[AXIL_ADDR_W-1:2]: reg_word[LAYERS-1:0] = dead_layers_r;
       REG_BANK_ENABLE[AXIL_ADDR_W-1:2]: reg_word[BANKS-1:0] = bank_enable_r;
       REG_CHI2_CUT[AXIL_ADDR_W-1:2]: reg_word[FIT_W-1:0] = chi2_cut_r;
+      REG_CHI2_CUT_5P[AXIL_ADDR_W-1:2]: reg_word[FIT_W-1:0] = chi2_cut_5p_r;
       REG_DUP_THRESHOLD[AXIL_ADDR_W-1:2]: reg_word[2:0] = dup_threshold_r;
       REG_OUT_LATENCY[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = out_latency_r;
       REG_INPUT_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = input_deadline_r;
