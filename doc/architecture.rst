@@ -953,6 +953,40 @@ level ``DUE_LEAD`` (2) cycles before the slot's age reaches the output latency. 
 opening plus the latency. A trailer that could not be presented in the first due cycle is late.
 When the trailer has been taken, out pulses the release.
 
+Five-parameter sets
+~~~~~~~~~~~~~~~~~~~
+
+A track from a long-lived particle misses the beam line, so a fit that takes
+d0 as zero gives it a large chi-square and the cut loses it. A constant set can
+therefore be loaded as a five-parameter set, whose rows are read as five
+parameters and seven chi-square components. The multipliers, the row sums, the
+pipeline and the constant store stay as they are. Only the use of row 4
+changes: it leaves as parameter 4 and is left out of the sum of squares.
+
+The kind belongs to the set, because it says how the set's rows are read. It
+rides on the loader beat of the set's row 0 offset, is read back with it, is
+written only while the block is stopped and keeps its value through reset, like
+the rows. A shadowed mode register would have let an event fit old rows under a
+new mode, and a reset would have put d0 back into the chi-square of a set loaded
+as five-parameter. The second chi-square cut is a register, because it is a
+threshold, and it is snapshotted at the opening like ``CHI2_CUT``. Each
+combination is cut by the cut of its own set's kind, so one event can mix
+kinds.
+
+A five-parameter record is two beats like any other, marked by bit 63 of the
+first beat, which is zero in a four-parameter record. Five parameters, the
+chi-square, the road ID, the combination index and the whole set would take
+130 bits, so the record keeps the index, which names the stubs, and one bit
+that tells a set other than 0. A third beat would take 193 beats for 64 tracks,
+more than an event period. The road ID is split into bits 13 to 10 and 9 to 0
+rather than a bank and a pattern, so the fields mean the same at every bank
+size.
+
+dup carries parameter 4 and the mark with each track, 19 bits more per keep
+list entry, and applies its rules unchanged. The lower chi-square wins whatever
+the kinds, and software that mixes kinds sets the two cuts to a common scale.
+out formats each record by its mark.
+
 Stage deadlines and flush
 -------------------------
 
