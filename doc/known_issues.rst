@@ -135,9 +135,6 @@ Weaknesses found by reasoning or in review
   allows a rise of zero or one on every loaded pattern for such an event. Since late-closed
   events now usually carry that bit, these reads are checked more tightly than the
   specification asks. No test has failed on it.
-- After dup closes an event at its deadline, the testbench's dup monitor opens a second pass
-  for the event's marker, which arrives later. Timing lines of later events of the same slot
-  can then show the wrong first input cycle.
 - The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
