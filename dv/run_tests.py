@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
+import heapq
 import os
 import re
 import shlex
@@ -25,6 +25,7 @@ DEFAULT_TIMEOUT = 1200  # seconds of wall clock per run
 BUILD_CAP_FACTOR = 8  # a build's wall clock limit, in timeouts
 BUILD_STALL = 900  # seconds a build may go without output, a changed file or CPU time
 POLL = 5
+TIMES = "times.txt"  # seconds of each build and run of the last runs, in the output folder
 
 print_lock = threading.Lock()
 
@@ -47,10 +48,16 @@ class Test:
         self.args = []
         self.shared = name
         self.tags = []
+        self.tagged_seeds = {}  # tag: seeds that run only with it
         for option in options:
             key, _, value = option.partition("=")
             if key == "tag":
                 self.tags = value.split(",")
+            elif key == "tag_seeds":
+                tag, _, seeds = value.partition(":")
+                if not tag:
+                    raise ValueError("tag_seeds needs TAG:SEEDS")
+                self.tagged_seeds.setdefault(tag, []).extend(parse_seeds(seeds))
             elif key == "timeout":
                 self.timeout = int(value)
             elif key == "args":
@@ -90,6 +97,8 @@ def read_manifest(path, simulators, problems):
             problems.append(f"{where}: unknown simulator {', '.join(unknown)}")
         elif test.build not in BUILDS:
             problems.append(f"{where}: build must be one of {', '.join(BUILDS)}")
+        elif any(set(test.seeds) & set(seeds) for seeds in test.tagged_seeds.values()):
+            problems.append(f"{where}: a seed of {test.name} is also tagged")
         elif any(test.name == other.name for other in tests):
             problems.append(f"{where}: test {test.name} is listed twice")
         elif any(test.shared == other.shared and (test.filelist, test.top, test.build, test.flags)
@@ -190,6 +199,23 @@ def log_verdict(log_path):
     return None if passed else "no TEST PASSED line"
 
 
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_times(path, times):
+    path.write_text("".join(f"{key} {seconds:.1f}\n" for key, seconds in sorted(times.items())))
+
+
 def fill(template, fields):
     for key, value in fields.items():
         template = template.replace("{" + key + "}", value)
@@ -236,6 +262,13 @@ def main():
         for test in [test for test in tests if test.tags and not chosen_tags & set(test.tags)]:
             say(f"NOTE  {test.name} left out, it runs with tag {' or '.join(test.tags)}")
             tests.remove(test)
+        for test in tests:
+            for tag, seeds in test.tagged_seeds.items():
+                if tag in chosen_tags:
+                    test.seeds += [seed for seed in seeds if seed not in test.seeds]
+                else:
+                    say(f"NOTE  {test.name} seed{'s' if len(seeds) > 1 else ''}"
+                        f" {','.join(map(str, seeds))} left out, it runs with tag {tag}")
         if args.sims:
             chosen = args.sims.split(",")
             for test in tests:
@@ -282,7 +315,8 @@ def main():
         }
 
     def build(test, sim):
-        objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
+        build_id = f"{test.shared}-{sim}-build"
+        objdir = (args.out / build_id).resolve()
         error = setup_error(test, sim)
         if error:
             return error
@@ -290,20 +324,25 @@ def main():
         objdir.mkdir(parents=True)
         log_path = objdir / "build.log"
         command = fill(build_commands[sim], fields_of(test, sim, 0, objdir))
+        start = time.monotonic()
         code, limit = run_command(command, objdir, log_path, test.timeout * BUILD_CAP_FACTOR,
                                   BUILD_STALL)
+        seconds = time.monotonic() - start
         if code is None:
             return f"build {limit}, see {log_path}"
         if code != 0:
             return f"build exit {code}, see {log_path}"
+        say(f"NOTE  build {build_id} ended after {seconds:.1f} s")
+        with results_lock:
+            measured[build_id] = seconds
         return None
 
-    def run(test, sim, seed, build_future):
+    def run(test, sim, seed, build_error):
         run_id = f"{test.name}-{sim}-{seed}"
         folder = (args.out / run_id).resolve()
         objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
         start = time.monotonic()
-        error = build_future.result() if build_future else setup_error(test, sim)
+        error = build_error if sim in build_commands else setup_error(test, sim)
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
         if not error:
@@ -332,45 +371,94 @@ def main():
         (folder / "verdict").write_text(verdict + "\n")
         with results_lock:
             results.append(verdict)
+            if error is None or is_known:
+                measured[run_id] = seconds
 
     for problem in problems:
         say(f"FAIL  {problem}")
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {}
-        for test in tests:
-            for sim in test.simulators:
-                if sim in build_commands and (test.shared, sim) not in builds:
-                    builds[(test.shared, sim)] = pool.submit(build, test, sim)
-        # A run is queued once its build has ended, so that no worker waits on a slow build
-        # while other runs could go
-        runs = []
-        queued = threading.Condition()
+    # ORDER
+    # Builds and runs start longest first, so that the last to end are short. A run weighs its
+    # time in the last run, or else its timeout, twice for a simulator that builds apart because
+    # its runs were the slower. A build weighs the same and goes ahead of its heaviest run.
+    last_times = read_times(args.out / TIMES)
+    measured = {}
 
-        def queue_run(test, sim, seed, build_future):
-            with queued:
-                runs.append(pool.submit(run, test, sim, seed, build_future))
-                queued.notify()
+    def weight(key, test, sim):
+        if key in last_times:
+            return last_times[key]
+        return test.timeout * (2 if sim in build_commands else 1)
 
-        total = 0
-        for test in tests:
-            for sim in test.simulators:
-                for seed in test.seeds:
-                    total += 1
-                    build_future = builds.get((test.shared, sim))
-                    if build_future is None:
-                        queue_run(test, sim, seed, None)
-                    else:
-                        build_future.add_done_callback(
-                            lambda done, test=test, sim=sim, seed=seed:
-                            queue_run(test, sim, seed, done))
-        with queued:
-            queued.wait_for(lambda: len(runs) == total)
-        for future in runs:
-            future.result()
+    build_runs = {}
+    jobs = []
+    for test in tests:
+        for sim in test.simulators:
+            for seed in test.seeds:
+                key = (test.shared, sim) if sim in build_commands else None
+                cost = weight(f"{test.name}-{sim}-{seed}", test, sim)
+                build_runs.setdefault(key, []).append((cost, test, sim, seed))
+                if key and len(build_runs[key]) == 1:
+                    jobs.append([test, sim])
+    for job in jobs:
+        test, sim = job
+        costs = [run[0] for run in build_runs[(test.shared, sim)]]
+        job += [weight(f"{test.shared}-{sim}-build", test, sim) + max(costs), sum(costs)]
+
+    ready = []
+    order = iter(range(1 << 62))
+    remaining = len(jobs) + sum(len(runs) for runs in build_runs.values())
+    crashes = []
+    queue_lock = threading.Condition()
+
+    def queue(cost, action, then=0.0):
+        with queue_lock:
+            heapq.heappush(ready, (-cost, -then, next(order), action))
+            queue_lock.notify()
+
+    def queue_runs(key, build_error):
+        for cost, test, sim, seed in build_runs.get(key, []):
+            queue(cost, lambda test=test, sim=sim, seed=seed: run(test, sim, seed, build_error))
+
+    # A run is queued once its build has ended, so that no worker waits on a slow build while
+    # other runs could go. Builds of equal weight go by the work that waits on them.
+    def build_and_queue(test, sim):
+        error = f"build stopped by a runner error, see {args.out}"
+        try:
+            error = build(test, sim)
+        finally:
+            queue_runs((test.shared, sim), error)
+
+    for test, sim, cost, then in jobs:
+        queue(cost, lambda test=test, sim=sim: build_and_queue(test, sim), then)
+    queue_runs(None, None)
+
+    def worker():
+        nonlocal remaining
+        while True:
+            with queue_lock:
+                queue_lock.wait_for(lambda: ready or remaining == 0)
+                if not ready:
+                    return
+                action = heapq.heappop(ready)[-1]
+            try:
+                action()
+            except Exception as error:
+                with results_lock:
+                    crashes.append(f"runner error: {error!r}")
+                say(f"FAIL  runner error: {error!r}")
+            with queue_lock:
+                remaining -= 1
+                queue_lock.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    write_times(args.out / TIMES, {**last_times, **measured})
 
     passed = results.count("PASS")
-    failed = results.count("FAIL") + len(problems)
+    failed = results.count("FAIL") + len(problems) + len(crashes)
     known_failed = results.count("KNOWN")
     print(f"{passed} passed, {failed} failed, {known_failed} known", flush=True)
     return 1 if failed else 0
