@@ -25,6 +25,8 @@ DEFAULT_TIMEOUT = 1200  # seconds of wall clock per run
 BUILD_CAP_FACTOR = 8  # a build's wall clock limit, in timeouts
 BUILD_STALL = 900  # seconds a build may go without output, a changed file or CPU time
 POLL = 5
+# Runs give way to builds, whose end frees every run that waits on them
+RUN_NICENESS = 5
 TIMES = "times.txt"  # seconds of each build and run of the last runs, in the output folder
 
 print_lock = threading.Lock()
@@ -147,7 +149,7 @@ def session_cpu(session):
     return ticks
 
 
-def run_command(command, cwd, log_path, limit, stall=None):
+def run_command(command, cwd, log_path, limit, stall=None, niceness=0):
     """Returns the exit code and None, or None and the limit that ended the command.
 
     The command is ended after limit seconds of wall clock, and, where stall is given, once
@@ -159,8 +161,8 @@ def run_command(command, cwd, log_path, limit, stall=None):
         log.flush()
         start = time.monotonic()
         process = subprocess.Popen(
-            ["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL, start_new_session=True)
+            ["nice", "-n", str(niceness), "bash", "-c", command], cwd=cwd, stdout=log,
+            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True)
         last_change = newest_change(cwd)
         last_ticks = {}
         last_progress = start
@@ -348,7 +350,8 @@ def main():
         if not error:
             log_path = folder / "run.log"
             command = fill(run_commands[sim], fields_of(test, sim, seed, objdir))
-            code, limit = run_command(command, folder, log_path, test.timeout)
+            code, limit = run_command(command, folder, log_path, test.timeout,
+                                      niceness=RUN_NICENESS)
             if code is None:
                 error = f"run {limit}"
             elif code != 0:
@@ -378,49 +381,56 @@ def main():
         say(f"FAIL  {problem}")
 
     # ORDER
-    # Builds and runs start longest first, so that the last to end are short. A run weighs its
-    # time in the last run, or else its timeout, twice for a simulator that builds apart because
-    # its runs were the slower. A build weighs the same and goes ahead of its heaviest run.
+    # Builds start first, because the runs of each wait for it, and then the heaviest runs, so
+    # that the last to end are short. A run's class is the longest timeout among the tests of its
+    # file list, twice that for a simulator that builds apart, whose runs of the large build took
+    # about three times as long as the project's simulator. Within its class a run weighs its time
+    # in the last run, or else the time of the same test on another seed or simulator.
     last_times = read_times(args.out / TIMES)
     measured = {}
+    scale = {}
+    for test in tests:
+        scale[test.filelist] = max(scale.get(test.filelist, 0), test.timeout)
 
-    def weight(key, test, sim):
-        if key in last_times:
-            return last_times[key]
-        return test.timeout * (2 if sim in build_commands else 1)
+    def run_class(test, sim):
+        return scale[test.filelist] * (2 if sim in build_commands else 1)
+
+    def run_weight(test, sim, seed):
+        seconds = last_times.get(f"{test.name}-{sim}-{seed}")
+        if seconds is None:
+            with results_lock:
+                known_times = {**last_times, **measured}
+            siblings = [known_times.get(f"{test.name}-{other}-{number}", 0.0)
+                        for other in test.simulators for number in test.seeds]
+            seconds = max(siblings, default=0.0)
+        return (0, run_class(test, sim), seconds)
 
     build_runs = {}
-    jobs = []
     for test in tests:
         for sim in test.simulators:
             for seed in test.seeds:
                 key = (test.shared, sim) if sim in build_commands else None
-                cost = weight(f"{test.name}-{sim}-{seed}", test, sim)
-                build_runs.setdefault(key, []).append((cost, test, sim, seed))
-                if key and len(build_runs[key]) == 1:
-                    jobs.append([test, sim])
-    for job in jobs:
-        test, sim = job
-        costs = [run[0] for run in build_runs[(test.shared, sim)]]
-        job += [weight(f"{test.shared}-{sim}-build", test, sim) + max(costs), sum(costs)]
+                build_runs.setdefault(key, []).append((test, sim, seed))
+    builds = [key for key in build_runs if key]
 
     ready = []
     order = iter(range(1 << 62))
-    remaining = len(jobs) + sum(len(runs) for runs in build_runs.values())
+    remaining = sum(len(runs) for runs in build_runs.values()) + len(builds)
     crashes = []
     queue_lock = threading.Condition()
 
-    def queue(cost, action, then=0.0):
+    def queue(weight, action):
         with queue_lock:
-            heapq.heappush(ready, (-cost, -then, next(order), action))
+            heapq.heappush(ready, (tuple(-part for part in weight), next(order), action))
             queue_lock.notify()
 
-    def queue_runs(key, build_error):
-        for cost, test, sim, seed in build_runs.get(key, []):
-            queue(cost, lambda test=test, sim=sim, seed=seed: run(test, sim, seed, build_error))
-
     # A run is queued once its build has ended, so that no worker waits on a slow build while
-    # other runs could go. Builds of equal weight go by the work that waits on them.
+    # other runs could go. It is weighed then, so that it can take the times of this run.
+    def queue_runs(key, build_error):
+        for test, sim, seed in build_runs.get(key, []):
+            queue(run_weight(test, sim, seed),
+                  lambda test=test, sim=sim, seed=seed: run(test, sim, seed, build_error))
+
     def build_and_queue(test, sim):
         error = f"build stopped by a runner error, see {args.out}"
         try:
@@ -428,8 +438,12 @@ def main():
         finally:
             queue_runs((test.shared, sim), error)
 
-    for test, sim, cost, then in jobs:
-        queue(cost, lambda test=test, sim=sim: build_and_queue(test, sim), then)
+    for key in builds:
+        runs = build_runs[key]
+        test, sim, _ = runs[0]
+        weight = (1, max(run_class(*run[:2]) for run in runs),
+                  last_times.get(f"{test.shared}-{sim}-build", 0.0), len(runs))
+        queue(weight, lambda test=test, sim=sim: build_and_queue(test, sim))
     queue_runs(None, None)
 
     def worker():
