@@ -75,7 +75,7 @@ make lint test elab
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and the Makefile |
-| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests), with Verilator counting coverage |
+| `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests and seeds), with Verilator counting coverage |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and eqy on the survivors marked proved |
 | `make formal` | SymbiYosys proofs of event-slot ownership and road order at small sizes (`formal/`) |
@@ -96,21 +96,71 @@ file in its build folder and used no CPU time, or that passes eight times the ti
 build that is slow on few cores runs to its end while a hung one still fails. Either stop
 fails the test, and the reason is written at the end of its log (`dv/tests.list`).
 
+The runner starts every Verilator build before any run, the large build's top-level
+testbench first, and runs the tests at niceness 5, so that the builds that hold back other
+runs end sooner. A run is queued once its build has ended. Runs then start heaviest first, by
+the longest timeout among the tests of their file list, Verilator's ahead of the simulator's,
+and within that by the time the run took last (`build/test/times.txt`). In a clean clone a
+Verilator run is ranked by the time of the same test in the simulator, which has ended by
+then. Verilator's time grows with the cycles of a test whatever the traffic, while the
+simulator is fast on idle cycles and slow on heavy traffic. A run of the large build with long
+idle stretches thus takes about three times as long in Verilator as in the simulator
+(`top_count_kinds_large`), and one of heavy traffic is the slower in the simulator
+(`top_comb_flush_large`).
+
+### Long runs
+
+`make test TAGS=long` adds the tests and seeds below, in both simulators. Every test keeps at
+least one seed in CI.
+
+| test | only with `TAGS=long` | in CI |
+|---|---|---|
+| `top_readback_full_large` | the test | `top_readback_full` (small build) |
+| `top_count_full_large` | the test | the sampled counts of the other `top_count_*_large` tests |
+| `top_comb_mix_large` | seeds 2 to 4 | seed 1 |
+| `top_errors_large` | seed 2 | seed 1 |
+| `top_random_small`, `top_errors`, `top_comb_mix`, `top_count_settings` | seeds 3 and 4 | seeds 1 and 2 |
+| `top_snapshot_edge` | seed 3 | seeds 1 and 2 |
+| `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
+| `comb_random_small` | seeds 7 and 8 | seeds 5 and 6 |
+| comb's directed unit tests from `comb_stream` to `comb_run_ahead` | seed 2 | seed 1 |
+| the same in the small build's configuration, from `comb_two_lists_small` to `comb_run_ahead_small` | seed 4 | seed 3 |
+| `am_bank_count_p256` | seed 2 | seed 1 |
+
+`comb` keeps both seeds in CI because the planted faults of comb run against it, and so do
+the other tests that `make mutants` uses.
+
+### CI time
+
 On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
 2,206 s on the RTL that ships (653 runs: 649 passed, 4 of them runs of tests listed in
 `doc/known_issues.rst` that passed, and the 4 other runs of the 2 listed tests failed as
 known), while synthesis, layouts and the physics study shared the machine (load up to 45).
-Verilator builds comb's unit testbench without optimization (`dv/tests.list` gives the
-reason), and the runner queues a run only once its build has ended. On two cores this tree
-has not been run; with more than twice the runs of the earlier tree it would take about two
-hours, the limit of a CI run. Restricted to two cores (`taskset -c 0,1` with `JOBS=2`), on a
-clean clone of the tree before the rebuild of comb and the registers between units (193
-tests), it passed in 3,524 s, while other runs shared the machine (load 15 to 36). In the
-two-core run no build or run was stopped by a limit. The Verilator build of the large
-top-level testbench took about 15 minutes, with up to 575 s between two files written, and the
-longest run took 110 s. An earlier two-core run, whose runner counted only output and changed
-files as progress, stopped that build after 1,081 s while the compiler was still at work on its
-first files, so CPU time now counts as progress too.
+A later run under heavier load took 58 minutes, of which `make test` took 2,864 s for the same
+653 runs, whose times add up to 15,680 s. Verilator builds comb's unit testbench without
+optimization (`dv/tests.list` gives the reason).
+
+CI now has 535 runs, and the whole suite has not been run since the long tag took the seeds
+above. Its time is estimated from a sample taken on this machine under a load of 35 to 70:
+the first seed of every top-level and unit test in the simulator, and six tests of the small
+build in Verilator, with CPU times, together with the cycles of each top-level test and the
+553 s of `top_count_kinds_large` in Verilator. The runs of `make test` then add up to about
+13,800 s at the load of the 58-minute run, 12% less than before. A model of the runner on 8
+workers ends them 2% later than that work spread evenly over 8 workers would, against 7% with
+the earlier order. It gives 2,501 s for the earlier order and seeds, where the 58-minute run
+took 2,864 s, and at that ratio `make test` now takes about 2,450 s and `.ci/run` 51 minutes at
+the same load. With each run taking the CPU time measured here, as on
+a machine that CI has to itself, `.ci/run` would take about half an hour (31 minutes).
+
+On two cores this tree has not been run, and it would take close to two hours, the limit of a CI
+run. Restricted to two cores (`taskset -c 0,1` with `JOBS=2`), on a clean clone of the tree
+before the rebuild of comb and the registers between units (193 tests), CI passed in 3,524 s,
+while other runs shared the machine (load 15 to 36). In the two-core run no build or run was
+stopped by a limit. The Verilator build of the large top-level testbench took about 15 minutes,
+with up to 575 s between two files written, and the longest run took 110 s. An earlier two-core
+run, whose runner counted only output and changed files as progress, stopped that build after
+1,081 s while the compiler was still at work on its first files, so CPU time now counts as
+progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
