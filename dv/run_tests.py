@@ -383,9 +383,10 @@ def main():
     # ORDER
     # Builds start first, because the runs of each wait for it, and then the heaviest runs, so
     # that the last to end are short. A run's class is the longest timeout among the tests of its
-    # file list, twice that for a simulator that builds apart, whose runs of the large build took
-    # about three times as long as the project's simulator. Within its class a run weighs its time
-    # in the last run, or else the time of the same test on another seed or simulator.
+    # file list, twice that for a simulator that builds apart, because those runs can start only
+    # once a long build has ended and the large build's are among the longest. Within its class a
+    # run weighs its time in the last run, or else the time of the same test on another seed or
+    # simulator.
     last_times = read_times(args.out / TIMES)
     measured = {}
     scale = {}
