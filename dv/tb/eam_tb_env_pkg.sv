@@ -38,6 +38,10 @@ package eam_tb_env_pkg;
     int usage_read;
     int usage_value;
     int usage_cycles;
+    int five_param;
+    int set;
+    int param4;
+    int chi2;
 
     covergroup status_cg;
       coverpoint status_bit {bins set[] = {[0 : STATUS_W - 1]};}
@@ -103,7 +107,25 @@ package eam_tb_env_pkg;
       read_by_value: cross counted_read, usage_value;
     endgroup
 
+    // Records of either kind by constant set, and the fields of five-parameter records at
+    // their limits
+    covergroup kind_cg;
+      kind: coverpoint five_param {bins four = {0}; bins five = {1};}
+      coverpoint set {bins sets[] = {[0 : FIT_SETS - 1]};}
+      kind_by_set: cross kind, set;
+    endgroup
+
+    covergroup five_param_cg;
+      missing: coverpoint set {bins all_layers = {0}; bins layer_missing = {[1 : FIT_SETS - 1]};}
+      coverpoint param4 {
+        bins low = {FIT_MIN}; bins middle = {[FIT_MIN + 1 : FIT_MAX - 1]}; bins high = {FIT_MAX};
+      }
+      coverpoint chi2 {bins unsaturated = {[0 : CHI2_MAX - 1]}; bins saturated = {CHI2_MAX};}
+    endgroup
+
     function new();
+      kind_cg = new();
+      five_param_cg = new();
       status_cg = new();
       rule_cg = new();
       error_cg = new();
@@ -124,6 +146,15 @@ package eam_tb_env_pkg;
       combs = int'(trailer[41:32]);
       invalid_layers = int'(trailer[47:42]);
       size_cg.sample();
+    endfunction
+
+    function void sample_track(stream_item track);
+      five_param = track.five_param;
+      set = track.set;
+      param4 = int'(track.param4);
+      chi2 = int'(track.chi2);
+      kind_cg.sample();
+      if (track.five_param) five_param_cg.sample();
     endfunction
 
     function void sample_rule(int rule, int layer);
@@ -164,9 +195,10 @@ package eam_tb_env_pkg;
 
     function void report();
       $display(
-          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%%",
+          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%% kinds %0.1f%% five-parameter fields %0.1f%%",
           status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
-          size_cg.get_coverage(), usage_scan_cg.get_coverage(), usage_read_cg.get_coverage());
+          size_cg.get_coverage(), usage_scan_cg.get_coverage(), usage_read_cg.get_coverage(),
+          kind_cg.get_coverage(), five_param_cg.get_coverage());
     endfunction
   endclass
 
@@ -855,6 +887,8 @@ package eam_tb_env_pkg;
                ));
         end
         for (int i = 0; i < out_beats.size() && i < records; i++) begin
+          if (i % 2 == 1 && out_beats[i-1] === ev.records[i-1] && out_beats[i] === ev.records[i])
+            coverage.sample_track(ev.kept[i/2]);
           if (out_beats[i] !== ev.records[i]) begin
             fail($sformatf(
                  "%s: record %0d beat %0d is 0x%016h, expected 0x%016h (%s)",
@@ -1007,6 +1041,7 @@ package eam_tb_env_pkg;
       if (with_fit) begin
         for (int k = 0; k < FIT_PARAMS; k++) if (seen.param[k] != expected.param[k]) return 0;
         if (seen.chi2 != expected.chi2 || seen.pass != expected.pass) return 0;
+        if (seen.five_param != expected.five_param || seen.param4 != expected.param4) return 0;
       end
       return 1;
     endfunction

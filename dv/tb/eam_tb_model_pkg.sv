@@ -295,6 +295,7 @@ package eam_tb_model_pkg;
         REG_DEAD_LAYERS: regs.dead = data[5:0];
         REG_BANK_ENABLE: regs.bank_enable = data[15:0] & 16'((32'd1 << banks) - 1);
         REG_CHI2_CUT: regs.chi2_cut = data[17:0];
+        REG_CHI2_CUT_5P: regs.chi2_cut_5p = data[17:0];
         REG_DUP_THRESHOLD: regs.dup_threshold = data[2:0];
         REG_OUT_LATENCY: regs.out_latency = data[9:0];
         REG_INPUT_DEADLINE: regs.input_deadline = data[9:0];
@@ -770,9 +771,16 @@ package eam_tb_model_pkg;
         v[row] = sat18((acc + FIT_ROUND) >>> FIT_SHIFT);
       end
       for (int k = 0; k < FIT_PARAMS; k++) item.param[k] = v[k];
-      for (int k = 0; k < CHI_TERMS; k++) chi2 += v[FIT_PARAMS+k] * v[FIT_PARAMS+k];
+      item.five_param = tables.five_param[item.set];
+      if (item.five_param) begin
+        item.param4 = v[FIT_PARAMS];
+        for (int k = 0; k < FIVE_CHI_TERMS; k++) chi2 += v[FIVE_PARAMS+k] * v[FIVE_PARAMS+k];
+      end else begin
+        item.param4 = 0;
+        for (int k = 0; k < CHI_TERMS; k++) chi2 += v[FIT_PARAMS+k] * v[FIT_PARAMS+k];
+      end
       item.chi2 = chi2 > CHI2_MAX ? CHI2_MAX : chi2;
-      item.pass = item.chi2 <= longint'(snap.chi2_cut);
+      item.pass = item.chi2 <= longint'(item.five_param ? snap.chi2_cut_5p : snap.chi2_cut);
     endfunction
 
     local function int shared_stubs(stream_item a, stream_item b);
@@ -875,15 +883,24 @@ package eam_tb_model_pkg;
       records.delete();
       foreach (kept[k]) begin
         stream_item track = kept[k];
-        records.push_back({10'd0, 18'(track.param[2]), 18'(track.param[1]), 18'(track.param[0])});
-        records.push_back({
-                          7'd0,
-                          3'(track.set),
-                          4'(track.index),
-                          14'(track.road),
-                          18'(track.chi2),
-                          18'(track.param[3])
-                          });
+        logic [13:0] road = 14'(track.road);
+        if (track.five_param) begin
+          records.push_back({
+                            1'b1,
+                            track.set != 0,
+                            4'(track.index),
+                            road[13:ROAD_LOW_W],
+                            18'(track.param[2]),
+                            18'(track.param[1]),
+                            18'(track.param[0])
+                            });
+          records.push_back(
+              {road[ROAD_LOW_W-1:0], 18'(track.param4), 18'(track.chi2), 18'(track.param[3])});
+        end else begin
+          records.push_back({10'd0, 18'(track.param[2]), 18'(track.param[1]), 18'(track.param[0])});
+          records.push_back(
+              {7'd0, 3'(track.set), 4'(track.index), road, 18'(track.chi2), 18'(track.param[3])});
+        end
       end
     endfunction
 

@@ -37,6 +37,8 @@ package eam_tb_pkg;
   localparam int FIT_COORDS = 12;
   localparam int FIT_PARAMS = 4;
   localparam int CHI_TERMS = 8;
+  localparam int FIVE_PARAMS = 5;
+  localparam int FIVE_CHI_TERMS = 7;
   localparam int FIT_GROUPS = 4;
   localparam int GROUP_COEFS = 4;
   localparam int COEF_W = 18;
@@ -47,6 +49,9 @@ package eam_tb_pkg;
   localparam longint FIT_MAX = 131071;
   localparam longint FIT_MIN = -131072;
   localparam longint CHI2_MAX = 262143;
+  localparam int KIND_ROW = 0;
+  localparam int KIND_BIT = 36;  // in the offset beat of row 0
+  localparam int ROAD_LOW_W = 10;
 
   localparam int STALE_WINDOW = 144;
   localparam int NEXT_GUARD = 100;
@@ -112,6 +117,7 @@ package eam_tb_pkg;
   localparam logic [11:0] REG_USAGE_CTRL = 12'h054;
   localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
   localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
+  localparam logic [11:0] REG_CHI2_CUT_5P = 12'h060;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;
   localparam logic [11:0] REG_LAYER_STRIDE = 12'h080;
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;
@@ -189,6 +195,7 @@ package eam_tb_pkg;
     logic [5:0]  dead;
     logic [15:0] bank_enable;
     logic [17:0] chi2_cut;
+    logic [17:0] chi2_cut_5p;
     logic [2:0]  dup_threshold;
     logic [9:0]  out_latency;
     logic [9:0]  input_deadline;
@@ -206,6 +213,7 @@ package eam_tb_pkg;
     regs.dead = '0;
     regs.bank_enable = 16'((32'd1 << banks) - 1);
     regs.chi2_cut = 18'h3FFFF;
+    regs.chi2_cut_5p = 18'h3FFFF;
     regs.dup_threshold = 3'd3;
     regs.out_latency = 10'd576;
     regs.input_deadline = 10'd256;
@@ -313,6 +321,14 @@ package eam_tb_pkg;
     return loader_beat(TARGET_CONST, (set << 6) | (row << 2) | group, data);
   endfunction
 
+  // Offset beat of a row, with the set's kind bit in row 0
+  function automatic logic [95:0] offset_data(longint offset, bit five_param = 0);
+    logic [95:0] data = '0;
+    data[OFFSET_W-1:0] = OFFSET_W'(offset);
+    data[KIND_BIT] = five_param;
+    return data;
+  endfunction
+
   function automatic longint sign_extend(logic [63:0] value, int width);
     longint result = longint'(value) & ((longint'(1) << width) - 1);
     if (result[width-1]) result -= longint'(1) << width;
@@ -332,6 +348,7 @@ package eam_tb_pkg;
     longint coef[FIT_SETS][FIT_ROWS][FIT_COORDS];
     longint offset[FIT_SETS][FIT_ROWS];
     bit const_known[FIT_SETS][FIT_ROWS][FIT_GROUPS];
+    bit five_param[FIT_SETS];  // kind bit of each set
     int beats_written;
 
     function new(int banks, int patterns_per_bank);
@@ -379,6 +396,7 @@ package eam_tb_pkg;
           const_known[set][row][group] = 1'b1;
           if (group == FIT_GROUPS - 1) begin
             offset[set][row] = sign_extend(64'(data[35:0]), OFFSET_W);
+            if (row == KIND_ROW) five_param[set] = data[KIND_BIT];
           end else begin
             for (int i = 0; i < GROUP_COEFS; i++) begin
               coef[set][row][GROUP_COEFS*group+i] = sign_extend(64'(data[18*i+:18]), COEF_W);
@@ -413,6 +431,7 @@ package eam_tb_pkg;
           if (!const_known[set][row][group]) return 0;
           if (group == FIT_GROUPS - 1) begin
             data[35:0] = 36'(offset[set][row]);
+            if (row == KIND_ROW) data[KIND_BIT] = five_param[set];
           end else begin
             for (int i = 0; i < GROUP_COEFS; i++) begin
               data[18*i+:18] = 18'(coef[set][row][GROUP_COEFS*group+i]);
@@ -578,6 +597,8 @@ package eam_tb_pkg;
     longint param[FIT_PARAMS];
     longint chi2;
     bit pass;
+    bit five_param;
+    longint param4;  // zero in a four-parameter track
     longint cycle;
 
     function string combo_text();
@@ -597,16 +618,11 @@ package eam_tb_pkg;
     endfunction
 
     function string track_text();
-      return $sformatf(
-          "%s params %0d %0d %0d %0d chi2 %0d pass %0d",
-          combo_text(),
-          param[0],
-          param[1],
-          param[2],
-          param[3],
-          chi2,
-          pass
+      string text = $sformatf(
+          "%s params %0d %0d %0d %0d", combo_text(), param[0], param[1], param[2], param[3]
       );
+      if (five_param) text = {text, $sformatf(" %0d (five)", param4)};
+      return {text, $sformatf(" chi2 %0d pass %0d", chi2, pass)};
     endfunction
   endclass
 

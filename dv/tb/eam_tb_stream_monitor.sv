@@ -56,6 +56,8 @@ module eam_tb_stream_monitor
     item.param[k] = sign_extend(64'(beat.track.param[k]), FIT_W);
     item.chi2 = longint'(beat.track.chi2);
     item.pass = beat.track.pass;
+    item.five_param = beat.track.five_param;
+    item.param4 = sign_extend(64'(beat.track.param4), FIT_W);
     return item;
   endfunction
 
