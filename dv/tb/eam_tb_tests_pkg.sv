@@ -289,6 +289,44 @@ package eam_tb_tests_pkg;
       env.model.fit(item, snap);
       check_value("pass below the cut", item.pass, 0);
 
+      // Same rows as a five-parameter set: row 4 leaves the chi-square for parameter 4, and
+      // only the five-parameter cut applies
+      env.tables.five_param[2] = 1;
+      env.tables.offset[2][6] = 4096 * 3;
+      snap.chi2_cut = 0;
+      snap.chi2_cut_5p = 40009;
+      env.model.fit(item, snap);
+      check_value("five-parameter kind", item.five_param, 1);
+      check_value("parameter 4", item.param4, 100);
+      check_value("five-parameter chi-square", item.chi2, 40009);
+      check_value("pass at the five-parameter cut", item.pass, 1);
+      snap.chi2_cut_5p = 40008;
+      env.model.fit(item, snap);
+      check_value("pass below the five-parameter cut", item.pass, 0);
+      env.tables.five_param[2] = 0;
+
+      // Both record formats of one track: road 0x2C5A, index 15, set 3
+      begin
+        stream_item kept[$];
+        logic [63:0] records[$];
+        item = new();
+        item.road = 'h2C5A;
+        item.index = 15;
+        item.set = 3;
+        item.param = '{1, -1, 131071, -131072};
+        item.chi2 = CHI2_MAX;
+        item.param4 = -2;
+        kept.push_back(item);
+        item.five_param = 1;
+        env.model.make_records(kept, records);
+        check_value("five-parameter record, first beat", records[0], 64'hFEDF_FFFF_FFFC_0001);
+        check_value("five-parameter record, second beat", records[1], 64'h16BF_FFEF_FFFE_0000);
+        item.five_param = 0;
+        env.model.make_records(kept, records);
+        check_value("four-parameter record, first beat", records[0], 64'h001F_FFFF_FFFC_0001);
+        check_value("four-parameter record, second beat", records[1], 64'h00FE_C5AF_FFFE_0000);
+      end
+
       // Superstrip of a stub: base 100, phi width 4, z width 8
       begin
         int ss;
@@ -5380,6 +5418,829 @@ package eam_tb_tests_pkg;
       end
       check_one_trailer_each(first);
       env.check_counters();
+    endtask
+  endclass
+
+  // ==========================================================================
+  // FIVE-PARAMETER SETS
+  // ==========================================================================
+  class tb_five_param_tests extends tb_deadline_tests;
+    localparam longint OFFSET_MAX = (longint'(1) << (OFFSET_W - 1)) - 1;
+    localparam longint OFFSET_MIN = -(longint'(1) << (OFFSET_W - 1));
+    localparam int FIELD_PHASES = 2;
+    localparam int RESET_LENGTH = 16;
+    localparam int HIGH_ROAD = 300;  // above one bank at 256 patterns per bank
+
+    bit kinds[FIT_SETS];
+    int flood_shift;  // set of the lowest flood road
+
+    function new(tb_env env);
+      super.new(env);
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_five_caps_mix": caps_mix(env.banks > 2 ? 4 : 6);
+        "top_five_record_fields": record_fields();
+        "top_five_cut_edge": cut_edge();
+        "top_five_kind_readback": kind_readback();
+        "top_five_kind_running": kind_while_running();
+        "top_five_reset": reset_with_five();
+        "top_five_dup_kinds": dup_across_kinds();
+        "top_five_flush_cuts": flush_and_cuts();
+        "top_five_bank_roads": bank_roads();
+        default: begin
+          super.run(name);
+          return;
+        end
+      endcase
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // KINDS AND CONSTANTS
+    // ------------------------------------------------------------------------
+    function void random_kinds();
+      int fives;
+      do begin
+        fives = 0;
+        foreach (kinds[set]) begin
+          kinds[set] = 1'($urandom);
+          fives += kinds[set];
+        end
+      end while (fives == 0 || fives == FIT_SETS);
+    endfunction
+
+    function string kinds_text();
+      string text = "";
+      foreach (kinds[set]) text = {text, kinds[set] ? "5" : "4"};
+      return text;
+    endfunction
+
+    // Offset beats of row 0, which carry the kind bits, with the offsets already loaded
+    function void kind_beats(ref logic [127:0] beats[$]);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        beats.push_back(
+            const_beat(
+            set, KIND_ROW, FIT_GROUPS - 1, offset_data(env.tables.offset[set][KIND_ROW], kinds[set])
+            ));
+      end
+    endfunction
+
+    task load_kinds();
+      logic [127:0] beats[$];
+      kind_beats(beats);
+      env.load(beats);
+      $display("%0d: kinds by set %s", env.now, kinds_text());
+    endtask
+
+    // Rows of offsets alone, so that every value of the set is known whatever the stubs
+    function void offset_set(ref logic [127:0] beats[$], input int set, longint offset[FIT_ROWS]);
+      for (int row = 0; row < FIT_ROWS; row++) begin
+        for (int group = 0; group < FIT_GROUPS - 1; group++) begin
+          beats.push_back(const_beat(set, row, group, '0));
+        end
+        beats.push_back(
+            const_beat(
+            set, row, FIT_GROUPS - 1, offset_data(offset[row], row == KIND_ROW && kinds[set])));
+      end
+    endfunction
+
+    function longint value_offset(longint value);
+      return value <<< FIT_SHIFT;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // STIMULUS
+    // ------------------------------------------------------------------------
+    function int free_road(int low = 0, int high = -1);
+      int road;
+      if (high < 0) high = env.banks * env.patterns_per_bank - 1;
+      do road = low + $urandom % (high - low + 1); while (env.road_taken.exists(road));
+      env.road_taken[road] = 1;
+      return road;
+    endfunction
+
+    // A track's pattern, with a wildcard on one layer when set is above 0
+    function logic [127:0] set_pattern(tb_track track, int road, int set);
+      int code[LAYERS];
+      foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 0;
+      return pattern_beat(road, track.words(code), 1'b1);
+    endfunction
+
+    // Flood patterns around one track, ranked by road ID, rank r missing layer r mod 7 - 1
+    task load_flood_sets(int count);
+      logic [127:0] beats[$];
+      int flood_roads[$];
+      int code[LAYERS];
+      flood_shift = $urandom % FIT_SETS;
+      flood_track = env.geometry.random_track();
+      have_flood  = 1;
+      for (int i = 0; i < count; i++) flood_roads.push_back(free_road());
+      flood_roads.sort();
+      foreach (flood_roads[rank]) begin
+        int set = (rank + flood_shift) % FIT_SETS;
+        foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 2;
+        beats.push_back(pattern_beat(flood_roads[rank], flood_track.words(code), 1'b1));
+      end
+      env.load(beats);
+    endtask
+
+    // Tracks at one stub per layer, on superstrips apart from each other
+    function void apart_tracks(int count, ref tb_track tracks[$]);
+      tracks.delete();
+      while (tracks.size() < count) begin
+        tb_track track = env.geometry.random_track();
+        bit clash = 0;
+        foreach (tracks[i]) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            if (tracks[i].ss[layer] == track.ss[layer]) clash = 1;
+          end
+        end
+        for (int layer = 0; layer < LAYERS; layer++) if (env.hot(layer, track.ss[layer])) clash = 1;
+        if (!clash) tracks.push_back(track);
+      end
+    endfunction
+
+    function tb_event stub_event(tb_track tracks[$], int doubled[$]);
+      tb_event ev = env.make_event(next_id++, tracks, 0, 2);
+      foreach (doubled[i]) begin
+        tb_track track = tracks[doubled[i]];
+        for (int layer = 0; layer < 4; layer++) begin
+          ev.layer[layer].stubs.push_back(
+              stub_word(track.module_id[layer], track.strip[layer], track.zstrip[layer], 0));
+          ev.layer[layer].stubs.push_back(
+              stub_word(track.module_id[layer], track.strip[layer], track.zstrip[layer], 1));
+        end
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
+    function tb_event distinct_event(tb_track tracks[$], int count, int noise);
+      tb_track pool  [$] = tracks;
+      tb_track chosen[$];
+      pool.shuffle();
+      for (int t = 0; t < count; t++) chosen.push_back(pool[t]);
+      return env.make_event(next_id++, chosen, noise, 0);
+    endfunction
+
+    function int count_five(ref_event ev, bit kept_only = 1);
+      int fives = 0;
+      if (kept_only) foreach (ev.kept[k]) fives += ev.kept[k].five_param;
+      else foreach (ev.combs[c]) fives += ev.combs[c].five_param;
+      return fives;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // STREAM AT THE CAPS
+    // ------------------------------------------------------------------------
+    // Capped events whose first granted roads take the constant sets in turn. The kinds
+    // alternate by set and are inverted halfway, so every event keeps tracks of both kinds.
+    task caps_mix(int events);
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int mixed = 0;
+      int phase = $urandom % 2;
+      start(16, 0, 0);
+      foreach (kinds[set]) kinds[set] = (set + phase) % 2;
+      load_kinds();
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood_sets(300);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+      env.set_run(1);
+      first = env.model.serial;
+      for (int half = 0; half < 2; half++) begin
+        if (half == 1) begin
+          env.set_run(0);
+          foreach (kinds[set]) kinds[set] = !kinds[set];
+          load_kinds();
+          env.set_run(1);
+        end
+        open = env.now + LEAD_IN;
+        for (int i = 0; i < events / 2; i++) begin
+          env.send(capped_event(tracks, 0), open + i * PERIOD);
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+        env.drain();
+      end
+
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int fives;
+        if (ev.serial < first) continue;
+        fives = count_five(ev);
+        $display("%s: %0d of %0d kept tracks five-parameter", ev.name(), fives, ev.kept.size());
+        if (ev.status[ST_COMB_CAP] && ev.status[ST_TRACK_CAP] && fives > 0
+            && fives < ev.kept.size()) begin
+          mixed++;
+        end else begin
+          env.fail($sformatf(
+                   "%s: stimulus missed a cap or a kind (status %b, %0d of %0d five-parameter)",
+                   ev.name(),
+                   ev.status,
+                   fives,
+                   ev.kept.size()
+                   ));
+        end
+      end
+      check_value("capped events of both kinds", mixed, 2 * (events / 2));
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RECORD FIELDS
+    // ------------------------------------------------------------------------
+    // One road per set on one track, and the last road of the build on a second track with
+    // 16 combinations. Offsets alone put every parameter and parameter 4 at a saturation value,
+    // and the chi-square saturated or not by set. The kinds alternate by set and are inverted
+    // for the second phase.
+    task record_fields();
+      localparam int EVENTS = 2;
+      tb_track tracks[$];
+      int last_road = env.banks * env.patterns_per_bank - 1;
+      int index_set = 5 + $urandom % 2;  // a wildcard on layer 4 or 5 keeps 16 combinations
+      int set_road[FIT_SETS];
+      logic [127:0] beats[$];
+      longint open;
+      int first;
+      bit seen_high = 0;
+      bit seen_low = 0;
+      bit seen_last = 0;
+      bit seen_index = 0;
+      bit seen_missing[2] = '{0, 0};
+      start(8, 0, 0);
+      apart_tracks(2, tracks);
+
+      // Roads of every set, one of them in the upper half of the build
+      env.road_taken[last_road] = 1;
+      foreach (set_road[set]) begin
+        set_road[set] = set == 0 ? free_road(env.banks * env.patterns_per_bank / 2, last_road - 1) :
+            free_road(0, last_road - 1);
+        beats.push_back(set_pattern(tracks[0], set_road[set], set));
+      end
+      beats.push_back(set_pattern(tracks[1], last_road, index_set));
+      env.load(beats);
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+
+      first = env.model.serial;
+      for (int phase = 0; phase < FIELD_PHASES; phase++) begin
+        beats.delete();
+        foreach (kinds[set]) kinds[set] = (set % 2 == 0) ^ (phase == 1);
+        for (int set = 0; set < FIT_SETS; set++) begin
+          longint offset[FIT_ROWS];
+          longint param4[FIT_SETS] = '{
+              OFFSET_MAX,
+              OFFSET_MIN,
+              OFFSET_MIN,
+              value_offset(-1234),
+              OFFSET_MAX,
+              value_offset(777),
+              OFFSET_MIN
+          };
+          foreach (offset[row]) offset[row] = 0;
+          for (int k = 0; k < FIT_PARAMS; k++) offset[k] = (set + k) % 2 ? OFFSET_MAX : OFFSET_MIN;
+          offset[FIT_PARAMS]  = param4[set];
+          offset[FIVE_PARAMS] = set % 3 == 0 ? OFFSET_MIN : value_offset(100);
+          offset[FIT_ROWS-1]  = value_offset(-3);
+          offset_set(beats, set, offset);
+        end
+        env.set_run(0);
+        env.load(beats);
+        $display("%0d: kinds by set %s", env.now, kinds_text());
+        env.set_run(1);
+        open = env.now + LEAD_IN;
+        for (int i = 0; i < EVENTS; i++) begin
+          int doubled[$] = '{1};
+          env.send(stub_event(tracks, doubled), open + i * PERIOD);
+        end
+        env.drain();
+      end
+
+      // Stimulus check: every field at its limits in some kept track
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        foreach (ev.kept[t]) begin
+          stream_item track = ev.kept[t];
+          if (track.road == last_road && track.index == ROAD_COMB_CAP - 1) seen_index = 1;
+          if (!track.five_param) continue;
+          if (track.param4 == FIT_MAX) seen_high = 1;
+          if (track.param4 == FIT_MIN) seen_low = 1;
+          if (track.road == last_road) seen_last = 1;
+          seen_missing[track.set!=0] = 1;
+        end
+      end
+      check_value("kept five-parameter track with parameter 4 at the top", seen_high, 1);
+      check_value("kept five-parameter track with parameter 4 at the bottom", seen_low, 1);
+      check_value("kept five-parameter track on the last road", seen_last, 1);
+      check_value("kept track of index 15 on the last road", seen_index, 1);
+      check_value("kept five-parameter track of set 0", seen_missing[0], 1);
+      check_value("kept five-parameter track of a set above 0", seen_missing[1], 1);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // CUT REGISTER
+    // ------------------------------------------------------------------------
+    // CHI2_CUT_5P written one cycle before, at and one cycle after the opening, between a cut
+    // that passes every track and one that passes none. Set 0 is a four-parameter set whose
+    // full tracks all fail, so the left-out tracks of five-parameter sets are the records.
+    task cut_edge();
+      localparam int ROUNDS = 2;
+      localparam logic [31:0] CUT_NONE = 32'd0;
+      localparam logic [31:0] CUT_ALL = 32'h3FFFF;
+      tb_track tracks[$];
+      int roads[$];
+      int plan[$];
+      logic [31:0] value = CUT_ALL;
+      longint start_cycle;
+      longint effect;
+      longint open_lead;
+      longint write_lead;
+      ref_event ev;
+      env.reset();
+      repeat (2) @(posedge env.vif.clk);
+      env.expect_read(REG_CHI2_CUT_5P, 32'h3FFFF, "reset");
+      env.axil_write(REG_CHI2_CUT_5P, 32'hFFFF_FFFF);
+      env.expect_read(REG_CHI2_CUT_5P, 32'h3FFFF, "all ones written");
+      env.axil_write(REG_CHI2_CUT_5P, 32'h0002_A5A5);
+      env.expect_read(REG_CHI2_CUT_5P, 32'h0002_A5A5, "written");
+      env.expect_read(REG_CHI2_CUT, 32'h3FFFF, "beside CHI2_CUT_5P");
+
+      start(8, 0, 0);
+      foreach (kinds[set]) kinds[set] = set != 0;
+      load_kinds();
+      apart_tracks(12, tracks);
+      env.load_patterns(tracks, roads, 0);
+      env.axil_write(REG_CHI2_CUT, 32'd0);
+      env.axil_write(REG_CHI2_CUT_5P, value);
+      env.set_run(1);
+
+      // Lead of the opening over the send and of the effect over the write
+      start_cycle = env.now + LEAD_IN;
+      env.send(distinct_event(tracks, 4, 0), start_cycle);
+      env.wait_until(start_cycle + MIDWAY);
+      ev = env.model.all_events[$];
+      open_lead = ev.t_open - start_cycle;
+      setting_write(REG_CHI2_CUT_5P, value, effect);
+      write_lead = effect - (start_cycle + MIDWAY);
+      $display("opening %0d cycles after the send, write effect %0d cycles after its start",
+               open_lead, write_lead);
+      env.drain();
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        for (int offset = -1; offset <= 1; offset++) plan.push_back(offset);
+      end
+      plan.shuffle();
+      foreach (plan[p]) begin
+        int offset = plan[p];
+        logic [31:0] old_value = value;
+        logic [31:0] new_value = value == CUT_ALL ? CUT_NONE : CUT_ALL;
+        longint target;
+        int fives = 0;
+        start_cycle = env.now + LEAD_IN;
+        target = start_cycle + open_lead + offset;
+        env.send(distinct_event(tracks, 4, 0), start_cycle);
+        env.wait_until(target - write_lead);
+        setting_write(REG_CHI2_CUT_5P, new_value, effect);
+        value = new_value;
+        env.drain();
+
+        ev = env.model.all_events[$];
+        $display(
+            "%s: CHI2_CUT_5P written with effect at %0d (%0d from the opening), 0x%0h to 0x%0h",
+            ev.name(), effect, effect - ev.t_open, old_value, new_value);
+        if (effect - ev.t_open != longint'(offset)) begin
+          env.fail($sformatf(
+                   "stimulus: %s: write took effect at %0d, planned %0d",
+                   ev.name(),
+                   effect,
+                   ev.t_open + offset
+                   ));
+        end
+        check_value($sformatf("%s: model snapshot of CHI2_CUT_5P", ev.name()), ev.snap.chi2_cut_5p,
+                    offset < 0 ? new_value : old_value);
+        foreach (ev.combs[c]) if (ev.combs[c].five_param && ev.combs[c].chi2 > 0) fives++;
+        if (fives == 0)
+          env.fail({"stimulus: no five-parameter track that the cut decides in ", ev.name()});
+        env.expect_read(REG_CHI2_CUT_5P, new_value, "after the edge write");
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // KIND BITS
+    // ------------------------------------------------------------------------
+    task check_kinds(string what);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        logic [31:0] data[3];
+        logic [31:0] status;
+        int polls = 0;
+        env.axil_write(REG_READBACK_ADDR, {
+                       4'd0, 4'(TARGET_CONST), 24'((set << 6) | (KIND_ROW << 2) | (FIT_GROUPS - 1))
+                       });
+        do begin
+          env.axil_read(REG_READBACK_STATUS, status);
+          polls++;
+        end while (!status[0] && polls < READBACK_LIMIT);
+        for (int i = 0; i < 3; i++) env.axil_read(REG_READBACK_DATA0 + 12'(4 * i), data[i]);
+        check_value($sformatf("%s: kind of set %0d", what, set), data[1][KIND_BIT-32], kinds[set]);
+        check_value($sformatf("%s: model kind of set %0d", what, set), env.tables.five_param[set],
+                    kinds[set]);
+      end
+    endtask
+
+    // Random kinds with bit 36 set in the offset beats of every other row, read back, then
+    // every kind inverted, read back before and after reset
+    task kind_readback();
+      logic [127:0] beats[$];
+      env.reset();
+      repeat (4) @(posedge env.vif.clk);
+      random_kinds();
+      env.constant_beats(beats, 0);
+      foreach (beats[i]) begin
+        logic [23:0] address = beats[i][119:96];
+        if (address[1:0] != FIT_GROUPS - 1) continue;
+        if (address[5:2] == KIND_ROW) beats[i][KIND_BIT] = kinds[address[8:6]];
+        else beats[i][KIND_BIT] = 1'($urandom);
+      end
+      beats.shuffle();
+      env.load(beats);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int row = 0; row < FIT_ROWS; row++) begin
+          readback_check(TARGET_CONST, (set << 6) | (row << 2) | (FIT_GROUPS - 1));
+        end
+      end
+      check_kinds("loaded");
+
+      foreach (kinds[set]) kinds[set] = !kinds[set];
+      load_kinds();
+      check_kinds("inverted");
+      for (int set = 0; set < FIT_SETS; set++) readback_check(TARGET_CONST, (set << 6) | 3);
+      env.reset();
+      repeat (4) @(posedge env.vif.clk);
+      check_kinds("after reset");
+      env.expect_read(REG_LOADER_STATUS, 32'd0, "after reset");
+    endtask
+
+    // Kind beats of every set, inverted, sent while run is set: taken, discarded and counted,
+    // and the events before, among and after them fit with the loaded kinds
+    task kind_while_running();
+      localparam int EVENTS = 6;
+      tb_track tracks[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      longint open;
+      int first;
+      int fives = 0;
+      int discards;
+      start(8, 0, 0);
+      random_kinds();
+      kinds[0] = 1;
+      load_kinds();
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 16'd0}, "before the run");
+      env.set_run(1);
+      first = env.model.serial;
+      discards = env.model.event_counter[EC_LOADER_DISCARD];
+
+      foreach (kinds[set]) kinds[set] = !kinds[set];
+      kind_beats(beats);
+      foreach (kinds[set]) kinds[set] = !kinds[set];
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        env.send(tracks_event(tracks, 5, 6, 4), open + i * PERIOD);
+        if (i == EVENTS / 2) begin
+          env.wait_until(open + i * PERIOD + 20);
+          env.load(beats);
+        end
+        env.wait_until(open + i * PERIOD + MIDWAY);
+      end
+      env.drain();
+      check_value("loader beats discarded while running",
+                  env.model.event_counter[EC_LOADER_DISCARD] - discards, FIT_SETS);
+      env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 16'd1},
+                      "after kind beats while running");
+      env.check_counters();
+
+      // Kinds unchanged, flag cleared, and a second run with the loaded kinds
+      env.set_run(0);
+      check_kinds("after kind beats while running");
+      env.axil_write(REG_LOADER_STATUS, 32'd1);
+      env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 16'd0}, "flag cleared");
+      env.set_run(1);
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < 3; i++) env.send(tracks_event(tracks, 5, 6, 4), open + i * PERIOD);
+      env.drain();
+      foreach (env.model.all_events[k])
+        if (env.model.all_events[k].serial >= first) fives += count_five(env.model.all_events[k]);
+      if (fives == 0) env.fail("stimulus: no five-parameter track kept");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RESET
+    // ------------------------------------------------------------------------
+    // Reset with five-parameter sets loaded and events in flight. The kinds stay, the cut
+    // register returns to its reset value, and after the patterns are loaded again the
+    // records are five-parameter records.
+    task reset_with_five();
+      tb_track tracks[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      longint open;
+      int first;
+      int fives = 0;
+      int kept = 0;
+      start(8, 0, 0);
+      foreach (kinds[set]) kinds[set] = 1;
+      kinds[1+$urandom%(FIT_SETS-1)] = 0;
+      load_kinds();
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_CHI2_CUT_5P, 32'd250000);
+      env.set_run(1);
+
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < 4; i++) env.send(tracks_event(tracks, 5, 10, 4), open + i * PERIOD);
+      env.wait_until(open + 2 * PERIOD + MIDWAY);
+      if (env.model.busy.size() < 2) begin
+        env.fail($sformatf("stimulus: %0d events busy as reset starts", env.model.busy.size()));
+      end
+      env.reset_in_traffic(RESET_LENGTH);
+      env.wait_inputs();
+      repeat (4) @(posedge env.vif.clk);
+      env.expect_read(REG_CHI2_CUT_5P, 32'h3FFFF, "after reset");
+      check_kinds("after reset");
+
+      foreach (roads[i])
+        beats.push_back(pattern_beat(roads[i], env.tables.pattern[roads[i]][71:0], 1'b1));
+      env.load(beats);
+      env.set_run(1);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < 5; i++) env.send(tracks_event(tracks, 5, 10, 4), open + i * PERIOD);
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        fives += count_five(ev);
+        kept += ev.kept.size();
+      end
+      $display("%0d of %0d tracks kept after reset are five-parameter tracks", fives, kept);
+      if (fives == 0) env.fail("stimulus: no five-parameter track kept after reset");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // DUPLICATES ACROSS KINDS
+    // ------------------------------------------------------------------------
+    // Each track has two roads with wildcards on different layers, so its two fits share four
+    // stubs, one of a four-parameter set and one of a five-parameter set. Sets 1 and 2 give the
+    // four-parameter track the lower chi-square, sets 3 and 4 the five-parameter track, and sets
+    // 5 and 6 the same value. Each pair meets in both road orders.
+    task dup_across_kinds();
+      localparam int PAIRS = 3;
+      localparam int EVENTS = 3;
+      longint chi_value[FIT_SETS] = '{0, 10, 20, 30, 5, 12, 12};
+      tb_track tracks[$];
+      logic [127:0] beats[$];
+      int four_road[$];
+      int five_road[$];
+      bit four_wins[$];
+      longint open;
+      int first;
+      start(8, 0, 0);
+      foreach (kinds[set]) kinds[set] = set % 2 == 0;
+      for (int set = 0; set < FIT_SETS; set++) begin
+        longint offset[FIT_ROWS];
+        foreach (offset[row]) offset[row] = 0;
+        for (int k = 0; k < FIT_PARAMS; k++)
+        offset[k] = value_offset($signed($urandom % 2001) - 1000);
+        if (kinds[set]) offset[FIT_PARAMS] = value_offset($signed($urandom % 2001) - 1000);
+        offset[FIVE_PARAMS] = value_offset(chi_value[set]);
+        offset_set(beats, set, offset);
+      end
+      env.load(beats);
+      beats.delete();
+
+      apart_tracks(2 * PAIRS, tracks);
+      for (int t = 0; t < 2 * PAIRS; t++) begin
+        int pair = t / 2;
+        int four_set = 1 + 2 * pair;
+        int five_set = four_set + 1;
+        int low = free_road();
+        int high = free_road();
+        bit four_first = t % 2 == 0;
+        if (low > high) begin
+          int swap = low;
+          low  = high;
+          high = swap;
+        end
+        four_road.push_back(four_first ? low : high);
+        five_road.push_back(four_first ? high : low);
+        four_wins.push_back(
+            chi_value[four_set] < chi_value[five_set]
+                            || (chi_value[four_set] == chi_value[five_set] && four_first));
+        beats.push_back(set_pattern(tracks[t], four_road[t], four_set));
+        beats.push_back(set_pattern(tracks[t], five_road[t], five_set));
+      end
+      env.load(beats);
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.axil_write(REG_CHI2_CUT, 32'd1000);
+      env.axil_write(REG_CHI2_CUT_5P, 32'd1000);
+      env.set_run(1);
+
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        int none[$];
+        env.send(stub_event(tracks, none), open + i * PERIOD);
+      end
+      env.drain();
+
+      // Stimulus check: the planned track of each pair is the one kept
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        foreach (four_road[t]) begin
+          int kept_road = -1;
+          foreach (ev.kept[i]) begin
+            if (ev.kept[i].road == four_road[t] || ev.kept[i].road == five_road[t]) begin
+              if (kept_road >= 0)
+                env.fail($sformatf("stimulus: %s kept both fits of track %0d", ev.name(), t));
+              kept_road = ev.kept[i].road;
+            end
+          end
+          check_value($sformatf(
+                      "%s: road kept of pair %0d, %s first",
+                      ev.name(),
+                      t / 2,
+                      t % 2 == 0 ? "four-parameter" : "five-parameter"
+                      ), kept_road, four_wins[t] ? four_road[t] : five_road[t]);
+        end
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // FLUSH AND STAGE DEADLINES
+    // ------------------------------------------------------------------------
+    // Busy events of both kinds, set 0 a five-parameter set. The comb deadline and then the dup
+    // deadline are lowered for two events each, then a soft flush falls on a full event.
+    task flush_and_cuts();
+      localparam int STAGES = 2;
+      localparam int PER_STAGE = 2;
+      localparam int EVENTS = 1 + STAGES * (PER_STAGE + 1);
+      localparam int FLUSH_EVENT = 2;
+      localparam int FLUSH_EVENTS = 5;
+      logic [11:0] address[STAGES] = '{REG_COMB_DEADLINE, REG_DUP_DEADLINE};
+      int standard[STAGES] = '{defaults.comb_deadline, defaults.dup_deadline};
+      int low[STAGES] = '{COMB_LOW, DUP_LOW};
+      int lowered_stage[EVENTS];
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int first;
+      int flushed = 0;
+      start(16, 0, 0);
+      random_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
+      load_flood_sets(300);
+
+      // A dup deadline can leave the tracks of the first road alone, so its set is five-parameter
+      random_kinds();
+      kinds[0] = 1;
+      kinds[flood_shift] = 1;
+      if (kinds.sum() with (int'(item)) == FIT_SETS) kinds[flood_shift==1?2 : 1] = 0;
+      load_kinds();
+      env.axil_write(REG_DUP_THRESHOLD, 32'd6);
+      env.set_run(1);
+      env.loose_stages = 1;
+
+      foreach (lowered_stage[i]) lowered_stage[i] = -1;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        for (int k = 0; k < PER_STAGE; k++) lowered_stage[1+stage*(PER_STAGE+1)+k] = stage;
+      end
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) begin
+        env.send(busy_event(tracks), open + i * PERIOD);
+        if (i + 1 < EVENTS && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
+                       32'(low[lowered_stage[i+1]]));
+        end else if (lowered_stage[i] >= 0 && (i + 1 == EVENTS || lowered_stage[i+1] < 0)) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i]],
+                       32'(standard[lowered_stage[i]]));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int index = ev.serial - first;
+        if (index < 0) continue;
+        for (int stage = 0; stage < STAGES; stage++) begin
+          check_value($sformatf("deadline bit %0d of %s", ST_COMB_DEADLINE + stage, ev.name()),
+                      ev.seen_trailer[48+ST_COMB_DEADLINE+stage], lowered_stage[index] == stage);
+        end
+        $display("%s: %0d five-parameter tracks of %0d kept, %0d of %0d fitted", ev.name(),
+                 count_five(ev), ev.kept.size(), count_five(ev, 0), ev.combs.size());
+        if (lowered_stage[index] >= 0 && count_five(ev) == 0) begin
+          env.fail({"stimulus: no five-parameter track kept in the cut ", ev.name()});
+        end
+      end
+
+      // Soft flush while a full event is in the pipeline, events after it compared whole
+      env.loose_stages = 0;
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < FLUSH_EVENTS; i++) begin
+        tb_event ev = busy_event(tracks);
+        if (i == FLUSH_EVENT) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
+              int ss;
+              ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+            end
+          end
+        end
+        env.send(ev, open + i * PERIOD);
+        if (i == FLUSH_EVENT) begin
+          env.wait_until(open + i * PERIOD + 100);
+          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        if (ev.flushed) flushed++;
+        else if (ev.serial - first > FLUSH_EVENT && count_five(ev) == 0) begin
+          env.fail({"stimulus: no five-parameter track kept in ", ev.name()});
+        end
+      end
+      $display("%0d events flushed", flushed);
+      if (flushed == 0) env.fail("stimulus: no event flushed");
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // ROAD IDS OF OTHER BANKS
+    // ------------------------------------------------------------------------
+    // Five-parameter tracks on roads of every bank above the first, and on road 300 when that
+    // is above one bank, so that a record holding the bank and the pattern within it differs
+    // from one holding the road ID whenever a bank has fewer than 1,024 patterns
+    task bank_roads();
+      localparam int EVENTS = 6;
+      tb_track tracks[$];
+      int roads[$];
+      logic [127:0] beats[$];
+      longint open;
+      int first;
+      int high = 0;
+      int total = env.banks * env.patterns_per_bank;
+      start(8, 0, 0);
+      foreach (kinds[set]) kinds[set] = 1;
+      kinds[$urandom%FIT_SETS] = 0;
+      kinds[0] = 1;
+      load_kinds();
+      apart_tracks(12, tracks);
+      foreach (tracks[i]) begin
+        int road;
+        if (i == 0 && HIGH_ROAD >= env.patterns_per_bank && HIGH_ROAD < total
+            && !env.road_taken.exists(
+                HIGH_ROAD
+            )) begin
+          road = HIGH_ROAD;
+          env.road_taken[road] = 1;
+        end else if (i < env.banks) begin
+          road = free_road(i * env.patterns_per_bank, (i + 1) * env.patterns_per_bank - 1);
+        end else begin
+          road = free_road(env.patterns_per_bank, total - 1);
+        end
+        roads.push_back(road);
+        beats.push_back(set_pattern(tracks[i], road, 0));
+      end
+      env.load(beats);
+      env.set_run(1);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) env.send(distinct_event(tracks, 6, 4), open + i * PERIOD);
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        if (ev.serial < first) continue;
+        foreach (ev.kept[t]) begin
+          if (ev.kept[t].five_param && ev.kept[t].road >= env.patterns_per_bank) high++;
+        end
+      end
+      $display("%0d five-parameter tracks kept on roads above the first bank", high);
+      if (high == 0) env.fail("stimulus: no five-parameter track kept above the first bank");
     endtask
   endclass
 

@@ -189,9 +189,10 @@ module tb_eam_top;
   // TEST
   // ==========================================================================
   initial begin
-    tb_env            env;
-    tb_late_gap_tests tests;
-    string            name;
+    tb_env              env;
+    tb_late_gap_tests   tests;
+    tb_five_param_tests five_param_tests;
+    string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
              PATTERNS_PER_BANK, LANES, COMB_CAP);
@@ -199,11 +200,16 @@ module tb_eam_top;
 `ifdef GATE_LEVEL
     env.internal_streams = 0;
 `endif
-    tests = new(env);
     fork
       env.run_clock();
     join_none
-    tests.run(name);
+    if (name.substr(0, 8) == "top_five_") begin
+      five_param_tests = new(env);
+      five_param_tests.run(name);
+    end else begin
+      tests = new(env);
+      tests.run(name);
+    end
   end
 
   // ==========================================================================
