@@ -185,3 +185,31 @@ roads per cycle for a flood and for all roads in one bank, the memory copies
 meet the port counts, the broadcast FIFO peaks at about 150 to 275 entries in
 deadline and skew cases, eight slots cover the longest event lifetime, and the
 registered 18 x 18 multiply fits the 2,777 ps period.
+
+Five-parameter sets
+-------------------
+
+The plan of the five-parameter sets was reviewed before its design work. Each
+test that covers a row below fails on the fault of that row, for the reason
+given after its name.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A fit mode held in a shadowed register, reset to four parameters, made the next event fit rows loaded for a five-parameter set as four parameters once the register changed, and after reset put the square of parameter 4 (d0) into the chi-square.
+     - high
+     - Each constant set carries its own kind bit, loaded with the set's row 0, read back, written only while the run bit is clear and no slot is busy, and kept through reset.
+     - top-level tests ``top_five_kind_readback``, ``top_five_kind_running`` and ``top_five_reset``. A shadowed mode has no bit at address bit 36 of row 0 to read back, would take the beat sent while running, and after reset would send four-parameter records where the model expects five-parameter ones.
+   * - A five-parameter record without the combination index could not name its stubs.
+     - medium
+     - The record carries the combination index and a bit that is set when the constant set is not 0.
+     - top-level test ``top_five_record_fields`` and ``make physics``. The test compares every bit of the records against the model, which places index 15 and the set bit, so a record without them differs.
+   * - Record fields named as the bank and the pattern within the bank would read road 300 at 256 patterns per bank as road 1,068.
+     - medium
+     - The record holds road ID bits 13 to 10 in its first beat and bits 9 to 0 in its second.
+     - top-level test ``top_five_bank_roads_p256``. It keeps five-parameter tracks on road 300 and other roads above the first bank, whose bank and pattern fields differ from their ID bits at 256 patterns per bank.
