@@ -106,6 +106,8 @@ module eam_dup
       group_in.cand[n].stubs = '{present: ordered[n].present, stub: ordered[n].stub};
       group_in.cand[n].param = ordered[n].param;
       group_in.cand[n].chi2 = ordered[n].chi2;
+      group_in.cand[n].five_param = ordered[n].five_param;
+      group_in.cand[n].param4 = ordered[n].param4;
       if (ordered_valid[n]) begin
         group_in.slot = ordered[n].slot;
         start_nxt = LANE_W'((32'(start_r) + n + 1) % LANES);

@@ -237,6 +237,8 @@ module eam_dup_list
       out_r.track.stub <= head_entry.stubs.stub;
       out_r.track.param <= head_entry.param;
       out_r.track.chi2 <= head_entry.chi2;
+      out_r.track.five_param <= head_entry.five_param;
+      out_r.track.param4 <= head_entry.param4;
       out_r.track.pass <= 1'b1;
     end
   end

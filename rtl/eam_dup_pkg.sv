@@ -18,6 +18,8 @@ package eam_dup_pkg;
     stubs_t stubs;
     logic [FIT_PARAMS-1:0][FIT_W-1:0] param;
     logic [FIT_W-1:0] chi2;
+    logic five_param;  // carried only, the rules ignore the kind
+    logic [FIT_W-1:0] param4;
   } cand_t;
 
   function automatic logic is_dup(input stubs_t a, input stubs_t b, input logic [2:0] threshold);

@@ -61,6 +61,8 @@ module eam_out
   logic [RECORD_W-1:0] record_in;
   track_word0_t word0_in;
   track_word1_t word1_in;
+  track5_word0_t word0_five_in;
+  track5_word1_t word1_five_in;
 
   assign o_track_ready = used_r < USED_W'(BUFFER_DEPTH);
   assign record_write = i_track.valid && o_track_ready;
@@ -77,7 +79,26 @@ module eam_out
     word1_in.road = i_track.track.road;
     word1_in.index = i_track.track.index;
     word1_in.set = i_track.track.set;
-    record_in = {word1_in, word0_in};
+
+    word0_five_in = '0;
+    word0_five_in.param0 = i_track.track.param[0];
+    word0_five_in.param1 = i_track.track.param[1];
+    word0_five_in.param2 = i_track.track.param[2];
+    word0_five_in.road_high = i_track.track.road[ROAD_ID_W-1:ROAD_LOW_W];
+    word0_five_in.index = i_track.track.index;
+    word0_five_in.set_not_zero = i_track.track.set != '0;
+    word0_five_in.five_param = 1'b1;
+    word1_five_in = '0;
+    word1_five_in.param3 = i_track.track.param[3];
+    word1_five_in.chi2 = i_track.track.chi2;
+    word1_five_in.param4 = i_track.track.param4;
+    word1_five_in.road_low = i_track.track.road[ROAD_LOW_W-1:0];
+
+    if (i_track.track.five_param) begin
+      record_in = {word1_five_in, word0_five_in};
+    end else begin
+      record_in = {word1_in, word0_in};
+    end
   end
 
   always_ff @(posedge i_clk) begin

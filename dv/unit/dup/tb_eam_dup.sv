@@ -5,12 +5,14 @@ module tb_eam_dup;
   import eam_pkg::*;
 
   localparam int LANES = 4;
-  localparam int SEED_DEFAULT = 1;
   localparam int EVENTS = 120;
   localparam int WATCHDOG_CYCLES = 400_000;
   localparam int COMB_CAP_TB = 512;
   localparam int FLOOD_EVENTS = 16;
   localparam int FLOOD_LATENCY = 12;  // first track in to report, beyond one cycle per group
+  localparam int KIND_PAIRS = 24;
+  localparam logic [FIT_W-1:0] PARAM_MAX = 18'h1FFFF;  // sat18 limits
+  localparam logic [FIT_W-1:0] PARAM_MIN = 18'h20000;
 
   // ==========================================================================
   // DUT
@@ -69,6 +71,11 @@ module tb_eam_dup;
   int hit_cap_track = 0;
   int hit_same_group = 0;  // flood tracks that replace a track of their own group
   int discarded = 0;  // events cut by the reset in traffic
+  int hit_kind_kept[2];  // [kind of the kept track]: it had the lower chi-square against the other kind
+  int hit_kind_replaced[2];  // [kind of the new track]: it replaced a track of the other kind
+  int hit_kind_tie[2];  // [kind of the kept track]: equal chi-square against the other kind
+  int hit_param4_max = 0;
+  int hit_param4_min = 0;
 
   function automatic int shared(input track_t a, input track_t b);
     int count = 0;
@@ -86,11 +93,16 @@ module tb_eam_dup;
       foreach (list[k]) begin
         if (shared(list[k], track) >= threshold && list[k].chi2 <= track.chi2) begin
           if (list[k].chi2 == track.chi2) hit_tie++;
+          if (list[k].five_param != track.five_param) begin
+            if (list[k].chi2 == track.chi2) hit_kind_tie[list[k].five_param]++;
+            else hit_kind_kept[list[k].five_param]++;
+          end
           return;
         end
       end
       for (int k = list.size() - 1; k >= 0; k--) begin
         if (shared(list[k], track) >= threshold) begin
+          if (list[k].five_param != track.five_param) hit_kind_replaced[track.five_param]++;
           list.delete(k);
           removed++;
         end
@@ -141,6 +153,17 @@ module tb_eam_dup;
   bit event_aborted[SLOTS];
   int event_groups[SLOTS];
 
+  // A five-parameter track takes a limit for parameter 4 now and then, a four-parameter
+  // track has zero there
+  function automatic void random_kind(inout track_t track);
+    int pick = $urandom_range(0, 7);
+    track.five_param = $urandom_range(0, 1);
+    track.param4 = '0;
+    if (track.five_param) begin
+      track.param4 = pick == 0 ? PARAM_MAX : pick == 1 ? PARAM_MIN : FIT_W'($urandom);
+    end
+  endfunction
+
   function automatic track_t random_track(input int slot, input int road, input int index,
                                           input bit left_out, input int missing, input int spread,
                                           input track_t base);
@@ -159,6 +182,7 @@ module tb_eam_dup;
     for (int p = 0; p < FIT_PARAMS; p++) track.param[p] = FIT_W'($urandom);
     track.chi2 = FIT_W'($urandom_range(0, 40));
     track.pass = $urandom_range(0, 9) < 8;
+    random_kind(track);
     return track;
   endfunction
 
@@ -248,6 +272,57 @@ module tb_eam_dup;
   endtask
 
   // ==========================================================================
+  // KINDS: A FOUR- AND A FIVE-PARAMETER TRACK THAT SHARE STUBS
+  // ==========================================================================
+  // Each pair shares all six stubs, and pairs share none, so every pair is decided on its own
+  // chi-squares. The pairs cycle through six cases: the four- or the five-parameter track
+  // first, with the first track lower, higher or equal. Every other variant sends all first
+  // tracks before the second ones, so that a second track meets its first in the keep list
+  // rather than in its own group.
+  function automatic track_t kind_track(input int slot, input int pair, input int index,
+                                        input bit five_param, input int chi2);
+    track_t track = '0;
+    track.slot = SLOT_W'(slot);
+    track.road = ROAD_ID_W'(pair);
+    track.index = COMB_IDX_W'(index);
+    track.present = '1;
+    for (int layer = 0; layer < LAYERS; layer++) track.stub[layer] = STUB_IDX_W'(pair);
+    for (int p = 0; p < FIT_PARAMS; p++) track.param[p] = FIT_W'($urandom);
+    track.chi2 = FIT_W'(chi2);
+    track.pass = 1'b1;
+    track.five_param = five_param;
+    if (five_param) begin
+      track.param4 = pair % 3 == 0 ? PARAM_MAX : pair % 3 == 1 ? PARAM_MIN : FIT_W'($urandom);
+    end
+    return track;
+  endfunction
+
+  task automatic build_kind_event(input int variant, input int slot);
+    track_t first[$];
+    track_t second[$];
+    track_t tracks[$];
+    int threshold = $urandom_range(1, LAYERS);
+    for (int pair = 0; pair < KIND_PAIRS; pair++) begin
+      int low = $urandom_range(0, 200_000);
+      bit five_first = pair % 2 == 1;
+      int order = (pair / 2) % 3;  // first track lower, higher, equal
+      int first_chi2 = order == 1 ? low + $urandom_range(1, 1000) : low;
+      int second_chi2 = order == 0 ? low + $urandom_range(1, 1000) : low;
+      first.push_back(kind_track(slot, pair, 0, five_first, first_chi2));
+      second.push_back(kind_track(slot, pair, 1, !five_first, second_chi2));
+    end
+    if (variant % 2 == 1) begin
+      tracks = {first, second};
+    end else begin
+      foreach (first[pair]) begin
+        tracks.push_back(first[pair]);
+        tracks.push_back(second[pair]);
+      end
+    end
+    queue_event(tracks, slot, threshold, 0, variant % 4 == 0);
+  endtask
+
+  // ==========================================================================
   // FLOOD: EVERY TRACK REPLACES KEPT ONES AT A FULL OR NEARLY FULL LIST
   // ==========================================================================
   // Kinds by event number mod 4:
@@ -267,6 +342,7 @@ module tb_eam_dup;
     for (int p = 0; p < FIT_PARAMS; p++) track.param[p] = FIT_W'($urandom);
     track.chi2 = FIT_W'(chi2);
     track.pass = 1'b1;
+    random_kind(track);
     return track;
   endfunction
 
@@ -395,13 +471,21 @@ module tb_eam_dup;
             || kept.track.chi2 !== exp_beat.track.chi2
             || kept.track.param !== exp_beat.track.param
             || kept.track.stub !== exp_beat.track.stub
-            || kept.track.present !== exp_beat.track.present))) begin
+            || kept.track.present !== exp_beat.track.present
+            || kept.track.set !== exp_beat.track.set
+            || kept.track.left_out !== exp_beat.track.left_out
+            || kept.track.five_param !== exp_beat.track.five_param
+            || kept.track.param4 !== exp_beat.track.param4))) begin
           errors++;
           $error(
-              "cycle %0d: kept valid %b last %b slot %0d road %0d index %0d chi2 %0d, expected valid %b last %b slot %0d road %0d index %0d chi2 %0d",
+              "cycle %0d: kept valid %b last %b slot %0d road %0d index %0d chi2 %0d five %b param4 %h, expected valid %b last %b slot %0d road %0d index %0d chi2 %0d five %b param4 %h",
               cycle, kept.valid, kept.last, kept.track.slot, kept.track.road, kept.track.index,
-              kept.track.chi2, exp_beat.valid, exp_beat.last, exp_beat.track.slot,
-              exp_beat.track.road, exp_beat.track.index, exp_beat.track.chi2);
+              kept.track.chi2, kept.track.five_param, kept.track.param4, exp_beat.valid,
+              exp_beat.last, exp_beat.track.slot, exp_beat.track.road, exp_beat.track.index,
+              exp_beat.track.chi2, exp_beat.track.five_param, exp_beat.track.param4);
+        end else if (exp_beat.valid && exp_beat.track.five_param) begin
+          if (exp_beat.track.param4 == PARAM_MAX) hit_param4_max++;
+          if (exp_beat.track.param4 == PARAM_MIN) hit_param4_min++;
         end
         if (exp_beat.last) events_done++;
       end
@@ -474,11 +558,11 @@ module tb_eam_dup;
   // SEQUENCE
   // ==========================================================================
   initial begin
-    automatic int seed = SEED_DEFAULT;
+    automatic int seed;
     automatic string test = "random";
-    void'($value$plusargs("seed=%d", seed));
+    // The simulator's own seed drives $urandom unless +seed= names another
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("TEST=%s", test));
-    void'($urandom(seed));
     flood = test == "flood";
     track_in = '0;
     abort = '0;
@@ -499,6 +583,7 @@ module tb_eam_dup;
         continue;
       end
       if (flood) build_flood_event(event_number, slot);
+      else if (event_number % 10 == 7) build_kind_event(event_number / 10, slot);
       else build_event(event_number, slot);
     end
     while (expect_kept.size() > 0 || expect_report.size() > 0) @(posedge clk);
@@ -527,6 +612,21 @@ module tb_eam_dup;
         errors++;
         $error("a required case was never reached");
       end
+      $display(
+          "four against five kept lower %0d, five against four kept lower %0d, four replaced five %0d, five replaced four %0d, ties kept four %0d, ties kept five %0d",
+          hit_kind_kept[0], hit_kind_kept[1], hit_kind_replaced[0], hit_kind_replaced[1],
+          hit_kind_tie[0], hit_kind_tie[1]);
+      if (hit_kind_kept[0] == 0 || hit_kind_kept[1] == 0 || hit_kind_replaced[0] == 0
+          || hit_kind_replaced[1] == 0 || hit_kind_tie[0] == 0 || hit_kind_tie[1] == 0) begin
+        errors++;
+        $error("a pair of kinds was never decided both ways");
+      end
+    end
+    $display("kept parameter 4 at its upper limit %0d, at its lower limit %0d", hit_param4_max,
+             hit_param4_min);
+    if (hit_param4_max == 0 || hit_param4_min == 0) begin
+      errors++;
+      $error("parameter 4 never passed at a limit");
     end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
