@@ -130,6 +130,9 @@ module eam_dup_list
   assign fill_valid_nxt  = (fill_valid_r & ~i_removed) | appended;
   assign drain_valid_nxt = drain_valid_r & ~(drain_take ? drain_head : '0);
 
+  // A close keeps and removes nothing, so the drain role takes the fill bits as
+  // registered. The keep decision then drives only the fill bits, which halves
+  // its fanout on dup's critical path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_valid_r <= '0;
@@ -140,7 +143,7 @@ module eam_dup_list
       drain_slot_r <= '0;
     end else begin
       fill_valid_r <= i_close ? drain_valid_nxt : fill_valid_nxt;
-      drain_valid_r <= i_close ? fill_valid_nxt : drain_valid_nxt;
+      drain_valid_r <= i_close ? fill_valid_r : drain_valid_nxt;
       free_r <= free_nxt;
       if (i_close) begin
         fill_r <= !fill_r;
@@ -266,6 +269,11 @@ module eam_dup_list
   a_removed_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid_r) == '0)
   else $error("removal of an entry that is not kept");
+
+  a_close_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_close |-> i_keep == '0 && i_removed == '0)
+  else $error("event closed in a cycle that keeps or removes tracks");
 
   a_close_drained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> !drain_busy_r)
