@@ -7,6 +7,7 @@ module eam_fit
     input  comb_beat_t                                                           i_comb,
     input  logic        [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] i_coef,
     input  logic        [FIT_SETS-1:0][FIT_ROWS-1:0][  OFFSET_W-1:0]             i_offset,
+    input  logic        [FIT_SETS-1:0]                                           i_kind,
     input  snapshot_t   [   SLOTS-1:0]                                           i_snapshot,
     output track_beat_t                                                          o_track
 );
@@ -79,6 +80,7 @@ module eam_fit
     logic [COMB_IDX_W-1:0] index;
     logic [SET_W-1:0] set;
     logic left_out;
+    logic five_param;
     logic [LAYERS-1:0] present;
     logic [LAYERS-1:0][STUB_IDX_W-1:0] stub;
   } meta_t;
@@ -91,6 +93,7 @@ module eam_fit
   ctrl_t [STAGES:1] ctrl_r;
   meta_t [STAGES:1] meta_r;
   logic [STAGES:1] carry;  // stage holds a track or an event end
+  logic five_param_nxt;
 
   assign ctrl_in = '{valid: i_comb.valid, last: i_comb.last};
   assign meta_in = '{
@@ -99,6 +102,7 @@ module eam_fit
           index: i_comb.comb.index,
           set: i_comb.comb.set,
           left_out: i_comb.comb.left_out,
+          five_param: five_param_nxt,
           present: i_comb.comb.present,
           stub: i_comb.comb.stub
       };
@@ -139,19 +143,25 @@ module eam_fit
   logic [FIT_ROWS-1:0][OFFSET_W-1:0] offset_r;
   logic [FIT_ROWS-1:0][LAYERS-1:0][X_W-1:0] phi_r;
   logic [FIT_ROWS-1:0][LAYERS-1:0][Z_COORD_W-1:0] z_r;
+  logic [FIT_W-1:0] cut_nxt;
   logic [FIT_W-1:0] cut_r;
   logic cut_open_r;  // the cut passes every chi-square, saturated or not
 
   always_comb begin
-    coef_nxt   = '0;
+    coef_nxt = '0;
     offset_nxt = '0;
+    five_param_nxt = 1'b0;
     for (int set = 0; set < FIT_SETS; set++) begin
       if (i_comb.comb.set == SET_W'(set)) begin
-        coef_nxt   = i_coef[set];
+        coef_nxt = i_coef[set];
         offset_nxt = i_offset[set];
+        five_param_nxt = i_kind[set];
       end
     end
   end
+
+  assign cut_nxt = five_param_nxt ? i_snapshot[i_comb.comb.slot].chi2_cut_5p
+      : i_snapshot[i_comb.comb.slot].chi2_cut;
 
   // Each row registers its own coordinates, so that a coordinate bit drives the multipliers of
   // one row only. A copy is cleared where the row's coefficient is zero, which changes no
@@ -177,8 +187,8 @@ module eam_fit
       offset_r <= offset_nxt;
       phi_r <= phi_nxt;
       z_r <= z_nxt;
-      cut_r <= i_snapshot[i_comb.comb.slot].chi2_cut;
-      cut_open_r <= i_snapshot[i_comb.comb.slot].chi2_cut == CHI2_MAX;
+      cut_r <= cut_nxt;
+      cut_open_r <= cut_nxt == CHI2_MAX;
     end
   end
 
@@ -295,6 +305,7 @@ module eam_fit
   // CHI-SQUARE
   // ==========================================================================
   logic [FIT_PARAMS-1:0][FIT_W-1:0] param_r[ST_CHI2:ST_SQUARE];
+  logic [FIT_W-1:0] param4_r[ST_CHI2:ST_SQUARE];
   logic [CHI_TERMS-1:0][SQUARE_W-1:0] square_r;
   save_words_t squares;
   logic [1:0][FIT_ACC_W-1:0] square_save;
@@ -320,21 +331,30 @@ module eam_fit
     end
   end
 
+  // Row 4 is parameter 4 in a five-parameter set. Its square is cleared at the square register
+  // from the kind flop of this stage, to keep the kind out of the sum of squares.
   always_ff @(posedge i_clk) begin
     if (ctrl_r[ST_VALUE].valid) begin
       for (int k = 0; k < CHI_TERMS; k++) begin
-        square_r[k] <= SQUARE_W'($signed(value_r[FIT_PARAMS+k]) * $signed(value_r[FIT_PARAMS+k]));
+        if (FIT_PARAMS + k == FIVE_PARAM_ROW && meta_r[ST_VALUE].five_param) begin
+          square_r[k] <= '0;
+        end else begin
+          square_r[k] <= SQUARE_W'($signed(value_r[FIT_PARAMS+k]) * $signed(value_r[FIT_PARAMS+k]));
+        end
       end
       for (int p = 0; p < FIT_PARAMS; p++) begin
         param_r[ST_SQUARE][p] <= value_r[p];
       end
+      param4_r[ST_SQUARE] <= meta_r[ST_VALUE].five_param ? value_r[FIVE_PARAM_ROW] : '0;
     end
     if (ctrl_r[ST_SQUARE].valid) begin
       square_sum_r <= square_sum_nxt;
       param_r[ST_SQUARE_SUM] <= param_r[ST_SQUARE];
+      param4_r[ST_SQUARE_SUM] <= param4_r[ST_SQUARE];
     end
     if (ctrl_r[ST_SQUARE_SUM].valid) begin
-      param_r[ST_CHI2] <= param_r[ST_SQUARE_SUM];
+      param_r[ST_CHI2]  <= param_r[ST_SQUARE_SUM];
+      param4_r[ST_CHI2] <= param4_r[ST_SQUARE_SUM];
     end
   end
 
@@ -386,6 +406,8 @@ module eam_fit
     o_track.track.param = param_r[ST_CHI2];
     o_track.track.chi2 = chi2_r;
     o_track.track.pass = pass_r;
+    o_track.track.five_param = meta_r[ST_CHI2].five_param;
+    o_track.track.param4 = param4_r[ST_CHI2];
   end
 
   // ==========================================================================
@@ -415,6 +437,11 @@ module eam_fit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2]))
   else $error("pass bit disagrees with the saturated chi-square");
+
+  a_param4_zero_in_four_param :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_track.valid && !o_track.track.five_param |-> o_track.track.param4 == '0)
+  else $error("parameter 4 set in a four-parameter track");
 `endif
 
   if (STAGES != FIT_LATENCY) begin : g_latency_check

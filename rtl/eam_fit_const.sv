@@ -1,4 +1,4 @@
-// Fit constant store: seven sets of coefficients and offsets in flops.
+// Fit constant store: seven sets of coefficients, offsets and kind bits in flops.
 module eam_fit_const
   import eam_pkg::*;
 (
@@ -8,7 +8,8 @@ module eam_fit_const
     input  table_read_t                                                           i_table_read,
     output table_rdata_t                                                          o_table_rdata,
     output logic         [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] o_coef,
-    output logic         [FIT_SETS-1:0][FIT_ROWS-1:0][  OFFSET_W-1:0]             o_offset
+    output logic         [FIT_SETS-1:0][FIT_ROWS-1:0][  OFFSET_W-1:0]             o_offset,
+    output logic         [FIT_SETS-1:0]                                           o_kind
 );
 
   localparam int GROUP_W = 2;
@@ -33,6 +34,7 @@ module eam_fit_const
 
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef_r;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][OFFSET_W-1:0] offset_r;
+  logic [FIT_SETS-1:0] kind_r;  // 1 for a five-parameter set
   logic [LOADER_DATA_W-1:0] read_data;
   table_rdata_t rdata_r;
   table_rdata_t rdata_nxt;
@@ -62,6 +64,9 @@ module eam_fit_const
     if (write_hit) begin
       if (write_addr.group == GROUP_W'(OFFSET_GROUP)) begin
         offset_r[write_addr.set][write_addr.row] <= i_table_write.data[OFFSET_W-1:0];
+        if (write_addr.row == ROW_W'(FIT_KIND_ROW)) begin
+          kind_r[write_addr.set] <= i_table_write.data[FIT_KIND_BIT];
+        end
       end else begin
         for (int i = 0; i < FIT_GROUP_COEFS; i++) begin
           coef_r[write_addr.set][write_addr.row][FIT_GROUP_COEFS*write_addr.group+i] <=
@@ -73,6 +78,7 @@ module eam_fit_const
 
   assign o_coef   = coef_r;
   assign o_offset = offset_r;
+  assign o_kind   = kind_r;
 
   // ==========================================================================
   // READBACK
@@ -84,6 +90,9 @@ module eam_fit_const
     if (read_addr.valid) begin
       if (read_addr.group == GROUP_W'(OFFSET_GROUP)) begin
         read_data[OFFSET_W-1:0] = offset_r[read_addr.set][read_addr.row];
+        if (read_addr.row == ROW_W'(FIT_KIND_ROW)) begin
+          read_data[FIT_KIND_BIT] = kind_r[read_addr.set];
+        end
       end else begin
         for (int i = 0; i < FIT_GROUP_COEFS; i++) begin
           read_data[COEF_W*i+:COEF_W] =

@@ -126,6 +126,7 @@ module eam_top
   logic comb_ready;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][OFFSET_W-1:0] offset;
+  logic [FIT_SETS-1:0] fit_kind;
   track_beat_t [LANES-1:0] fitted;
   track_beat_t kept;
   logic kept_ready;
@@ -400,7 +401,8 @@ module eam_top
       .i_table_read(table_read),
       .o_table_rdata(const_rdata),
       .o_coef(coef),
-      .o_offset(offset)
+      .o_offset(offset),
+      .o_kind(fit_kind)
   );
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fit
@@ -410,6 +412,7 @@ module eam_top
         .i_comb(comb[lane]),
         .i_coef(coef),
         .i_offset(offset),
+        .i_kind(fit_kind),
         .i_snapshot(snapshot),
         .o_track(fitted[lane])
     );
