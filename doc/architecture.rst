@@ -56,7 +56,7 @@ Pipeline
      - pattern fetch, stub counts, grants, deal, list walks, enumeration, ordered merge, caps
    * - eam_fit_const, eam_fit
      - 1, 4 or 2
-     - constant store, 12-coordinate linear fit, chi-square, cut
+     - constant store with a kind bit per set, 12-coordinate linear fit, four or five parameters, chi-square, cut
    * - eam_dup
      - 1
      - duplicate removal, 64-track cap, four tracks per cycle
@@ -865,7 +865,7 @@ Fit, duplicates and output
 
 Each fitter is a fixed-latency pipeline (``FIT_LATENCY`` cycles) with no
 stall. It passes ``last`` along and produces a ``track_t`` per combination
-with the four parameters, the chi-square and the pass bit against the slot's
+with the parameters, the chi-square and the pass bit against the slot's
 cut. comb sends a group only two cycles after dup's ``o_comb_ready`` was
 high. dup raises the ready only while its FIFO has room for 14 more groups: the
 ready register, comb's window read and output register, the ``FIT_LATENCY`` (8)
@@ -878,7 +878,7 @@ write.
    * - stage
      - work
    * - 1
-     - constant set select, coordinates
+     - constant set and kind select, coordinates, cut of the kind
    * - 2
      - products, phi in two 8-bit halves
    * - 3
@@ -888,7 +888,7 @@ write.
    * - 5
      - rounding and saturation
    * - 6
-     - squares of the eight chi-square components
+     - squares of rows 4 to 11, the square of row 4 cleared in a five-parameter track
    * - 7
      - carry-save reduction of the squares to two words
    * - 8
@@ -897,6 +897,12 @@ write.
 The row sums and the sum of squares cross a register as a sum word and a carry
 word, so their carries propagate only in the next stage. The phi products are
 taken in two halves, which the row sums shift and add back.
+
+The kind bit of the combination's set is taken with its coefficients in stage 1,
+where it also selects the slot's cut for that kind, and travels with the track.
+In a five-parameter track row 4 leaves as ``param4``, and the square register of
+stage 6 is cleared for it by the kind flop of stage 5. The sum of squares thus
+has the same depth for both kinds. ``param4`` is zero in a four-parameter track.
 
 Stage 1 keeps a copy of the coordinates for each of the 12 rows, which costs
 about 1,700 flops per fitter. With one copy, every coordinate bit drove the
