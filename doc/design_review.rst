@@ -204,7 +204,7 @@ given after its name.
    * - A fit mode held in a shadowed register, reset to four parameters, made the next event fit rows loaded for a five-parameter set as four parameters once the register changed, and after reset put the square of parameter 4 (d0) into the chi-square.
      - high
      - Each constant set carries its own kind bit, loaded with the set's row 0, read back, written only while the run bit is clear and no slot is busy, and kept through reset.
-     - top-level tests ``top_five_kind_readback``, ``top_five_kind_running`` and ``top_five_reset``. A shadowed mode has no bit at address bit 36 of row 0 to read back, would take the beat sent while running, and after reset would send four-parameter records where the model expects five-parameter ones.
+     - top-level tests ``top_five_kind_readback``, ``top_five_kind_running`` and ``top_five_reset``. The first reads data bit 36 of every set's row 0, which a mode register does not hold. The other two expect records of the kinds loaded with the sets, while running and after reset, where a mode register reset to four parameters gives four-parameter records.
    * - A five-parameter record without the combination index could not name its stubs.
      - medium
      - The record carries the combination index and a bit that is set when the constant set is not 0.
