@@ -21,6 +21,12 @@ package eam_tb_env_pkg;
   localparam int USAGE_READ_RESET = 2;
   localparam int USAGE_READ_SWEEP = 3;
 
+  // Fit limits as int, because Verilator misses a negative longint value in a bin of an int
+  // coverpoint
+  localparam int PARAM_LOW = int'(FIT_MIN);
+  localparam int PARAM_HIGH = int'(FIT_MAX);
+  localparam int CHI2_HIGH = int'(CHI2_MAX);
+
   // ==========================================================================
   // COVERAGE
   // ==========================================================================
@@ -118,9 +124,11 @@ package eam_tb_env_pkg;
     covergroup five_param_cg;
       missing: coverpoint set {bins all_layers = {0}; bins layer_missing = {[1 : FIT_SETS - 1]};}
       coverpoint param4 {
-        bins low = {FIT_MIN}; bins middle = {[FIT_MIN + 1 : FIT_MAX - 1]}; bins high = {FIT_MAX};
+        bins low = {PARAM_LOW};
+        bins middle = {[PARAM_LOW + 1 : PARAM_HIGH - 1]};
+        bins high = {PARAM_HIGH};
       }
-      coverpoint chi2 {bins unsaturated = {[0 : CHI2_MAX - 1]}; bins saturated = {CHI2_MAX};}
+      coverpoint chi2 {bins unsaturated = {[0 : CHI2_HIGH - 1]}; bins saturated = {CHI2_HIGH};}
     endgroup
 
     function new();
