@@ -939,6 +939,12 @@ free entry with n free entries below it, so the four searches run side by side.
 The valid bits are kept by role (fill and drain) and swap when an event closes.
 The cap decision then starts at a register rather than at the bank select.
 
+Each track carries its kind (``five_param``) and parameter 4 through the FIFO,
+the resolve stage and the keep lists, so an entry holds 179 bits. The compare
+and resolve stages never read these two fields, so the rules treat both kinds
+alike. A FIFO word of four tracks is 724
+bits wide and takes one row of 16 ``fakeregfile_32x46`` tiles.
+
 out stores records in its record buffer and starts an event's records once the
 previous trailer has left and the event's first record is in the buffer. dup
 then still drains the rest of the keep list, one track per cycle, while out
@@ -946,6 +952,12 @@ sends two beats per record, so the drain keeps ahead. The beat with ``last``
 gives out the event's record count, and out loads the trailer once that many
 records have been sent. An event that is flushed before it starts waits in the
 buffer for its ``last`` and is discarded.
+
+out formats each record by the track's kind before the record buffer. A
+four-parameter track gives the four-parameter record and a five-parameter
+track the five-parameter record, whose first beat has bit 63 set. The buffer
+keeps its two 64-bit words per record, so nothing behind it depends on the
+kind.
 
 out sends the trailer when the slot's due level is high. evt_mgr decides an
 opening two cycles after the header reaches the port, so it raises the due

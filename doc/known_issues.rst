@@ -157,10 +157,12 @@ Weaknesses found by reasoning or in review
   the refusals and the forwarded compares still pass through each layer's whole rules, and the
   select adds a level per layer. A split that helps must cover those passes as well.
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
-  duplicate test against the entries left, the lane chain and the spread of the last lane's
-  decision to all 72 valid bits. It has +52 ps by the synthesis estimate (41 levels) and
-  +394 ps in the netlist's own timing (38 levels) at 2,777 ps. Most of the estimate's loss
-  is in the high fanout of the valid bits and of the lane decisions.
+  duplicate test against the entries left and the lane chain to the kept count. It has +28 ps
+  by the synthesis estimate (47 levels) and +473 ps in the netlist's own timing at 2,777 ps.
+  Most of the estimate's loss is in the high fanout of the valid bits and of the lane
+  decisions. The estimate was +52 ps before each entry grew by the track's kind and
+  parameter 4 (19 bits, which the rules do not read), and +5 ps with the wider entries until
+  the drain role of the keep list stopped waiting for the decision at a close.
 - Each fitter keeps a copy of the coordinates for each of its 12 rows, about 1,700 flops,
   so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
   grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
@@ -185,7 +187,7 @@ Weaknesses found by reasoning or in review
   takes its read address on 16 macros, and each stub-store copy on 8.
 - The tiles of one row share one address register, because copies per column would be equal
   and synthesis would join them. comb's queue banks (one row of 6 macros) and dup's FIFO (one
-  row of 15) drive all tiles of the row from one register. The project uses no keep
+  row of 16) drive all tiles of the row from one register. The project uses no keep
   attribute.
 - On two cores CI takes about an hour (3,524 s, of which ``make test`` 2,797 s, while other
   runs shared the machine). The runner counts CPU time as a build's progress, because the

@@ -31,7 +31,7 @@ Layout                 Top                    Parameters
 ``eam_fit``            ``eam_fit``            large-build size (one of the four fitters)
 ``eam_fit_const``      ``eam_fit_const``      large-build size (seven constant sets)
 ``eam_ssid_map``       ``eam_ssid_map``       large-build size, 24 ``fakeram7_2048x39``
-``eam_dup``            ``eam_dup``            large-build size (4 lanes)
+``eam_dup``            ``eam_dup``            large-build size (4 lanes), 16 ``fakeregfile_32x46``
 ``eam_data_org_lane``  ``eam_data_org_lane``  one layer lane (``LAYER=0``, 4 comb lanes), 84 ``fakeregfile_128x64``
 ``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 80 macros
 =====================  =====================  =====================================================================
@@ -240,9 +240,9 @@ eam_ssid_map    142,959    34,413     +459      3       +1165          9
 eam_evt_mgr     25,136     3,053      +13       54      +36            15
 eam_fit         122,501    13,872     +166      43      +109           26
 eam_fit_const   79,141     21,241     +551      9       +352           10
-eam_dup         250,597    40,540     +52       41      +394           81
+eam_dup         271,847    43,979     +28       47      +473           117
 eam_link_rx     4,214      959        +356      2       +603           1
-eam_out         3,228      797        +668      5       +724           1
+eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
