@@ -99,9 +99,11 @@ its eight cores, at times above 100.
 The layouts below were made on the RTL that ships, apart from the bank at 1,024 patterns.
 evt_mgr, cfg and the bank at 64 and 256 patterns were laid out again by their own targets after
 the bank's scan buffer, the reserves for late-closed events and comb's deadline default of 416.
-Their equivalence checks took 107 s, 8 s, 7 s and 24 s. out and dup were laid out on the RTL
-just before those changes, and the other layouts earlier, from sources equal in every file that
-their top reads apart from constants of the package that only evt_mgr and cfg use. The bank at
+Their equivalence checks took 107 s, 8 s, 7 s and 24 s. dup and out were laid out again by
+their own targets once they carried the five-parameter tracks, while the machine was loaded
+past 40, so dup's flow took 2,997 s against 531 s before. Their equivalence checks took 442 s
+and 6 s. The other layouts were made earlier, from sources equal in every file that their top
+reads apart from constants of the package that only evt_mgr and cfg use. The bank at
 1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
 after synthesis) and has not been laid out again.
 
@@ -111,13 +113,13 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
 eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
 eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
-eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   12 / 0    0    0         55     equal
+eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
 eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
-eam_dup            294,829  15      285 x 285  751 / 0     52 / 0    1338 / 0  12 / 0    0    0         531    equal
+eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
 eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
 eam_am_bank        431,313  2       354 x 354  727 / 0     47 / 0    1303 / 0  13 / 0    0    0         7455   equal
