@@ -204,7 +204,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +28 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
@@ -239,9 +239,9 @@ times.
 | evt_mgr | +13 | +36 |
 | fit | +166 | +109 |
 | fit_const | +551 | +352 |
-| dup | +52 | +394 |
+| dup | +28 | +473 |
 | link_rx | +356 | +603 |
-| out | +668 | +724 |
+| out | +666 | +676 |
 
 ### Layouts
 
@@ -257,13 +257,13 @@ times and reasons are in `doc/layout.rst`.
 | evt_mgr | 32,856 | 88 x 88 | 228 | 53 | 1,169 | 14 | 0 | equal |
 | cfg | 29,896 | 89 x 89 | 638 | 48 | 784 | 14 | 0 | equal |
 | road_enc, 2 banks | 24,403 | 87 x 87 | 1,200 | 41 | 1,551 | 9 | 0 | equal |
-| out | 5,342 | 63 x 63 | 684 | 48 | 811 | 12 | 0 | equal |
+| out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
-| dup | 294,829 | 285 x 285 | 751 | 52 | 1,338 | 12 | 0 | equal |
+| dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
