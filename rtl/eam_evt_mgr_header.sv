@@ -121,7 +121,7 @@ module eam_evt_mgr_header
   layer_strobes_t [LAYERS-1:0] layer_strobe;
   logic [EV_STROBES-1:0] event_strobe;
 
-  // Slot table writes of the chain
+  // Slot table writes of the rules
   logic [SLOTS-1:0] opened;
   logic open_jump;
   logic [SLOTS-1:0][LAYERS-1:0] done_set;
@@ -143,57 +143,131 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] last_id_await;  // last ID is the agreed ID of the oldest awaiting slot
   logic [LAYERS-1:0] entered;
 
-  // Working values of the chain
-  logic [LAYERS-1:0][SLOTS-1:0] agreed_hit;
-  logic [LAYERS-1:0] expected_hit;
-  logic [LAYERS-1:0] behind_hit;
-  logic [LAYERS-1:0] refused_hit;
-  logic [LAYERS-1:0] last_id_hit;
-  logic [LAYERS-1:0] jump_hit;
+  // Terms of each layer against the state at the start of the cycle
+  logic jump_start;  // jump slot still provisional after this cycle's release
+  logic jump_is_next;
   logic window;
   logic guard;
-  logic [SLOTS-1:0] open_events;
+  logic next_blocked;
+  logic [SLOTS-1:0] next_hot;
+  logic [SLOTS-1:0] old_jump_hot;  // jump slot at the start of the cycle
+  logic [SLOTS-1:0][LAYERS-1:0] live_open;  // layers that keep a slot open
+  logic [LAYERS-1:0] live;
+  logic [LAYERS-1:0] in_jump;
+  logic [LAYERS-1:0] dup_base;
+  logic [LAYERS-1:0] dup_in_jump;
+  logic [LAYERS-1:0] agreed_jump;
+  logic [LAYERS-1:0] awaits;
+  logic [LAYERS-1:0] awaits_jump;
+  logic [LAYERS-1:0] any_match;
+  logic [LAYERS-1:0] match_other;
+  logic [LAYERS-1:0] match_jump;
+  logic [LAYERS-1:0] await_jump;
+  logic [LAYERS-1:0] match_next;
+  logic [LAYERS-1:0] match_other_next;
+  logic [LAYERS-1:0] await_next;
+  logic [LAYERS-1:0] opener_in_jump;
+  logic [LAYERS-1:0][SLOTS-1:0] leave_slot;
+
+  // Decisions as if no event had opened in this cycle
+  logic [LAYERS-1:0] was_restored;  // facts of the earlier layers, per layer
+  logic [LAYERS-1:0] was_same;
+  logic [LAYERS-1:0] was_behind;
+  logic [LAYERS-1:0] was_expected;
+  logic [LAYERS-1:0] was_refused;
+  logic restored;
+  logic restore_same;
+  logic restore_behind;
+  logic expected_now;
+  logic refused_now;
+  logic jump_live;
+  logic [SLOTS-1:0][LAYERS-1:0] closed;
+  logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
+  logic open_id_hit;
+  logic [LAYERS-1:0] pre_dup;
+  logic [LAYERS-1:0] pre_join;
+  logic [LAYERS-1:0] pre_restore;
+  logic [LAYERS-1:0] pre_stale;
+  logic [LAYERS-1:0] pre_reach;  // past rule 4
+  logic [LAYERS-1:0] pre_next;
+  logic [LAYERS-1:0] pre_do_open;
+  logic [LAYERS-1:0] pre_mismatch;
+  logic [LAYERS-1:0] pre_jump;
+  logic [LAYERS-1:0] pre_repeat;
+  logic [LAYERS-1:0] pre_refuse;
+  logic [LAYERS-1:0] pre_open;
+  logic [LAYERS-1:0] pre_write;  // writes the expected ID
+  logic [LAYERS-1:0] pre_take_jump;  // ends the provisional jump slot
+  logic [LAYERS-1:0][SLOTS-1:0] pre_close;
+
+  // Events that take place
+  logic [LAYERS-1:0] open_before;
+  logic [LAYERS-1:0] taken_restore;
+  logic [LAYERS-1:0] taken_refuse;
+  logic [LAYERS-1:0] taken_open;
+  logic [LAYERS-1:0] taken_restore_new;
+
+  // Decisions after the opening
+  logic [LAYERS-1:0] post_restored;
+  logic [LAYERS-1:0] post_same;
+  logic [LAYERS-1:0] post_open_same;
+  logic [LAYERS-1:0] post_open_behind;
+  logic [LAYERS-1:0] post_jump_new;
+  logic [LAYERS-1:0] post_jump_hit;
+  logic [LAYERS-1:0] post_dup;
+  logic [LAYERS-1:0] post_join_old;
+  logic [LAYERS-1:0] post_last_hit;
+  logic [LAYERS-1:0] post_join_first;
+  logic [LAYERS-1:0] post_restore_first;
+  logic [LAYERS-1:0] post_mismatch_first;
+  logic [LAYERS-1:0] post_enter_new;
+  logic [LAYERS-1:0] post_entered;
+  logic join_next;  // a join would enter the new slot
+  logic new_same;
+  logic new_behind;
+  logic [LAYERS-1:0] post_join;
+  logic [LAYERS-1:0] post_restore;
+  logic [LAYERS-1:0] post_mismatch;
+
+  // Decisions
+  logic [LAYERS-1:0] rule_dup;
+  logic [LAYERS-1:0] rule_join;
+  logic [LAYERS-1:0] rule_restore;
+  logic [LAYERS-1:0] rule_mismatch;
+  logic [LAYERS-1:0] rule_next;
+  logic [LAYERS-1:0] rule_do_open;
+  logic [LAYERS-1:0] rule_refuse;
+  logic [LAYERS-1:0] rule_restored;
+  logic [LAYERS-1:0] rule_restore_same;
+
+  // Working values of the rules
+  logic [LAYERS-1:0][SLOTS-1:0] layer_hot;
   logic [SLOT_W-1:0] current;
   logic [SLOT_W-1:0] target;
   logic [SLOTS-1:0] target_hot;
-  logic [SLOTS-1:0] next_hot;
-  logic [SLOTS-1:0] old_jump_hot;  // jump slot at the start of the cycle
-  logic [LAYERS-1:0][SLOTS-1:0] layer_hot;
   logic [SLOTS-1:0] jump_hot;
   logic [SLOTS-1:0] skipped;
-  logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
-  logic [SLOTS-1:0] join_skip;
-  logic next_blocked;
-  logic awaited;
-  logic join_old;
-  logic join_new;
-  logic join_other;
-  logic join_found;
   logic [SLOTS-1:0] join_hot;
-  logic jump_awaits;
+  logic [SLOTS-1:0] join_skip;
+  logic join_old;
   logic await_restored;  // the oldest awaiting slot is the restored jump slot
-  logic restore;
   logic opened_any;
   logic jump_new;  // the jump slot is the slot opened in this cycle
   logic restored_old;
   logic restored_new;
-  logic [LAYERS-1:0] open_hit;
   event_id_t open_id;
   event_id_t restore_old_id;
   event_id_t restore_new_id;
   logic [LAYER_W-1:0] restore_old_opener;
   logic [LAYER_W-1:0] restore_new_opener;
-  logic [LAYERS-1:0] restore_old_hit;
-  logic [LAYERS-1:0] restore_new_hit;
   event_id_t oldest_await_id;
   logic [LAYER_W-1:0] opener;
   logic leave;
-  logic decided;
   logic do_open;
   logic do_join;
+  logic restore;
   logic jump;
   logic mismatch;
-  logic repeat_refusal;
 
   // ==========================================================================
   // FUNCTIONS
@@ -223,15 +297,269 @@ module eam_evt_mgr_header
   end
 
   // ==========================================================================
+  // LAYER TERMS
+  // ==========================================================================
+  // Everything here reads only the state at the start of the cycle, so all layers are
+  // classified at once.
+  always_comb begin
+    jump_start = jump_valid_r && !i_released[jump_slot_r];
+    jump_is_next = |(old_jump_hot & next_hot);
+    window = since_open_r < SINCE_W'(STALE_WINDOW);
+    guard = since_open_r < SINCE_W'(NEXT_GUARD);
+    next_blocked = i_busy[next_slot_r] || i_busy_pre[next_slot_r] || !i_run;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      live_open[slot] = ~i_dead[slot] & ~i_done_pre[slot] & {LAYERS{i_busy_pre[slot]}};
+    end
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      live[layer] = i_req[layer].valid && !i_active_dead[layer];
+      in_jump[layer] = |(i_layer_hot[layer] & old_jump_hot);
+      dup_base[layer] = live[layer] && i_in_event_hdr[layer] && (i_enter_hit[layer]
+          || |(i_agreed_hit[layer] & i_layer_hot[layer] & ~old_jump_hot));
+      dup_in_jump[layer] = live[layer] && i_in_event_hdr[layer] && in_jump[layer];
+      agreed_jump[layer] = |(i_agreed_hit[layer] & old_jump_hot);
+      awaits[layer] = |i_await[layer];
+      awaits_jump[layer] = |(i_await[layer] & old_jump_hot);
+      any_match[layer] = |i_match[layer];
+      match_other[layer] = |(i_match[layer] & ~old_jump_hot);
+      match_jump[layer] = |(i_oldest_match[layer] & old_jump_hot);
+      await_jump[layer] = |(i_oldest_await[layer] & old_jump_hot);
+      match_next[layer] = |(i_oldest_match[layer] & next_hot);
+      match_other_next[layer] = |(i_oldest_match_other[layer] & next_hot);
+      await_next[layer] = |(i_oldest_await[layer] & next_hot);
+      opener_in_jump[layer] = jump_opener_r == LAYER_W'(layer) && in_jump[layer];
+      leave_slot[layer] = '0;
+      if (i_req[layer].valid && i_in_event_hdr[layer]) begin
+        leave_slot[layer][layer_slot_r[layer]] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // EARLIER LAYERS
+  // ==========================================================================
+  // Each layer is decided as if no event had opened yet, and only the facts of the earlier
+  // layers pass on: a restore, the last writer of the expected ID, the last refusal, the
+  // jump slot taken by an entry, and the slots closed. Each fact of an earlier layer enters a
+  // layer's decision as the last select, so the pass from one layer to the next stays short.
+  always_comb begin
+    jump_live = jump_start;
+    closed = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      was_restored[layer] = 1'b0;
+      was_same[layer] = 1'b0;
+      was_behind[layer] = 1'b0;
+      was_expected[layer] = i_expected_hit[layer];
+      was_refused[layer] = i_refused_hit[layer];
+    end
+
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      restored = was_restored[layer];
+      restore_same = was_same[layer];
+      restore_behind = was_behind[layer];
+      expected_now = was_expected[layer];
+      refused_now = was_refused[layer];
+
+      // Rules 1 to 4
+      pre_dup[layer] = dup_base[layer]
+          || dup_in_jump[layer] && (restored ? restore_same : agreed_jump[layer]);
+      pre_join[layer] = live[layer] && !pre_dup[layer] && (restored
+          ? match_other[layer] || awaits_jump[layer] && restore_same : any_match[layer]);
+      pre_restore[layer] = live[layer] && !pre_dup[layer] && !pre_join[layer] && jump_live
+          && awaits_jump[layer] && i_jump_hit[layer];
+      pre_stale[layer] = (restored && opener_in_jump[layer] ? restore_same : i_last_id_hit[layer])
+          || (restored ? restore_behind : i_behind_hit[layer]) && window;
+      pre_reach[layer] = live[layer] && !pre_dup[layer] && !pre_join[layer] && !pre_restore[layer]
+          && !pre_stale[layer];
+
+      // Rules 5 to 7
+      pre_next[layer] = expected_now && !(awaits[layer] && guard);
+      pre_do_open[layer] = pre_reach[layer] && (pre_next[layer] || !awaits[layer]);
+      pre_mismatch[layer] = pre_reach[layer] && !pre_next[layer] && awaits[layer];
+      pre_jump[layer] = pre_reach[layer] && !pre_next[layer] && !awaits[layer];
+
+      // Opening or refusal
+      hit_now = i_agreed_hit[layer];
+      if (restored) begin
+        hit_now = (hit_now & ~old_jump_hot) | (old_jump_hot & {SLOTS{restore_same}});
+      end
+      open_id_hit = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        open_id_hit = open_id_hit || hit_now[slot] && |(live_open[slot] & ~closed[slot]);
+      end
+      pre_repeat[layer] = refused_now && !open_id_hit;
+      pre_refuse[layer] = pre_do_open[layer] && (next_blocked || pre_repeat[layer]);
+      pre_open[layer] = pre_do_open[layer] && !(next_blocked || pre_repeat[layer]);
+      pre_write[layer] = pre_restore[layer] || pre_do_open[layer];
+
+      // Facts for the later layers
+      pre_take_jump[layer] = pre_restore[layer] || pre_mismatch[layer] && await_jump[layer]
+          || pre_join[layer] && !restored && (any_match[layer] ? match_jump[layer] : jump_is_next);
+      pre_close[layer] = '0;
+      if (i_req[layer].valid && i_in_event_hdr[layer] && (i_active_dead[layer] || !pre_dup[layer]))
+      begin
+        pre_close[layer] = leave_slot[layer];
+      end
+      if (pre_join[layer]) begin
+        pre_close[layer] = pre_close[layer] | (restored ? (match_other[layer]
+            ? i_skip_match_other[layer] : awaits_jump[layer] && restore_same
+            ? i_skip_old_jump[layer] : i_skip_next[layer])
+            : any_match[layer] ? i_skip_match[layer] : i_skip_next[layer]);
+      end
+      if (pre_reach[layer] && pre_next[layer]) begin
+        pre_close[layer] = pre_close[layer] | i_await[layer];
+      end
+
+      // Hand the facts on
+      for (int later = layer + 1; later < LAYERS; later++) begin
+        if (pre_restore[layer]) begin
+          was_restored[later] = 1'b1;
+          was_same[later] = i_pair_same[later][layer];
+          was_behind[later] = i_pair_behind[later][layer];
+        end
+        if (pre_write[layer]) begin
+          was_expected[later] = i_pair_next[later][layer];
+        end
+        if (pre_refuse[layer]) begin
+          was_refused[later] = i_pair_same[later][layer];
+        end
+      end
+      jump_live = jump_live && !pre_take_jump[layer];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        closed[slot][layer] = pre_close[layer][slot];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // OPENING
+  // ==========================================================================
+  // The first layer that would open does open. The decisions of the layers up to it stand,
+  // and the layers after it are decided again with the new event in place.
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      open_before[layer] = 1'b0;
+      for (int earlier = 0; earlier < layer; earlier++) begin
+        open_before[layer] = open_before[layer] || pre_open[earlier];
+      end
+      taken_restore[layer] = pre_restore[layer] && !open_before[layer];
+      taken_refuse[layer] = pre_refuse[layer] && !open_before[layer];
+      taken_open[layer] = pre_open[layer] && !open_before[layer];
+    end
+  end
+
+  // ==========================================================================
+  // AFTER THE OPENING
+  // ==========================================================================
+  // Every later layer awaits the new event and is past the guard, so rule 5 never applies.
+  // Only the first entry into a new jump slot can restore it, and after that entry the slot
+  // stays as it is for the rest of the cycle.
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      post_restored[layer] = 1'b0;
+      post_same[layer] = 1'b0;
+      post_open_same[layer] = 1'b0;
+      post_open_behind[layer] = 1'b0;
+      post_jump_new[layer] = 1'b0;
+      post_jump_hit[layer] = i_expected_hit[layer];
+      for (int earlier = 0; earlier < layer; earlier++) begin
+        if (taken_restore[earlier]) begin
+          post_restored[layer] = 1'b1;
+          post_same[layer] = i_pair_same[layer][earlier];
+        end
+        if (taken_restore[earlier] || taken_refuse[earlier]) begin
+          post_jump_hit[layer] = i_pair_next[layer][earlier];
+        end
+        if (taken_open[earlier]) begin
+          post_open_same[layer] = i_pair_same[layer][earlier];
+          post_open_behind[layer] = i_pair_behind[layer][earlier];
+          post_jump_new[layer] = pre_jump[earlier];
+        end
+      end
+
+      post_dup[layer] = dup_base[layer]
+          || dup_in_jump[layer] && (post_restored[layer] ? post_same[layer] : agreed_jump[layer]);
+      post_join_old[layer] = post_restored[layer]
+          ? match_other[layer] || awaits_jump[layer] && post_same[layer] : any_match[layer];
+      post_last_hit[layer] = post_restored[layer] && opener_in_jump[layer]
+          ? post_same[layer] : i_last_id_hit[layer];
+
+      // Decision before any entry into the new slot
+      post_join_first[layer] = live[layer] && !post_dup[layer]
+          && (post_join_old[layer] || post_open_same[layer]);
+      post_restore_first[layer] = live[layer] && !post_dup[layer] && !post_join_first[layer]
+          && post_jump_new[layer] && post_jump_hit[layer];
+      post_mismatch_first[layer] = live[layer] && !post_dup[layer] && !post_join_first[layer]
+          && !post_restore_first[layer] && !post_last_hit[layer] && !post_open_behind[layer];
+      if (post_restored[layer]) begin
+        join_next = match_other[layer] ? match_other_next[layer]
+            : awaits_jump[layer] && post_same[layer] ? jump_is_next : 1'b1;
+      end else begin
+        join_next = any_match[layer] ? match_next[layer] : 1'b1;
+      end
+      post_enter_new[layer] = open_before[layer] && post_jump_new[layer]
+          && (post_restore_first[layer] || post_join_first[layer] && join_next
+          || post_mismatch_first[layer] && (awaits[layer] ? await_next[layer] : 1'b1));
+    end
+
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      post_entered[layer] = 1'b0;
+      for (int earlier = 0; earlier < layer; earlier++) begin
+        post_entered[layer] = post_entered[layer] || post_enter_new[earlier];
+      end
+      taken_restore_new[layer] = post_enter_new[layer] && !post_entered[layer]
+          && post_restore_first[layer];
+    end
+
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      new_same   = post_open_same[layer];
+      new_behind = post_open_behind[layer];
+      for (int earlier = 0; earlier < layer; earlier++) begin
+        if (taken_restore_new[earlier]) begin
+          new_same   = i_pair_same[layer][earlier];
+          new_behind = i_pair_behind[layer][earlier];
+        end
+      end
+      post_join[layer] = live[layer] && !post_dup[layer] && (post_join_old[layer] || new_same);
+      post_restore[layer] = post_restore_first[layer] && !post_entered[layer];
+      post_mismatch[layer] = live[layer] && !post_dup[layer] && !post_join[layer]
+          && !post_restore[layer] && !post_last_hit[layer] && !new_behind;
+    end
+  end
+
+  // ==========================================================================
+  // DECISIONS
+  // ==========================================================================
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (open_before[layer]) begin
+        rule_dup[layer] = post_dup[layer];
+        rule_join[layer] = post_join[layer];
+        rule_restore[layer] = post_restore[layer];
+        rule_mismatch[layer] = post_mismatch[layer];
+        rule_next[layer] = 1'b0;
+        rule_do_open[layer] = 1'b0;
+        rule_refuse[layer] = 1'b0;
+        rule_restore_same[layer] = post_same[layer];
+        rule_restored[layer] = post_restored[layer];
+      end else begin
+        rule_dup[layer] = pre_dup[layer];
+        rule_join[layer] = pre_join[layer];
+        rule_restore[layer] = pre_restore[layer];
+        rule_mismatch[layer] = pre_mismatch[layer];
+        rule_next[layer] = pre_reach[layer] && pre_next[layer];
+        rule_do_open[layer] = pre_do_open[layer];
+        rule_refuse[layer] = pre_refuse[layer];
+        rule_restore_same[layer] = post_same[layer];
+        rule_restored[layer] = post_restored[layer];
+      end
+    end
+  end
+
+  // ==========================================================================
   // HEADER RULES
   // ==========================================================================
-  // One layer after the other. Release, trailers, flush, deadlines and reports act first in
-  // the slot table, so they stay off this chain.
-  //
-  // The rules of one layer change only two slots for the layers after it. At most one event
-  // opens in a cycle, always in the next slot, and a restore rewrites the agreed ID of the jump
-  // slot, which is the newest busy slot. Every layer's compares with the slot table are made
-  // ahead of the chain, so the chain itself carries only a few bits from layer to layer.
+  // One layer after the other, with the decisions made above. Release, trailers, flush,
+  // deadlines and reports act first in the slot table, so they stay off these rules.
   always_comb begin
     expected_nxt = expected_r;
     expected_valid_nxt = expected_valid_r;
@@ -239,7 +567,7 @@ module eam_evt_mgr_header
     since_open_nxt = (&since_open_r) ? since_open_r : since_open_r + 1'b1;
     refused_id_nxt = refused_id_r;
     refused_valid_nxt = refused_valid_r;
-    jump_valid_nxt = jump_valid_r && !i_released[jump_slot_r];
+    jump_valid_nxt = jump_start;
     jump_slot_nxt = jump_slot_r;
     jump_opener_nxt = jump_opener_r;
     jump_expected_nxt = jump_expected_r;
@@ -265,27 +593,13 @@ module eam_evt_mgr_header
     layer_strobe = '0;
     event_strobe = '0;
 
-    // Compares against the state, made in s1
-    agreed_hit = i_agreed_hit;
-    expected_hit = i_expected_hit;
-    behind_hit = i_behind_hit;
-    refused_hit = i_refused_hit;
-    last_id_hit = i_last_id_hit;
-    jump_hit = i_jump_hit;
-    window = since_open_r < SINCE_W'(STALE_WINDOW);
-    guard = since_open_r < SINCE_W'(NEXT_GUARD);
-
     layer_hot = i_layer_hot;
-    next_blocked = i_busy[next_slot_r] || i_busy_pre[next_slot_r] || !i_run;
 
     // Effects of the earlier layers
     opened_any = 1'b0;
     jump_new = 1'b0;
     restored_old = 1'b0;
     restored_new = 1'b0;
-    open_hit = '0;
-    restore_old_hit = '0;
-    restore_new_hit = '0;
     open_id = '0;
     restore_old_id = '0;
     restore_new_id = '0;
@@ -310,40 +624,23 @@ module eam_evt_mgr_header
       skipped = '0;
       opener = jump_opener_nxt;
       leave = 1'b0;
-      decided = 1'b0;
       do_open = 1'b0;
       do_join = 1'b0;
       restore = 1'b0;
       jump = 1'b0;
       mismatch = 1'b0;
-      repeat_refusal = 1'b0;
-      // Only read before an opening, as no header opens an event after one
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        open_events[slot] = i_busy_pre[slot] && |(~i_dead[slot] & ~i_done_pre[slot]
-            & ~done_set[slot]);
-      end
 
-      // The new slot never matters here: no layer is inside it and no event opens after it
-      hit_now = agreed_hit[layer];
-      if (restored_old) begin
-        hit_now = (hit_now & ~old_jump_hot) | (old_jump_hot & {SLOTS{restore_old_hit[layer]}});
-      end
       jump_hot = jump_new ? next_hot : old_jump_hot;
-      awaited = |i_await[layer] || opened_any;
-      join_old = |(i_await[layer] & old_jump_hot) && restore_old_hit[layer];
-      join_new = opened_any && (restored_new ? restore_new_hit[layer] : open_hit[layer]);
-      join_other = |(i_match[layer] & ~old_jump_hot);
-      jump_awaits = jump_new ? opened_any : |(i_await[layer] & old_jump_hot);
-      await_restored = restored_old && |(i_oldest_await[layer] & old_jump_hot);
+      join_old = rule_restored[layer] && awaits_jump[layer] && rule_restore_same[layer];
+      await_restored = restored_old && await_jump[layer];
       if (restored_old) begin
-        join_found = join_other || join_old || join_new;
-        join_hot = join_other ? i_oldest_match_other[layer] : join_old ? old_jump_hot : next_hot;
-        join_skip = join_other ? i_skip_match_other[layer]
+        join_hot = match_other[layer] ? i_oldest_match_other[layer]
+            : join_old ? old_jump_hot : next_hot;
+        join_skip = match_other[layer] ? i_skip_match_other[layer]
             : join_old ? i_skip_old_jump[layer] : i_skip_next[layer];
       end else begin
-        join_found = |i_match[layer] || join_new;
-        join_hot   = |i_match[layer] ? i_oldest_match[layer] : next_hot;
-        join_skip  = |i_match[layer] ? i_skip_match[layer] : i_skip_next[layer];
+        join_hot  = any_match[layer] ? i_oldest_match[layer] : next_hot;
+        join_skip = any_match[layer] ? i_skip_match[layer] : i_skip_next[layer];
       end
 
       if (i_req[layer].valid) begin
@@ -352,12 +649,9 @@ module eam_evt_mgr_header
           layer_strobe[layer][CLS_DEAD_HEADER] = 1'b1;
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
           leave = i_in_event_hdr[layer];
-          decided = 1'b1;
-        end else if (i_in_event_hdr[layer]
-            && (|(hit_now & layer_hot[layer]) || i_enter_hit[layer])) begin
+        end else if (rule_dup[layer]) begin
           layer_strobe[layer][CLS_DUP_HEADER] = 1'b1;
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DUPLICATE, slot: current};
-          decided = 1'b1;
         end else begin
           leave = i_in_event_hdr[layer];
         end
@@ -367,41 +661,39 @@ module eam_evt_mgr_header
           in_event_nxt[layer] = 1'b0;
         end
 
-        // Join, restore, stale, next, corrupted, jump
-        if (!decided) begin
-          if (join_found) begin
-            target_hot = join_hot;
-            skipped = join_skip;
-            for (int slot = 0; slot < SLOTS; slot++) begin
-              if (skipped[slot]) begin
-                done_set[slot][layer] = 1'b1;
-                layer_strobe[layer][CLS_SKIPPED] = 1'b1;
-              end
+        // Join, restore, corrupted, next, jump, stale
+        if (rule_join[layer]) begin
+          target_hot = join_hot;
+          skipped = join_skip;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (skipped[slot]) begin
+              done_set[slot][layer] = 1'b1;
+              layer_strobe[layer][CLS_SKIPPED] = 1'b1;
             end
-            do_join = 1'b1;
-          end else if (jump_valid_nxt && jump_awaits && jump_hit[layer]) begin
-            target_hot = jump_hot;
-            restore = 1'b1;
-            do_join = 1'b1;
-          end else if (last_id_hit[layer] || (behind_hit[layer] && window)) begin
-            layer_strobe[layer][CLS_STALE_HEADER] = 1'b1;
-            rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
-          end else if (expected_hit[layer] && !(awaited && guard)) begin
+          end
+          do_join = 1'b1;
+        end else if (rule_restore[layer]) begin
+          target_hot = jump_hot;
+          restore = 1'b1;
+          do_join = 1'b1;
+        end else if (rule_mismatch[layer]) begin
+          target_hot = awaits[layer] ? i_oldest_await[layer] : next_hot;
+          mismatch = 1'b1;
+          do_join = 1'b1;
+        end else if (rule_do_open[layer]) begin
+          if (rule_next[layer]) begin
             for (int slot = 0; slot < SLOTS; slot++) begin
               if (i_await[layer][slot]) begin
                 done_set[slot][layer] = 1'b1;
                 layer_strobe[layer][CLS_SKIPPED] = 1'b1;
               end
             end
-            do_open = 1'b1;
-          end else if (awaited) begin
-            target_hot = |i_await[layer] ? i_oldest_await[layer] : next_hot;
-            mismatch = 1'b1;
-            do_join = 1'b1;
-          end else begin
-            jump = 1'b1;
-            do_open = 1'b1;
           end
+          jump = !rule_next[layer];
+          do_open = 1'b1;
+        end else if (live[layer] && !rule_dup[layer]) begin
+          layer_strobe[layer][CLS_STALE_HEADER] = 1'b1;
+          rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
         end
 
         // Restore of the jump slot
@@ -420,7 +712,6 @@ module eam_evt_mgr_header
               layer_strobe[other][CLS_ID_MISMATCH] = 1'b1;
               if (|(layer_hot[other] & jump_hot)) begin
                 last_id_nxt[other]   = i_req[layer].id;
-                last_id_hit[other]   = i_pair_same[other][layer];
                 last_id_from[other]  = LAYERS'(1) << layer;
                 last_id_await[other] = 1'b0;
               end
@@ -433,32 +724,19 @@ module eam_evt_mgr_header
           expected_from = LAYERS'(1) << layer;
           last_open_id_nxt = i_req[layer].id;
           behind_from = LAYERS'(1) << layer;
-          for (int other = 0; other < LAYERS; other++) begin
-            if (jump_new) begin
-              restore_new_hit[other] = i_pair_same[other][layer];
-            end else begin
-              restore_old_hit[other] = i_pair_same[other][layer];
-            end
-            expected_hit[other] = i_pair_next[other][layer];
-            behind_hit[other]   = i_pair_behind[other][layer];
-          end
         end
 
         // Opening or refusal
         if (do_open) begin
-          repeat_refusal = refused_hit[layer] && !(|(open_events & hit_now));
           // A slot released in this cycle is still busy for an opening, so a slot
           // is free for at least one cycle between two events
-          if (next_blocked || repeat_refusal) begin
+          if (rule_refuse[layer]) begin
             layer_strobe[layer][CLS_REFUSED_HEADER] = 1'b1;
-            event_strobe[EV_REFUSED] = event_strobe[EV_REFUSED] | !repeat_refusal;
+            event_strobe[EV_REFUSED] = event_strobe[EV_REFUSED] | !pre_repeat[layer];
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
             refused_id_nxt = i_req[layer].id;
             refused_from = LAYERS'(1) << layer;
             refused_valid_nxt = 1'b1;
-            for (int other = 0; other < LAYERS; other++) begin
-              refused_hit[other] = i_pair_same[other][layer];
-            end
           end else begin
             target_hot = next_hot;
             for (int slot = 0; slot < SLOTS; slot++) begin
@@ -475,9 +753,6 @@ module eam_evt_mgr_header
             opened_any = 1'b1;
             open_id = i_req[layer].id;
             open_from = LAYERS'(1) << layer;
-            for (int other = 0; other < LAYERS; other++) begin
-              open_hit[other] = i_pair_same[other][layer];
-            end
 
             // A jump stays provisional until a second layer joins
             jump_valid_nxt = jump;
@@ -487,18 +762,12 @@ module eam_evt_mgr_header
               jump_opener_nxt = LAYER_W'(layer);
               jump_expected_nxt = expected_nxt;
               jump_expected_from = expected_from;
-              jump_hit = expected_hit;
             end
             next_slot_nxt = next_slot_nxt + 1'b1;
 
             last_open_id_nxt = i_req[layer].id;
             behind_from = LAYERS'(1) << layer;
             since_open_nxt = SINCE_W'(1);
-            window = 1'b1;
-            guard = 1'b1;
-            for (int other = 0; other < LAYERS; other++) begin
-              behind_hit[other] = i_pair_behind[other][layer];
-            end
             event_strobe[EV_ACCEPTED] = 1'b1;
             event_strobe[EV_ID_JUMP] = jump;
             do_join = 1'b1;
@@ -506,9 +775,6 @@ module eam_evt_mgr_header
           expected_nxt = i_req[layer].id + 1'b1;
           expected_from = LAYERS'(1) << layer;
           expected_valid_nxt = 1'b1;
-          for (int other = 0; other < LAYERS; other++) begin
-            expected_hit[other] = i_pair_next[other][layer];
-          end
         end
 
         // Entering a slot
@@ -518,14 +784,14 @@ module eam_evt_mgr_header
           last_id_await[layer] = 1'b0;
           if (!mismatch) begin
             last_id_from[layer] = LAYERS'(1) << layer;
-          end else if (|i_await[layer] && !await_restored) begin
+          end else if (awaits[layer] && !await_restored) begin
             last_id_await[layer] = 1'b1;
-          end else if (|i_await[layer]) begin
+          end else if (awaits[layer]) begin
             last_id_from[layer] = restore_old_from;
           end else begin
             last_id_from[layer] = restored_new ? restore_new_from : open_from;
           end
-          if (|i_await[layer]) begin
+          if (awaits[layer]) begin
             oldest_await_id = await_restored ? restore_old_id : i_await_id[layer];
           end else begin
             oldest_await_id = restored_new ? restore_new_id : open_id;
