@@ -204,12 +204,27 @@ the layer modules and the table:
   a header and a close in one cycle, so the rules do not wait for the trailer
   frames.
 
-Only the effects of one layer's header on the later ones pass from layer to
-layer: an opening, a restore, refusals, joins of the jump slot and the slots a
-layer leaves or skips. One cycle can hold two restores. A layer restores the
-jump slot of an earlier cycle, its opener then leaves it and jumps, and a later
-layer restores the new jump slot with the restored ID plus one. The rules keep
-a flag for each of the two restores, and both slots take their restored IDs. The rules write back only by setting bits (done,
+The rules are not run layer after layer. Each layer is first decided as if no
+event had opened in the cycle, against the state at the start of the cycle, and
+only a few facts of the earlier layers enter its decision, each as the last
+select:
+
+* a restore of the jump slot and whether the header carries the restored ID;
+* the last layer that wrote the expected ID (a restore, refusal or opening);
+* the last refusal;
+* an entry that ends the provisional jump slot;
+* the slots that the earlier layers left or skipped, for a repeated refusal.
+
+The first layer that would open does open, which a priority over the six
+layers finds. The decisions up to it stand. The layers after it await the new
+event and are past the guard, so rule 5 cannot apply to them, and they are
+decided again with the new event in place. Only the first of them to enter a
+new jump slot can restore it, which a second priority finds. One cycle can hold
+two restores. A layer restores the jump slot of an earlier cycle, its opener
+then leaves it and jumps, and a later layer restores the new jump slot with the
+restored ID plus one. The rules keep a flag for each of the two restores, and
+both slots take their restored IDs. The writes of the rules are made from these
+decisions in layer order. The rules write back only by setting bits (done,
 joined, marked, link error and ID mismatch) and by clearing the ID jump bit on
 a restore, so the table merges them with a few gates per bit. An opening
 replaces the whole entry of the next slot, and the header rules drop their

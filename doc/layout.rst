@@ -97,9 +97,10 @@ other runs shared the machine. The stub mapper's 4,271 s were taken on a machine
 its eight cores, at times above 100.
 
 The layouts below were made on the RTL that ships, apart from the bank at 1,024 patterns.
-evt_mgr, cfg and the bank at 64 and 256 patterns were laid out again by their own targets after
-the bank's scan buffer, the reserves for late-closed events and comb's deadline default of 416.
-Their equivalence checks took 107 s, 8 s, 7 s and 24 s. out and dup were laid out on the RTL
+cfg and the bank at 64 and 256 patterns were laid out again by their own targets after the
+bank's scan buffer, the reserves for late-closed events and comb's deadline default of 416, and
+evt_mgr after its header rules were reworked. Their equivalence checks took 8 s, 7 s, 24 s and
+64 s. out and dup were laid out on the RTL
 just before those changes, and the other layouts earlier, from sources equal in every file that
 their top reads apart from constants of the package that only evt_mgr and cfg use. The bank at
 1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
@@ -108,7 +109,7 @@ after synthesis) and has not been laid out again.
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
+eam_evt_mgr        32,896   0       89 x 89    465 / 0     58 / 0    1185 / 0  15 / 0    0    0         515    equal
 eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
 eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
 eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   12 / 0    0    0         55     equal

@@ -204,7 +204,7 @@ times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 32,856 | 88 x 88 | 228 | 53 | 1,169 | 14 | 0 | equal |
+| evt_mgr | 32,896 | 89 x 89 | 465 | 58 | 1,185 | 15 | 0 | equal |
 | cfg | 29,896 | 89 x 89 | 638 | 48 | 784 | 14 | 0 | equal |
 | road_enc, 2 banks | 24,403 | 87 x 87 | 1,200 | 41 | 1,551 | 9 | 0 | equal |
 | out | 5,342 | 63 x 63 | 684 | 48 | 811 | 12 | 0 | equal |
