@@ -29,17 +29,21 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +80 ps large and
-  +35 ps small). In the large build it misses by 362 ps on the road encoder's mask address,
-  whose last inverter drives the address input of all 16 banks' timing models (1,616 ps on that
-  net), and by 211 ps inside the event manager, from its age order (``older_r``) through the
-  header rules to ``jump_expected_r``. In the small build it misses by 344 ps inside the event
-  manager, from the header rules' jump slot to the slot table's input close (69 levels). The
-  event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
-  (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
-  Two attempts were made at the event manager's paths. The next steps are a copy of the mask
-  address per group of banks in the road encoder, and a prefix form of the header rules' chain,
-  so that the opening, the jump bit and the refusals no longer pass through each layer's rules.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``). In the small build
+  (``make build/synth/eam_top_small/summary.json``, estimate +11 ps) it misses by 1,043 ps inside
+  comb, from its merge group (``group_r``) to a lane's window valid bits (22 levels), on two nets
+  of fanout 31 and 34 that take 838 and 770 ps without the buffer trees that the estimate adds.
+  The 20 worst endpoints of that report are all in comb, down to -984 ps. Before the header
+  rules of the event manager were reworked, the small build missed by 344 ps inside the event
+  manager, from the header rules' jump slot to the slot table's input close (69 levels). In the
+  large build, not synthesized again since that rework, it missed by 362 ps on the road
+  encoder's mask address, whose last inverter drives the address input of all 16 banks' timing
+  models (1,616 ps on that net), and by 211 ps inside the event manager, from its age order
+  (``older_r``) through the header rules to ``jump_expected_r``. The event manager alone gives
+  +0.5 ps by the estimate and +21 ps in its own netlist
+  (``make build/synth/eam_evt_mgr/summary.json``). The next steps are a copy of the mask address
+  per group of banks in the road encoder, and buffered copies of comb's merge group for the
+  lanes.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
@@ -142,20 +146,21 @@ Weaknesses found by reasoning or in review
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
-- The event manager's estimate slack is 13 ps at 2,777 ps (54 levels, from a layer's restart
-  history to the compare's ID hit), and the netlist's own timing +36 ps. Its estimate was 22 ps
-  before the reserve compares for the event after a late-closed one, on paths that do not pass
-  through them. Synthesis spends spare time on area, so these figures do not show how deep the
-  logic is. At 1,700 ps (port delays a third of the period) the unit misses by 80 ps by the
-  estimate (39 levels, from a slot's busy bit through the header rules to the jump slot) and by
-  150 ps in the netlist's own timing (from a header port through the stale compare). Before the
-  two restores of one cycle were kept apart the misses were 53 and 103 ps. The deepest logic
-  left is the pass of the effects of one layer's header to the next. We tried working out each
-  layer's decision for the three outcomes of an earlier restore (none, one whose ID the header
-  carries, one whose ID it does not) and selecting with the restore flags. That took the miss at
-  1,700 ps to 207 ps (-354 ps in the netlist's own timing), because the opening, the jump bit,
-  the refusals and the forwarded compares still pass through each layer's whole rules, and the
-  select adds a level per layer. A split that helps must cover those passes as well.
+- The header rules of the event manager decide every layer as if no event had opened in the
+  cycle, and only a restore, the last writer of the expected ID, the last refusal, the end of
+  the provisional jump slot and the slots closed pass from layer to layer. The first layer that
+  would open is found by a priority, and the layers after it are decided again with the new
+  event in place. On these rules the event manager alone has +0.5 ps by the estimate (52
+  levels, from a slot's busy bit to the compare's jump hit) and +21 ps in the netlist's own
+  timing (54 levels, from the flush to the same register), against +13 and +36 ps before
+  (``make build/synth/eam_evt_mgr/summary.json``). Synthesis spends spare time on area, so these
+  figures do not show how deep the logic is. The layout gained more, from 228 to 465 ps of WC
+  setup slack (``doc/layout.rst``). The deepest logic left is the pass of those facts through
+  the six layers, each as one select, and the compare's forwarding of the jump hit, which waits
+  for the writer of the expected ID at the opening. An earlier attempt worked out each layer's
+  decision for the three outcomes of an earlier restore and selected with the restore flags.
+  It made the paths longer, because the opening, the jump bit, the refusals and the forwarded
+  compares still passed through each layer's whole rules.
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left, the lane chain and the spread of the last lane's
   decision to all 72 valid bits. It has +52 ps by the synthesis estimate (41 levels) and

@@ -231,14 +231,14 @@ from the area, and is listed beside it. Figures are in ps.
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
 eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,739,271  370,527    +35       72      -344           580
+eam_top_small   1,732,512  370,528    +11       32      -1043          745
 eam_top_large   1,634,798  292,112    +80       67      -362           573
 eam_road_enc    134,567    24,298     +133      1       +474           21
 eam_comb        354,501    77,409     +17       6       +81            36
 eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,136     3,053      +13       54      +36            15
+eam_evt_mgr     25,446     3,053      +1        52      +21            64
 eam_fit         122,501    13,872     +166      43      +109           26
 eam_fit_const   79,141     21,241     +551      9       +352           10
 eam_dup         250,597    40,540     +52       41      +394           81
@@ -247,13 +247,14 @@ eam_out         3,228      797        +668      5       +724           1
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs, apart from the whole
+large build, which was synthesized before the event manager's header rules were reworked.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +80 ps, from the event manager's busy bits through its header rules to
-``jump_expected_r`` (67 levels), and the whole small build's +35 ps, from the event manager's
-input-deadline levels to the same register (72 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +13 ps, comb +17 ps) says that the unit met the clock, not
+``jump_expected_r`` (67 levels), and the whole small build's +11 ps, from comb's window count
+to its skid count in the road queue (32 levels). Synthesis trades spare time for area, so
+a unit's estimate near zero (evt_mgr +0.5 ps, comb +17 ps) says that the unit met the clock, not
 how deep its logic is.
 
 comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
@@ -267,8 +268,10 @@ before the list search. Before the last, the netlist's own timing missed by 39 t
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
 The netlist's own timing is negative in the two whole builds. In the small build it misses by
-344 ps inside the event manager, from the header rules' jump slot to the slot table's input
-close (69 levels). In the large build it misses by 362 ps on the road encoder's mask address,
+1,043 ps inside comb, from its merge group to a lane's window valid bits (22 levels), where two
+nets of fanout 31 and 34 take 838 and 770 ps without buffer trees. Before the event manager's
+header rules were reworked, it missed by 344 ps there, from the header rules' jump slot to the
+slot table's input close (69 levels). In the large build it misses by 362 ps on the road encoder's mask address,
 where one inverter drives the address input of all 16 banks' timing models (1,616 ps on that
 net without the buffer tree that the estimate adds), and by 211 ps inside the event manager, from
 its age order to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
