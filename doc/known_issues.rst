@@ -33,9 +33,10 @@ Missed targets
   (``make build/synth/eam_top_small/summary.json``, estimate +11 ps) it misses by 1,043 ps inside
   comb, from its merge group (``group_r``) to a lane's window valid bits (22 levels), on two nets
   of fanout 31 and 34 that take 838 and 770 ps without the buffer trees that the estimate adds.
-  The 20 worst endpoints of that report are all in comb, down to -984 ps. Before the header
-  rules of the event manager were reworked, the small build missed by 344 ps inside the event
-  manager, from the header rules' jump slot to the slot table's input close (69 levels). In the
+  The 20 worst endpoints of that report are all in comb, down to -984 ps. The event manager
+  still misses by 262 ps, from the header rules' jump slot to a layer's last ID (45 levels),
+  which the same synthesis gives when every endpoint is reported. Before its header rules were
+  reworked it missed by 344 ps, from the jump slot to the slot table's input close (69 levels). In the
   large build, not synthesized again since that rework, it missed by 362 ps on the road
   encoder's mask address, whose last inverter drives the address input of all 16 banks' timing
   models (1,616 ps on that net), and by 211 ps inside the event manager, from its age order

@@ -269,9 +269,9 @@ walker, from its pointer through the 32-way row read and the list cut to the sta
 
 The netlist's own timing is negative in the two whole builds. In the small build it misses by
 1,043 ps inside comb, from its merge group to a lane's window valid bits (22 levels), where two
-nets of fanout 31 and 34 take 838 and 770 ps without buffer trees. Before the event manager's
-header rules were reworked, it missed by 344 ps there, from the header rules' jump slot to the
-slot table's input close (69 levels). In the large build it misses by 362 ps on the road encoder's mask address,
+nets of fanout 31 and 34 take 838 and 770 ps without buffer trees. The event manager misses by
+262 ps, from the header rules' jump slot to a layer's last ID (45 levels), where it missed by
+344 ps to the slot table's input close (69 levels) before its header rules were reworked. In the large build it misses by 362 ps on the road encoder's mask address,
 where one inverter drives the address input of all 16 banks' timing models (1,616 ps on that
 net without the buffer tree that the estimate adds), and by 211 ps inside the event manager, from
 its age order to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
