@@ -144,6 +144,7 @@ module eam_fit
   logic [FIT_ROWS-1:0][LAYERS-1:0][X_W-1:0] phi_r;
   logic [FIT_ROWS-1:0][LAYERS-1:0][Z_COORD_W-1:0] z_r;
   logic [FIT_W-1:0] cut_nxt;
+  logic cut_open_nxt;
   logic [FIT_W-1:0] cut_r;
   logic cut_open_r;  // the cut passes every chi-square, saturated or not
 
@@ -160,8 +161,12 @@ module eam_fit
     end
   end
 
+  // Both cuts are compared with the open value before the kind selects one, to keep the kind
+  // select off the end of the compare.
   assign cut_nxt = five_param_nxt ? i_snapshot[i_comb.comb.slot].chi2_cut_5p
       : i_snapshot[i_comb.comb.slot].chi2_cut;
+  assign cut_open_nxt = five_param_nxt ? i_snapshot[i_comb.comb.slot].chi2_cut_5p == CHI2_MAX
+      : i_snapshot[i_comb.comb.slot].chi2_cut == CHI2_MAX;
 
   // Each row registers its own coordinates, so that a coordinate bit drives the multipliers of
   // one row only. A copy is cleared where the row's coefficient is zero, which changes no
@@ -188,7 +193,7 @@ module eam_fit
       phi_r <= phi_nxt;
       z_r <= z_nxt;
       cut_r <= cut_nxt;
-      cut_open_r <= cut_nxt == CHI2_MAX;
+      cut_open_r <= cut_open_nxt;
     end
   end
 
