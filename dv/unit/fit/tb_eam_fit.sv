@@ -9,7 +9,7 @@ module tb_eam_fit;
   localparam int CUT_BEATS_PER_ROUND = 1000;
   localparam int EDGE_ROUNDS = 3;
   localparam int OFFSET_GROUP = FIT_GROUPS - 1;
-  localparam int SPEC_ZERO_ROUND = 4;  // from here sets with a missing layer load rows 10 and 11 as zero
+  localparam int ZERO_ROWS_ROUND = 4;  // from here sets with a missing layer load rows 10 and 11 as zero
   localparam int WATCHDOG_CYCLES = 200_000;
   localparam longint VALUE_MAX = 131071;
   localparam longint VALUE_MIN = -131072;
@@ -25,7 +25,7 @@ module tb_eam_fit;
   table_rdata_t table_rdata;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][OFFSET_W-1:0] offset;
-  logic [FIT_SETS-1:0] kind;
+  logic [FIT_SETS-1:0] set_kind;
   snapshot_t [SLOTS-1:0] snapshot;
   comb_beat_t comb_in;
   track_beat_t track_out;
@@ -40,7 +40,7 @@ module tb_eam_fit;
       .o_table_rdata(table_rdata),
       .o_coef(coef),
       .o_offset(offset),
-      .o_kind(kind)
+      .o_kind(set_kind)
   );
 
   eam_fit u_fit (
@@ -49,7 +49,7 @@ module tb_eam_fit;
       .i_comb(comb_in),
       .i_coef(coef),
       .i_offset(offset),
-      .i_kind(kind),
+      .i_kind(set_kind),
       .i_snapshot(snapshot),
       .o_track(track_out)
   );
@@ -309,7 +309,7 @@ module tb_eam_fit;
         end
         model_offset[set][row] = random_offset(profile, row, param_rows);
       end
-      if (round >= SPEC_ZERO_ROUND && set != 0) begin
+      if (round >= ZERO_ROWS_ROUND && set != 0) begin
         for (int row = FIT_ROWS - 2; row < FIT_ROWS; row++) begin
           for (int j = 0; j < FIT_COORDS; j++) model_coef[set][row][j] = 0;
           model_offset[set][row] = 0;
