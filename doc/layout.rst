@@ -115,8 +115,8 @@ eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   1
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
-eam_fit            206,672  0       346 x 346  279 / 0     48 / 0    1079 / 0  11 / 0    0    0         1278   equal
-eam_fit_const      138,380  0       281 x 281  363 / 0     69 / 0    1157 / 0  22 / 0    0    0         1698   equal
+eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
+eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            294,829  15      285 x 285  751 / 0     52 / 0    1338 / 0  12 / 0    0    0         531    equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
 eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
@@ -153,10 +153,10 @@ missed:
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
 
-fit and fit_const were laid out again on the RTL that ships and gave the figures of their
-layouts of the earlier RTL. fit_const's first equivalence check ran out of its budget of 3,600 s
-undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
-equal in 398 s. The checks of fit and the stub mapper took 377 s and 111 s.
+fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
+five-parameter sets were added, one after the other, each on its first attempt. fit ran while the
+machine was loaded to about 50, and fit_const when the load had fallen to about 10. Their
+equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s.
 
 comb was laid out whole on the RTL that ships, and before that twice on its first rebuild
 (lanes that issued a road's combinations in order, before the windows, the deal by size and the
@@ -238,8 +238,8 @@ eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
 eam_evt_mgr     25,136     3,053      +13       54      +36            15
-eam_fit         122,501    13,872     +166      43      +109           26
-eam_fit_const   79,141     21,241     +551      9       +352           10
+eam_fit         122,867    13,934     +223      45      +115           29
+eam_fit_const   79,204     21,248     +626      16      +627           11
 eam_dup         250,597    40,540     +52       41      +394           81
 eam_link_rx     4,214      959        +356      2       +603           1
 eam_out         3,228      797        +668      5       +724           1
@@ -254,6 +254,13 @@ estimate is +80 ps, from the event manager's busy bits through its header rules 
 input-deadline levels to the same register (72 levels). Synthesis trades spare time for area, so
 a unit's estimate near zero (evt_mgr +13 ps, comb +17 ps) says that the unit met the clock, not
 how deep its logic is.
+
+fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
+least slack in both timings lies in the products of stage 2, as before. While the kind selected
+the cut ahead of its compare with the open value, the estimate's least slack was on the path
+from the combination input to ``cut_open_r`` (+154 ps, 16 levels), so both cuts are now compared
+first and the kind selects the result. The constant store's least slack is on the readback, from
+the read address to ``rdata_r``.
 
 comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
 and +81 ps in the netlist's own timing (inside its count stage, 35 levels). It has 354,501 cells and 232 macros (32 ``fakeram7_2048x39``, 96

@@ -187,8 +187,8 @@ times.
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
 | evt_mgr | +13 | +36 |
-| fit | +166 | +109 |
-| fit_const | +551 | +352 |
+| fit | +223 | +115 |
+| fit_const | +626 | +627 |
 | dup | +52 | +394 |
 | link_rx | +356 | +603 |
 | out | +668 | +724 |
@@ -211,8 +211,8 @@ times and reasons are in `doc/layout.rst`.
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
-| fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
-| fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
+| fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
+| fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 294,829 | 285 x 285 | 751 | 52 | 1,338 | 12 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
