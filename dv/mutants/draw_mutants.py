@@ -231,6 +231,22 @@ def shuffled(items, seed):
     return [items[int(index)] for index in order]
 
 
+def lines_added_since(revision):
+    """(path, line) of every RTL line that the working tree adds to the revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", "rtl"], check=True,
+                          capture_output=True, text=True).stdout
+    added = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, length = re.search(r"\+(\d+)(,(\d+))?", line).groups()
+            for number in range(int(start), int(start) + int(length or 1)):
+                added.add((path, number))
+    return added
+
+
 def line_present(root, row):
     """The runner's rule: the old text stands at its line, or once elsewhere in the file."""
     path = root / row[1]
@@ -278,6 +294,9 @@ def main():
     parser.add_argument("--files", default="",
                         help="comma-separated RTL file names that the draw keeps to, for the share "
                         "of a new feature")
+    parser.add_argument("--new-since", default="",
+                        help="git revision: the draw keeps to lines added after it, for the share "
+                        "of a new feature spread over several files")
     args = parser.parse_args()
 
     root = Path.cwd()
@@ -295,6 +314,9 @@ def main():
     if args.files:
         kept = {f"rtl/{name}" for name in args.files.split(",")}
         pool = [item for item in pool if item[0] in kept]
+    if args.new_since:
+        added_lines = lines_added_since(args.new_since)
+        pool = [item for item in pool if (item[0], item[1]) in added_lines]
     wants = [("control", None, args.control), ("data", None, args.data)]
     gone = [row for row in rows if args.replace_gone and not line_present(root, row)]
     if gone:
@@ -313,6 +335,7 @@ def main():
         replaced = f" for {', '.join(row[0] for row in gone)}" if gone else ""
         control = sum(row[6] == "control" for row in added)
         among = f" of {args.files}" if args.files else ""
+        among += f" added since {args.new_since}" if args.new_since else ""
         text = (text or HEADER + "\t".join(COLUMNS) + "\n") + (
             f"# draw seed {args.seed}{replaced}: {control} control, {len(added) - control} data,"
             f" from {len(pool)} candidate lines{among}\n")
