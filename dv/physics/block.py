@@ -150,13 +150,19 @@ def road_combinations(pattern, layers, enabled, majority):
 
 
 # FIT
-def fit(coordinates, sets, coefficients, offsets):
-    """The block's fixed-point fit. coordinates (n, 12), coefficients (7, 12, 12), offsets (7, 12)."""
+def fit(coordinates, sets, coefficients, offsets, kinds=None):
+    """The block's fixed-point fit. coordinates (n, 12), coefficients (7, 12, 12), offsets (7, 12).
+
+    kinds holds the kind bit of each set (1 five-parameter). The parameters come back as five
+    columns, of which the last is used only by five-parameter sets.
+    """
     x = np.asarray(coordinates, dtype=np.int64)
     acc = offsets[sets] + np.einsum("nrj,nj->nr", coefficients[sets], x)
     v = np.clip((acc + 2048) >> 12, FIT_MIN, FIT_MAX)
-    chi2 = np.minimum((v[:, 4:] ** 2).sum(1), CHI2_MAX)
-    return v[:, :4], chi2, v
+    five = np.zeros(len(x), dtype=bool) if kinds is None else np.asarray(kinds, dtype=bool)[sets]
+    chi2_four = np.minimum((v[:, 4:] ** 2).sum(1), CHI2_MAX)
+    chi2_five = np.minimum((v[:, 5:] ** 2).sum(1), CHI2_MAX)
+    return v[:, :5], np.where(five, chi2_five, chi2_four), five, v
 
 
 # DUPLICATE REMOVAL
@@ -191,7 +197,7 @@ def shared_stubs(first, second):
 
 # EVENT
 def run_event(bank, layers, valid, dead, majority, chi2_cut, dup_threshold, comb_cap,
-              coefficients, offsets):
+              coefficients, offsets, kinds=None, chi2_cut_5p=CHI2_MAX):
     enabled = np.asarray(valid, dtype=bool) & ~np.asarray(dead, dtype=bool)
     roads, masks, road_capped = bank.match(layers, enabled, majority)
 
@@ -226,10 +232,12 @@ def run_event(bank, layers, valid, dead, majority, chi2_cut, dup_threshold, comb
             x[n, 2 * layer] = layers[layer].phi[stub]
             x[n, 2 * layer + 1] = layers[layer].z[stub]
     sets = np.array([c["set"] for c in combinations])
-    params, chi2, rows = fit(x, sets, coefficients, offsets)
+    params, chi2, five, rows = fit(x, sets, coefficients, offsets, kinds)
     for n, comb in enumerate(combinations):
-        comb.update(x=x[n], params=params[n], chi2=int(chi2[n]), rows=rows[n])
+        count = 5 if five[n] else 4
+        comb.update(x=x[n], params=params[n, :count], chi2=int(chi2[n]), five=bool(five[n]),
+                    cut=chi2_cut_5p if five[n] else chi2_cut, rows=rows[n])
 
-    passing = [c for c in combinations if c["chi2"] <= chi2_cut]
+    passing = [c for c in combinations if c["chi2"] <= c["cut"]]
     kept, status["track_cap"] = remove_duplicates(passing, dup_threshold)
     return kept, combinations, status

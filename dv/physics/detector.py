@@ -24,6 +24,7 @@ ETA_LOW = 0.0
 ETA_HIGH = 0.4
 Z0_SIGMA = 5.0  # cm
 Z0_MAX = 15.0  # cm
+D0_MAX = 0.2  # cm, displaced sample only
 WINDOW_MARGIN = 4  # strips
 
 PHI_PITCH = 2 * np.pi / (PHI_MODULES * STRIPS)  # rad per strip
@@ -51,12 +52,36 @@ def helix(params, radius):
     return phi, z, half_angle
 
 
-def generate_tracks(rng, count):
+def displaced_helix(params, radius):
+    """Phi and z of tracks with columns q/pT, phi0, cot theta, z0, d0 at each radius.
+
+    The point of closest approach is d0 (-sin phi0, cos phi0), so a positive d0 lies to the
+    left of the direction of flight. The third value is the angle from the track direction
+    to the radial direction at the crossing, which is the half angle when d0 is zero.
+    """
+    inv_pt, phi0, cot_theta, z0, d0 = (column[:, None] for column in params.T)
+    rho = curvature(inv_pt)
+    chord = np.sqrt((radius[None, :] ** 2 - d0 ** 2) / (1 - rho * d0))
+    half_angle = np.arcsin(np.clip(rho * chord / 2, -1, 1))
+    x = -d0 * np.sin(phi0) + chord * np.cos(phi0 - half_angle)
+    y = d0 * np.cos(phi0) + chord * np.sin(phi0 - half_angle)
+    phi = np.arctan2(y, x)
+    safe_rho = np.where(np.abs(rho) < 1e-12, 1e-12, rho)
+    arc = np.where(np.abs(rho) < 1e-12, chord, 2 * half_angle / safe_rho)
+    z = z0 + cot_theta * arc
+    return phi, z, phi - (phi0 - 2 * half_angle)
+
+
+def generate_tracks(rng, count, d0_max=None):
+    """Tracks as rows of q/pT, phi0, cot theta, z0 and, with d0_max, a uniform d0."""
     inv_pt = rng.uniform(-INV_PT_MAX, INV_PT_MAX, count)
     phi0 = rng.uniform(PHI0_LOW, PHI0_LOW + PHI0_WIDTH, count)
     eta = rng.uniform(ETA_LOW, ETA_HIGH, count)
     z0 = np.clip(rng.normal(0.0, Z0_SIGMA, count), -Z0_MAX, Z0_MAX)
-    return np.column_stack([inv_pt, phi0, np.sinh(eta), z0])
+    if d0_max is None:
+        return np.column_stack([inv_pt, phi0, np.sinh(eta), z0])
+    d0 = rng.uniform(-d0_max, d0_max, count)
+    return np.column_stack([inv_pt, phi0, np.sinh(eta), z0, d0])
 
 
 # RAW STUBS
@@ -65,7 +90,10 @@ def raw_stubs(params):
 
     Modules tile each cylinder without overlap, so a track gives exactly one stub per layer.
     """
-    phi, z, half_angle = helix(params, RADIUS)
+    if params.shape[1] == 5:
+        phi, z, half_angle = displaced_helix(params, RADIUS)
+    else:
+        phi, z, half_angle = helix(params, RADIUS)
     phi_units = phi / PHI_PITCH[None, :]
     global_strip = np.floor(phi_units).astype(np.int64)
     z_units = (z + Z_LENGTH[None, :] / 2) / Z_PITCH[None, :]
