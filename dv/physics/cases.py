@@ -11,11 +11,13 @@ MODULE_MAP = 1
 HOT_STRIPS = 2
 CONSTANTS = 3
 HOT_WORDS = 16
+KIND_BIT = 36  # of the group-3 beat of row 0
 
 # REGISTERS
 MAJORITY = 0x008
 CHI2_CUT = 0x014
 DUP_THRESHOLD = 0x018
+CHI2_CUT_5P = 0x060
 
 # BEAT TYPES
 HEADER, STUB, COUNT, CRC = range(4)
@@ -37,8 +39,9 @@ def loader_beat(target, address, data):
     return (target << 124) | (address << 96) | data
 
 
-def loader_beats(bank, patterns, maps, coefficients, offsets):
-    """Module maps, clear hot-strip masks, fit constants and the first patterns of the bank."""
+def loader_beats(bank, patterns, maps, coefficients, offsets, kinds):
+    """Module maps, clear hot-strip masks, fit constants with their kinds and the first patterns
+    of the bank."""
     beats = []
     for layer, entries in enumerate(maps):
         for module, word in sorted(entries.items()):
@@ -56,6 +59,8 @@ def loader_beats(bank, patterns, maps, coefficients, offsets):
                     data |= (value & 0x3FFFF) << (18 * i)
                 beats.append(loader_beat(CONSTANTS, address | group, data))
             offset = int(offsets[constant_set, row]) & (2 ** 36 - 1)
+            if row == 0:
+                offset |= int(kinds[constant_set]) << KIND_BIT
             beats.append(loader_beat(CONSTANTS, address | 3, offset))
     for road in np.flatnonzero(bank.loaded[:patterns]):
         data = 1 << 72
@@ -82,6 +87,11 @@ def field(value, width):
 def record_beats(track):
     params = [field(value, 18) for value in track["params"]]
     first = params[0] | (params[1] << 18) | (params[2] << 36)
+    if track["five"]:
+        first |= (((track["road"] >> 10) << 54) | (track["index"] << 58)
+                  | (int(track["set"] != 0) << 62) | (1 << 63))
+        second = params[3] | (field(track["chi2"], 18) << 18) | (params[4] << 36)
+        return [(FIRST, first), (SECOND, second | ((track["road"] & 1023) << 54))]
     second = (params[3] | (field(track["chi2"], 18) << 18) | (track["road"] << 36)
               | (track["index"] << 50) | (track["set"] << 54))
     return [(FIRST, first), (SECOND, second)]

@@ -10,11 +10,7 @@ import block
 import cases
 import detector
 
-# RUN SIZES AND SEEDS
-BANK_SEED = 1
-FIT_SEED = 2
-TEST_SEED = 3
-LINK_SEED = 4
+# RUN SIZES
 BANK_TRACKS = 2_000_000
 FIT_TRACKS = 400_000
 TEST_EVENTS = 3000
@@ -28,6 +24,7 @@ SMOKE_EVENTS = 8
 # BLOCK SETTINGS
 MAJORITY = 5
 CHI2_CUT = 24 * 64  # chi-square of 24, in units of 1/64
+CHI2_CUT_5P = 24 * 64
 DUP_THRESHOLD = 3
 COMB_CAP = 512
 
@@ -36,16 +33,38 @@ SMALL_PATTERNS = 2048
 SMALL_COMB_CAP = 256
 
 # OUTPUT SCALES
-PARAM_NAMES = ("q/pT", "phi0", "cot theta", "z0")
-PARAM_UNITS = ("c/GeV", "rad", "", "cm")
+PARAM_NAMES = ("q/pT", "phi0", "cot theta", "z0", "d0")
+PARAM_UNITS = ("c/GeV", "rad", "", "cm", "cm")
 PARAM_LSB = np.array([2.0 ** -16, 2.0 ** -17, 2.0 ** -13, 2.0 ** -7])
-PARAM_ORIGIN = np.array([0.0, detector.PHI0_LOW, 0.0, 0.0])
+DISPLACED_LSB = np.array([2.0 ** -15, 2.0 ** -15, 2.0 ** -13, 2.0 ** -7, 2.0 ** -10])
+PARAM_ORIGIN = np.array([0.0, detector.PHI0_LOW, 0.0, 0.0, 0.0])
 COMPONENT_SCALE = 8.0  # chi-square components in eighths of a standard deviation
+
+D0_BINS = np.array([0.0, 0.005, 0.01, 0.02, 0.05, 0.1])  # cm, lower edges for the |d0| table
 
 # TARGETS
 FOUND_TARGET = 0.95
 AGREEMENT_TARGET = 0.999
 FAR_OFF_TARGET = 0
+
+
+# SAMPLES
+class Sample:
+    def __init__(self, name, d0_max, lsb, bank_seed, fit_seed, test_seed, link_seed):
+        self.name = name
+        self.d0_max = d0_max
+        self.lsb = lsb
+        self.bank_seed = bank_seed
+        self.fit_seed = fit_seed
+        self.test_seed = test_seed
+        self.link_seed = link_seed
+        self.params = 4 if d0_max is None else 5
+
+
+PROMPT = Sample("prompt", None, PARAM_LSB, bank_seed=1, fit_seed=2, test_seed=3,
+                link_seed=4)
+DISPLACED = Sample("displaced", detector.D0_MAX, DISPLACED_LSB, bank_seed=5, fit_seed=6,
+                   test_seed=7, link_seed=8)
 
 
 def layer_columns(constant_set):
@@ -79,9 +98,9 @@ def pattern_keys(superstrips):
 
 
 # BANK TRAINING
-def train_bank(map_table):
-    rng = np.random.default_rng(BANK_SEED)
-    params = detector.generate_tracks(rng, BANK_TRACKS)
+def train_bank(map_table, sample):
+    rng = np.random.default_rng(sample.bank_seed)
+    params = detector.generate_tracks(rng, BANK_TRACKS, sample.d0_max)
     _, superstrips, _, accepted = track_stubs(params, map_table)
     keys, counts = np.unique(pattern_keys(superstrips[accepted]), return_counts=True)
     order = np.argsort(-counts, kind="stable")[:PATTERNS]
@@ -98,13 +117,18 @@ def train_bank(map_table):
 
 
 # FIT CONSTANTS
-def train_constants(map_table):
-    """Float rows in output units and their quantized form for the seven constant sets."""
-    rng = np.random.default_rng(FIT_SEED)
-    params = detector.generate_tracks(rng, FIT_TRACKS)
+def train_constants(map_table, sample):
+    """Float rows in output units, their quantized form and the kinds of the seven sets.
+
+    A displaced sample gives five-parameter sets, with d0 in row 4 and the chi-square
+    components from row 5 on.
+    """
+    rng = np.random.default_rng(sample.fit_seed)
+    params = detector.generate_tracks(rng, FIT_TRACKS, sample.d0_max)
     _, _, x, accepted = track_stubs(params, map_table)
     x = x[accepted].astype(float)
-    target = (params[accepted] - PARAM_ORIGIN) / PARAM_LSB
+    count = sample.params
+    target = (params[accepted] - PARAM_ORIGIN[:count]) / sample.lsb
 
     rows = np.zeros((7, 12, 12))
     origins = np.zeros((7, 12))
@@ -117,18 +141,18 @@ def train_constants(map_table):
         covariance = np.cov(used, rowvar=False)
         values, vectors = np.linalg.eigh(covariance)  # ascending
 
-        # parameters from the four largest components
-        large = vectors[:, -4:]
+        # parameters from the largest components
+        large = vectors[:, -count:]
         cross = (target - target.mean(0)).T @ (used - mean) / (len(used) - 1)
-        gain = cross @ large @ np.diag(1 / values[-4:]) @ large.T
-        rows[constant_set, :4, columns] = gain.T
-        origins[constant_set, :4] = target.mean(0) - gain @ mean
+        gain = cross @ large @ np.diag(1 / values[-count:]) @ large.T
+        rows[constant_set, :count, columns] = gain.T
+        origins[constant_set, :count] = target.mean(0) - gain @ mean
 
         # chi-square components from the smallest
-        for k in range(len(columns) - 4):
+        for k in range(len(columns) - count):
             row = COMPONENT_SCALE * vectors[:, k] / np.sqrt(values[k])
-            rows[constant_set, 4 + k, columns] = row
-            origins[constant_set, 4 + k] = -row @ mean
+            rows[constant_set, count + k, columns] = row
+            origins[constant_set, count + k] = -row @ mean
 
         for r in range(12):
             if not rows[constant_set, r].any():
@@ -140,7 +164,9 @@ def train_constants(map_table):
 
     if np.abs(coefficients).max() > 131071 or np.abs(offsets).max() >= 2 ** 35:
         raise ValueError("fit constants overflow their fields, so a scale must change")
-    return rows, origins, coefficients, offsets
+    kinds = np.full(7, int(count == 5))
+    return dict(rows=rows, origins=origins, coefficients=coefficients, offsets=offsets,
+                kinds=kinds, lsb=sample.lsb)
 
 
 def quantize_row(row, covariance):
@@ -160,15 +186,16 @@ def quantize_row(row, covariance):
 
 
 # TEST EVENTS
-def make_event(rng, link_rng, map_table, maps, bank_keys, drop=True):
+def make_event(rng, link_rng, tables, drop=True):
     """Tracks, layer streams and the stored stubs of one event.
 
     The dropped layer still sends its stubs, which the block stores and then ignores because
     the layer is invalid. Its noise comes from link_rng, so that the events stay those of rng.
     """
-    params = detector.generate_tracks(rng, TRACKS_PER_EVENT)
+    map_table = tables["map_table"]
+    params = detector.generate_tracks(rng, TRACKS_PER_EVENT, tables["sample"].d0_max)
     words, superstrips, _, accepted = track_stubs(params, map_table)
-    covered = accepted & np.isin(pattern_keys(superstrips), bank_keys)
+    covered = accepted & np.isin(pattern_keys(superstrips), tables["bank_keys"])
     dropped = rng.integers(0, detector.LAYERS) if drop else None
     valid = np.ones(detector.LAYERS, dtype=bool)
     if drop:
@@ -178,7 +205,7 @@ def make_event(rng, link_rng, map_table, maps, bank_keys, drop=True):
     layers = []
     for layer in range(detector.LAYERS):
         source = link_rng if layer == dropped else rng
-        noise = detector.noise_stubs(source, maps, layer, NOISE_PER_LAYER)
+        noise = detector.noise_stubs(source, tables["maps"], layer, NOISE_PER_LAYER)
         stream = np.concatenate([words[accepted, layer], noise])
         truth = np.concatenate([np.flatnonzero(accepted), np.full(len(noise), -1)])
         order = source.permutation(len(stream))
@@ -196,71 +223,82 @@ def truth_stubs(layers, valid, track):
     return stubs
 
 
-def generate_events(map_table, maps, bank_keys, count, drop=True):
-    rng = np.random.default_rng(TEST_SEED)
-    link_rng = np.random.default_rng(LINK_SEED)
+def generate_events(tables, count, drop=True):
+    rng = np.random.default_rng(tables["sample"].test_seed)
+    link_rng = np.random.default_rng(tables["sample"].link_seed)
     for _ in range(count):
-        yield make_event(rng, link_rng, map_table, maps, bank_keys, drop)
+        yield make_event(rng, link_rng, tables, drop)
 
 
-def run_model(bank, layers, event, coefficients, offsets, comb_cap=COMB_CAP):
+def run_model(bank, layers, event, constants, comb_cap=COMB_CAP):
     dead = np.zeros(detector.LAYERS, dtype=bool)
     return block.run_event(bank, layers, event["valid"], dead, MAJORITY, CHI2_CUT, DUP_THRESHOLD,
-                           comb_cap, coefficients, offsets)
+                           comb_cap, constants["coefficients"], constants["offsets"],
+                           constants["kinds"], CHI2_CUT_5P)
 
 
-def float_offsets(comb, params, rows, origins):
+def float_offsets(comb, params, constants):
     """Distance in output LSBs of fitted parameters from the float64 fit of the same stubs."""
-    exact = origins[comb["set"], :4] + rows[comb["set"], :4] @ comb["x"]
+    count = len(params)
+    rows, origins = constants["rows"][comb["set"]], constants["origins"][comb["set"]]
+    exact = origins[:count] + rows[:count] @ comb["x"]
     return np.abs(np.asarray(params) - exact)
 
 
-def evaluate(bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets,
-             events=TEST_EVENTS, drop=True):
-    tally = dict(tracks=0, accepted=0, covered=0, found=0, found_any=0, fits=0, within=0,
-                 far_off=0, largest=0.0, roads=0, combinations=0, kept=0, caps=0)
-    misses = []
-    far = []
-    residuals = []
-    generated = generate_events(map_table, maps, bank_keys, events, drop)
-    for number, (event, layers) in enumerate(generated):
+def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
+    """Run the same events with each of the constants in fits and tally each run."""
+    results = []
+    for _ in fits:
+        tally = dict(tracks=0, accepted=0, covered=0, found=0, found_any=0, fits=0, within=0,
+                     far_off=0, largest=0.0, roads=0, combinations=0, kept=0, caps=0,
+                     d0_covered=np.zeros(len(D0_BINS)), d0_found=np.zeros(len(D0_BINS)))
+        results.append((tally, [], [], []))
+    bank = tables["bank"]
+    for number, (event, layers) in enumerate(generate_events(tables, events, drop)):
         params, accepted, covered, valid = (event[k] for k in
                                             ("params", "accepted", "covered", "valid"))
-        kept, combinations, status = run_model(bank, layers, event, coefficients, offsets)
+        truth = {track: truth_stubs(layers, valid, track) for track in np.flatnonzero(accepted)}
+        for constants, (tally, misses, far, residuals) in zip(fits, results):
+            kept, combinations, status = run_model(bank, layers, event, constants)
 
-        # parameter agreement
-        for comb in combinations:
-            off = float_offsets(comb, comb["params"], rows, origins)
-            tally["fits"] += 1
-            tally["within"] += int((off <= 1).sum())
-            tally["far_off"] += int((off > 2).sum())
-            tally["largest"] = max(tally["largest"], off.max())
-            if (off > 2).any():
-                far.append((number, comb["road"], comb["index"], off.max()))
+            # parameter agreement
+            for comb in combinations:
+                off = float_offsets(comb, comb["params"], constants)
+                tally["fits"] += len(off)
+                tally["within"] += int((off <= 1).sum())
+                tally["far_off"] += int((off > 2).sum())
+                tally["largest"] = max(tally["largest"], off.max())
+                if (off > 2).any():
+                    far.append((number, comb["road"], comb["index"], off.max()))
 
-        # efficiency
-        tally["tracks"] += len(params)
-        tally["accepted"] += int(accepted.sum())
-        tally["roads"] += status["roads"]
-        tally["combinations"] += len(combinations)
-        tally["kept"] += len(kept)
-        tally["caps"] += int(any(status[k] for k in
-                                 ("road_cap", "road_comb_cap", "comb_cap", "track_cap")))
-        for track in np.flatnonzero(accepted):
-            stubs = truth_stubs(layers, valid, track)
-            matches = [t for t in kept if block.shared_stubs(t, {"stubs": stubs}) >= 4]
-            tally["found_any"] += bool(matches)
-            if covered[track]:
-                tally["covered"] += 1
-                tally["found"] += bool(matches)
-                if not matches:
-                    misses.append((number, track, params[track], reason(
-                        bank, layers, valid, stubs, combinations)))
-            if matches:
-                best = min(matches, key=lambda t: t["chi2"])
-                residuals.append(best["params"] * PARAM_LSB + PARAM_ORIGIN - params[track])
-    tally["fits"] *= 4
-    return tally, misses, far, np.array(residuals)
+            # efficiency
+            tally["tracks"] += len(params)
+            tally["accepted"] += int(accepted.sum())
+            tally["roads"] += status["roads"]
+            tally["combinations"] += len(combinations)
+            tally["kept"] += len(kept)
+            tally["caps"] += int(any(status[k] for k in
+                                     ("road_cap", "road_comb_cap", "comb_cap", "track_cap")))
+            for track, stubs in truth.items():
+                matches = [t for t in kept if block.shared_stubs(t, {"stubs": stubs}) >= 4]
+                tally["found_any"] += bool(matches)
+                if covered[track]:
+                    tally["covered"] += 1
+                    tally["found"] += bool(matches)
+                    if params.shape[1] == 5:
+                        d0_bin = np.searchsorted(D0_BINS, abs(params[track, 4]), "right") - 1
+                        tally["d0_covered"][d0_bin] += 1
+                        tally["d0_found"][d0_bin] += bool(matches)
+                    if not matches:
+                        misses.append((number, track, params[track], reason(
+                            bank, layers, valid, stubs, combinations)))
+                if matches:
+                    best = min(matches, key=lambda t: t["chi2"])
+                    count = len(best["params"])
+                    residuals.append(best["params"] * constants["lsb"]
+                                     + PARAM_ORIGIN[:count]
+                                     - params[track, :count])
+    return [(tally, misses, far, np.array(residuals)) for tally, misses, far, residuals in results]
 
 
 def reason(bank, layers, valid, stubs, combinations):
@@ -268,7 +306,7 @@ def reason(bank, layers, valid, stubs, combinations):
     mine = [c for c in combinations if c["stubs"] == stubs]
     if mine:
         best = min(mine, key=lambda c: c["chi2"])
-        if best["chi2"] > CHI2_CUT:
+        if best["chi2"] > best["cut"]:
             return f"chi-square {best['chi2']} above the cut"
         return "removed as a duplicate"
 
@@ -285,25 +323,43 @@ def reason(bank, layers, valid, stubs, combinations):
     return f"road {own[0]} cut by the event's combination cap ({granted} granted)"
 
 
+CAUSES = ("above the cut", "duplicate", "no road", "its combination cap",
+          "event's combination cap")
+
+
+def causes(misses):
+    counts = {cause: 0 for cause in CAUSES}
+    for *_, why in misses:
+        counts[next(cause for cause in CAUSES if cause in why)] += 1
+    return ", ".join(f"{cause} {count}" for cause, count in counts.items())
+
+
+def track_text(params):
+    text = (f"q/pT {params[0]:+.3f} phi0 {params[1]:.4f} cot {params[2]:.3f} "
+            f"z0 {params[3]:+.2f}")
+    return text + (f" d0 {10 * params[4]:+.3f} mm" if len(params) == 5 else "")
+
+
 # RTL CASES
-def write_rtl_cases(directory, note, trained, count, patterns, comb_cap, keep_state):
+def write_rtl_cases(directory, note, tables, constants, count, patterns, comb_cap, keep_state,
+                    comparison=None):
     """Inputs of the top-level test for the first events of the study, with the model's output.
 
     Only the first patterns of the bank are loaded, so the model runs on those alone.
+    comparison holds constants that measure.py runs on the same events in the model alone.
     """
-    bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets = trained
+    bank = tables["bank"]
     loaded = bank.loaded & (np.arange(len(bank.loaded)) < patterns)
     limited = block.Bank(bank.words, loaded)
     events = []
     streams = []
     expected = []
-    for number, (event, layers) in enumerate(generate_events(map_table, maps, bank_keys, count)):
+    for number, (event, layers) in enumerate(generate_events(tables, count)):
         identifier = cases.event_id(number)
         streams.append([cases.link_beats(identifier, event["streams"][layer][0],
                                          not event["valid"][layer])
                         for layer in range(detector.LAYERS)])
-        kept, combinations, status = run_model(limited, layers, event, coefficients, offsets,
-                                               comb_cap)
+        kept, combinations, status = run_model(limited, layers, event, constants, comb_cap)
         for track in kept:
             expected.extend(cases.record_beats(track))
         expected.append(cases.trailer_beat(identifier, kept, combinations, status, layers,
@@ -312,12 +368,15 @@ def write_rtl_cases(directory, note, trained, count, patterns, comb_cap, keep_st
 
     registers = [(cases.MAJORITY, MAJORITY), (cases.CHI2_CUT, CHI2_CUT),
                  (cases.DUP_THRESHOLD, DUP_THRESHOLD)]
+    if constants["kinds"].any():
+        registers.append((cases.CHI2_CUT_5P, CHI2_CUT_5P))
     state = None
     if keep_state:
-        state = dict(patterns=patterns, comb_cap=comb_cap, rows=rows, origins=origins,
-                     coefficients=coefficients, offsets=offsets, words=bank.words,
-                     loaded=loaded, map_table=map_table, events=events)
-    loader = cases.loader_beats(bank, patterns, maps, coefficients, offsets)
+        state = dict(sample=tables["sample"].name, patterns=patterns, comb_cap=comb_cap,
+                     constants=constants, comparison=comparison, words=bank.words,
+                     loaded=loaded, map_table=tables["map_table"], events=events)
+    loader = cases.loader_beats(bank, patterns, tables["maps"], constants["coefficients"],
+                                constants["offsets"], constants["kinds"])
     cases.write(directory, note, loader, registers, streams, expected, state)
     print(f"{directory}: {count} events, {int(loaded.sum())} patterns, {len(loader)} loader "
           f"beats, {sum(len(b) for layers in streams for b in layers)} layer beats, "
@@ -325,6 +384,17 @@ def write_rtl_cases(directory, note, trained, count, patterns, comb_cap, keep_st
 
 
 # MAIN
+def train(sample, maps, map_table):
+    bank, bank_keys, distinct, share = train_bank(map_table, sample)
+    constants = train_constants(map_table, sample)
+    title = "bank" if sample is PROMPT else f"{sample.name} bank"
+    print(f"{title}: {len(bank_keys)} patterns of {distinct} distinct, "
+          f"{100 * share:.1f}% of training tracks, largest coefficient "
+          f"{np.abs(constants['coefficients']).max() / 4096:.2f}")
+    tables = dict(sample=sample, bank=bank, bank_keys=bank_keys, maps=maps, map_table=map_table)
+    return tables, constants
+
+
 def report(title, tally, events):
     print(f"{title}: {events} events, {tally['accepted']} tracks in acceptance, "
           f"{tally['covered']} covered by the bank, {tally['found']} of them found, "
@@ -334,9 +404,39 @@ def report(title, tally, events):
           f"out, {tally['caps']} events at a cap")
 
 
+def report_fit(tally, misses, residuals):
+    for k in range(residuals.shape[1]):
+        print(f"  resolution of {PARAM_NAMES[k]}: {np.std(residuals[:, k]):.3g} "
+              f"{PARAM_UNITS[k]}".rstrip())
+    print(f"  fitted parameters {tally['fits']}, largest difference from float64 "
+          f"{tally['largest']:.3f} LSB")
+    print(f"  misses by cause: {causes(misses)}")
+    if tally["d0_covered"].any():
+        shares = [f"{10 * low:g} to {10 * high:g} mm {found / max(covered, 1):.3f}"
+                  for low, high, covered, found in zip(
+                      D0_BINS, list(D0_BINS[1:]) + [detector.D0_MAX], tally["d0_covered"],
+                      tally["d0_found"])]
+        print(f"  found of covered by |d0|: {', '.join(shares)}")
+
+
+def targets(tally, prefix=""):
+    found = tally["found"] / max(tally["covered"], 1)
+    within = tally["within"] / max(tally["fits"], 1)
+    return [
+        (f"{prefix}found of covered", f"{found:.4f}", f">= {FOUND_TARGET}",
+         found >= FOUND_TARGET),
+        (f"{prefix}parameters within 1 LSB", f"{within:.5f}", f">= {AGREEMENT_TARGET}",
+         within >= AGREEMENT_TARGET),
+        (f"{prefix}parameters over 2 LSB off", f"{tally['far_off']}", f"<= {FAR_OFF_TARGET}",
+         tally["far_off"] <= FAR_OFF_TARGET),
+    ]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rtl", type=Path, help="write the large build's test inputs here")
+    parser.add_argument("--displaced-rtl", type=Path,
+                        help="write the large build's test inputs of the displaced sample here")
     parser.add_argument("--rtl-events", type=int, default=RTL_EVENTS)
     parser.add_argument("--smoke", type=Path, help="write the small build's smoke inputs here")
     parser.add_argument("--cases-only", action="store_true", help="skip the NumPy study")
@@ -345,51 +445,54 @@ def main():
 
     maps = detector.build_module_map()
     map_table = detector.map_arrays(maps)
-    bank, bank_keys, distinct, share = train_bank(map_table)
-    rows, origins, coefficients, offsets = train_constants(map_table)
-    print(f"bank: {len(bank_keys)} patterns of {distinct} distinct, "
-          f"{100 * share:.1f}% of training tracks")
-    trained = (bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets)
+    prompt, constants = train(PROMPT, maps, map_table)
+    if args.displaced_rtl or not args.cases_only:
+        displaced, constants_5p = train(DISPLACED, maps, map_table)
     if args.rtl:
         note = f"dv/physics/tracker.py --rtl {args.rtl} --rtl-events {args.rtl_events}"
-        write_rtl_cases(args.rtl, note, trained, args.rtl_events,
+        write_rtl_cases(args.rtl, note, prompt, constants, args.rtl_events,
                         PATTERNS, COMB_CAP, keep_state=True)
+    if args.displaced_rtl:
+        note = (f"dv/physics/tracker.py --displaced-rtl {args.displaced_rtl} "
+                f"--rtl-events {args.rtl_events}")
+        write_rtl_cases(args.displaced_rtl, note, displaced, constants_5p, args.rtl_events,
+                        PATTERNS, COMB_CAP, keep_state=True, comparison=constants)
     if args.smoke:
         note = f"dv/physics/tracker.py --cases-only --smoke {args.smoke}"
-        write_rtl_cases(args.smoke, note, trained, SMOKE_EVENTS,
+        write_rtl_cases(args.smoke, note, prompt, constants, SMOKE_EVENTS,
                         SMALL_PATTERNS, SMALL_COMB_CAP, keep_state=False)
     if args.cases_only:
         return 0
 
     # all six layers, which also runs the left-out combinations
-    check, _, _, _ = evaluate(bank, bank_keys, maps, map_table, rows, origins, coefficients,
-                              offsets, events=CHECK_EVENTS, drop=False)
+    [(check, _, _, _)] = evaluate(prompt, [constants], events=CHECK_EVENTS, drop=False)
     report("six layers (no target)", check, CHECK_EVENTS)
 
-    tally, misses, far, residuals = evaluate(
-        bank, bank_keys, maps, map_table, rows, origins, coefficients, offsets)
+    [(tally, misses, far, residuals)] = evaluate(prompt, [constants])
     report("one layer dropped", tally, TEST_EVENTS)
-    for k, name in enumerate(PARAM_NAMES):
-        print(f"  resolution of {name}: {np.std(residuals[:, k]):.3g} {PARAM_UNITS[k]}".rstrip())
-    print(f"  fitted parameters {tally['fits']}, largest difference from float64 "
-          f"{tally['largest']:.3f} LSB")
+    report_fit(tally, misses, residuals)
     for event, track, params, why in misses:
-        print(f"miss: event {event} track {track} q/pT {params[0]:+.3f} phi0 {params[1]:.4f} "
-              f"cot {params[2]:.3f} z0 {params[3]:+.2f}: {why}")
+        print(f"miss: event {event} track {track} {track_text(params)}: {why}")
     for event, road, index, off in far:
         print(f"far off: event {event} road {road} combination {index} by {off:.2f} LSB")
 
-    found = tally["found"] / max(tally["covered"], 1)
-    within = tally["within"] / max(tally["fits"], 1)
-    results = [
-        ("found of covered", f"{found:.4f}", f">= {FOUND_TARGET}", found >= FOUND_TARGET),
-        ("parameters within 1 LSB", f"{within:.5f}", f">= {AGREEMENT_TARGET}",
-         within >= AGREEMENT_TARGET),
-        ("parameters over 2 LSB off", f"{tally['far_off']}", f"<= {FAR_OFF_TARGET}",
-         tally["far_off"] <= FAR_OFF_TARGET),
-    ]
+    # displaced sample, with the prompt sets beside it
+    five, four = evaluate(displaced, [constants_5p, constants])
+    report("displaced, five-parameter sets, one layer dropped", five[0], TEST_EVENTS)
+    report_fit(five[0], five[1], five[3])
+    report("displaced, four-parameter sets, one layer dropped (no target)", four[0], TEST_EVENTS)
+    report_fit(four[0], four[1], four[3])
+    for event, track, params, why in five[1]:
+        print(f"displaced miss: event {event} track {track} {track_text(params)}: {why}")
+    for event, road, index, off in five[2]:
+        print(f"displaced far off: event {event} road {road} combination {index} by "
+              f"{off:.2f} LSB")
+
+    results = targets(tally) + targets(five[0], "displaced ")
     for name, value, target, ok in results:
         print(f"{name}: {value} (target {target}) {'PASS' if ok else 'FAIL'}")
+    print(f"displaced found of covered with four-parameter sets: "
+          f"{four[0]['found'] / max(four[0]['covered'], 1):.4f} (no target)")
     print(f"physics: {time.time() - start:.0f} s")
     return 0 if all(ok for *_, ok in results) else 1
 
