@@ -20,10 +20,23 @@ def signed(value, width):
 
 
 def decode_record(first, second):
-    return dict(params=[signed(first, 18), signed(first >> 18, 18), signed(first >> 36, 18),
-                        signed(second, 18)],
-                chi2=(second >> 18) & 0x3FFFF, road=(second >> 36) & 0x3FFF,
-                index=(second >> 50) & 15, set=(second >> 54) & 7)
+    """Fields of a record. A five-parameter record carries only whether its set is not 0."""
+    params = [signed(first, 18), signed(first >> 18, 18), signed(first >> 36, 18),
+              signed(second, 18)]
+    if first >> 63:
+        return dict(five=True, params=params + [signed(second >> 36, 18)],
+                    chi2=(second >> 18) & 0x3FFFF,
+                    road=(((first >> 54) & 15) << 10) | ((second >> 54) & 1023),
+                    index=(first >> 58) & 15, set=(first >> 62) & 1)
+    return dict(five=False, params=params, chi2=(second >> 18) & 0x3FFFF,
+                road=(second >> 36) & 0x3FFF, index=(second >> 50) & 15, set=(second >> 54) & 7)
+
+
+def record_fields(track):
+    """What a record of the model's track carries, in the form decode_record gives."""
+    constant_set = int(track["set"] != 0) if track["five"] else track["set"]
+    return (track["road"], track["index"], track["five"], constant_set, track["chi2"],
+            *map(int, track["params"]))
 
 
 def split_events(beats):
@@ -69,24 +82,27 @@ class Tally:
         self.largest = max(self.largest, float(off.max()))
         self.largest_loaded = max(self.largest_loaded, float(off_loaded.max()))
 
-    def add_unknown_fit(self):
-        self.params += 4
-        self.far_off += 4
+    def add_unknown_fit(self, count):
+        self.params += count
+        self.far_off += count
         self.largest = float("inf")
 
 
-def loaded_offsets(comb, params, coefficients, offsets):
+def loaded_offsets(comb, params, constants):
     """Distance in output LSBs from the float64 fit with the loaded constants."""
-    exact = (offsets[comb["set"], :4] + coefficients[comb["set"], :4] @ comb["x"]) / 4096
+    count = len(params)
+    coefficients = constants["coefficients"][comb["set"], :count]
+    exact = (constants["offsets"][comb["set"], :count] + coefficients @ comb["x"]) / 4096
     return np.abs(np.asarray(params) - exact)
 
 
 def measure(state, taken):
     bank = block.Bank(state["words"], state["loaded"])
-    rows, origins = state["rows"], state["origins"]
-    coefficients, offsets = state["coefficients"], state["offsets"]
+    constants = state["constants"]
+    comparison = state["comparison"]
     rtl = Tally()
     model = Tally()
+    four = Tally()
     lines = []
     disagreements = []
     equal_records = 0
@@ -103,8 +119,8 @@ def measure(state, taken):
                                  f"expected 0x{cases.event_id(number):04x}")
         layers = [block.Layer(words, truth, state["map_table"][layer])
                   for layer, (words, truth) in enumerate(event["streams"])]
-        kept, combinations, status = tracker.run_model(bank, layers, event, coefficients,
-                                                       offsets, state["comb_cap"])
+        kept, combinations, status = tracker.run_model(bank, layers, event, constants,
+                                                       state["comb_cap"])
         _, expected_trailer = cases.trailer_beat(cases.event_id(number), kept, combinations,
                                                  status, layers, event["valid"])
         if trailer is not None and trailer != expected_trailer:
@@ -121,31 +137,41 @@ def measure(state, taken):
                 disagreements.append(f"event {number}: record of road {record['road']} "
                                      f"combination {record['index']}, which the model does "
                                      f"not grant")
-                rtl.add_unknown_fit()
+                rtl.add_unknown_fit(len(record["params"]))
                 continue
-            fields = [("set", comb["set"], record["set"]), ("chi2", comb["chi2"], record["chi2"])]
-            fields += [(f"parameter {k}", int(comb["params"][k]), record["params"][k])
-                       for k in range(4)]
-            for name, expected, got in fields:
+            expected_fields = record_fields(comb)
+            if expected_fields[2] != record["five"]:
+                disagreements.append(f"event {number}: road {record['road']} combination "
+                                     f"{record['index']} five-parameter mark expected "
+                                     f"{int(expected_fields[2])} got {int(record['five'])}")
+                rtl.add_unknown_fit(len(record["params"]))
+                continue
+            names = ["set", "chi2"] + [f"parameter {k}" for k in range(len(record["params"]))]
+            got_fields = [record["set"], record["chi2"], *record["params"]]
+            for name, expected, got in zip(names, expected_fields[3:], got_fields):
                 if expected != got:
                     disagreements.append(f"event {number}: road {record['road']} combination "
                                          f"{record['index']} {name} expected {expected} got {got}")
-            off = tracker.float_offsets(comb, record["params"], rows, origins)
-            rtl.add_fit(off, loaded_offsets(comb, record["params"], coefficients, offsets))
+            off = tracker.float_offsets(comb, record["params"], constants)
+            rtl.add_fit(off, loaded_offsets(comb, record["params"], constants))
             for k in np.flatnonzero(off > 2):
                 lines.append(f"far off: event {number} road {record['road']} combination "
                              f"{record['index']} parameter {k} by {off[k]:.2f} LSB")
             found_records.append(dict(record, stubs=comb["stubs"]))
-        mine = [(r["road"], r["index"], r["set"], r["chi2"], *r["params"]) for r in records]
-        theirs = [(t["road"], t["index"], t["set"], t["chi2"], *map(int, t["params"]))
-                  for t in kept]
+        mine = [(r["road"], r["index"], r["five"], r["set"], r["chi2"], *r["params"])
+                for r in records]
+        theirs = [record_fields(t) for t in kept]
         equal_records += sum(1 for record in mine if record in theirs)
         if mine != theirs:
             disagreements.append(f"event {number}: {len(mine)} records, the model keeps "
                                  f"{len(theirs)}, {len(set(mine) ^ set(theirs))} differ")
         for track in kept:
-            model.add_fit(tracker.float_offsets(track, track["params"], rows, origins),
-                          loaded_offsets(track, track["params"], coefficients, offsets))
+            model.add_fit(tracker.float_offsets(track, track["params"], constants),
+                          loaded_offsets(track, track["params"], constants))
+        kept_four = []
+        if comparison is not None:
+            kept_four, _, _ = tracker.run_model(bank, layers, event, comparison,
+                                                state["comb_cap"])
 
         # efficiency
         tracks_in_acceptance += int(event["accepted"].sum())
@@ -154,21 +180,25 @@ def measure(state, taken):
             truth = {"stubs": stubs}
             by_rtl = any(block.shared_stubs(r, truth) >= 4 for r in found_records)
             by_model = any(block.shared_stubs(t, truth) >= 4 for t in kept)
+            by_four = any(block.shared_stubs(t, truth) >= 4 for t in kept_four)
             rtl.found_any += by_rtl
             model.found_any += by_model
+            four.found_any += by_four
             if not event["covered"][track]:
                 continue
             rtl.covered += 1
             model.covered += 1
+            four.covered += 1
             rtl.found += by_rtl
             model.found += by_model
+            four.found += by_four
             if not by_rtl:
-                params = event["params"][track]
                 why = tracker.reason(bank, layers, event["valid"], stubs, combinations)
-                lines.append(f"miss: event {number} track {track} q/pT {params[0]:+.3f} "
-                             f"phi0 {params[1]:.4f} cot {params[2]:.3f} z0 {params[3]:+.2f}: "
-                             f"{why}, {'found' if by_model else 'missed'} by the model")
-    return rtl, model, lines, disagreements, equal_records, records_total, tracks_in_acceptance
+                lines.append(f"miss: event {number} track {track} "
+                             f"{tracker.track_text(event['params'][track])}: {why}, "
+                             f"{'found' if by_model else 'missed'} by the model")
+    return (rtl, model, four if comparison is not None else None, lines, disagreements,
+            equal_records, records_total, tracks_in_acceptance)
 
 
 # REPORT
@@ -187,14 +217,15 @@ def main():
         with open(args.cases / "state.pkl", "rb") as source:
             state = pickle.load(source)
         taken = split_events(cases.read_track_beats(args.beats))
-    except (OSError, ValueError, pickle.UnpicklingError) as error:
-        print(f"physics on the RTL: no figures, {error}")
+    except (OSError, ValueError, pickle.UnpicklingError, KeyError) as error:
+        print(f"physics on the RTL ({args.cases}): no figures, {error}")
         print("found of covered (RTL): none (target >= 0.95) FAIL")
         return 1
 
-    rtl, model, lines, disagreements, equal, total, accepted = measure(state, taken)
+    rtl, model, four, lines, disagreements, equal, total, accepted = measure(state, taken)
     events = len(state["events"])
-    print(f"RTL run: {events} events of {tracker.TRACKS_PER_EVENT} tracks, {accepted} in "
+    label = "RTL" if state["sample"] == tracker.PROMPT.name else f"RTL, {state['sample']}"
+    print(f"{label} run: {events} events of {tracker.TRACKS_PER_EVENT} tracks, {accepted} in "
           f"acceptance, {rtl.covered} covered by the {int(state['loaded'].sum())} patterns "
           f"loaded, {total} records in {len(taken)} trailers")
     for line in lines:
@@ -216,17 +247,19 @@ def main():
          f"{model.largest_loaded:.3f}"),
         ("records equal to the model's", f"{equal} of {total}", ""),
     ]
+    if four is not None:
+        rows.append(("covered found, four-parameter sets", "", percent(four.found, four.covered)))
     for name, mine, theirs in rows:
         print(f"{name:<34} {mine:<30} {theirs:<30}")
 
     found = rtl.found / rtl.covered if rtl.covered else None
     within = rtl.within / rtl.params if rtl.params else None
     results = [
-        ("found of covered (RTL)", found, f">= {tracker.FOUND_TARGET}",
+        (f"found of covered ({label})", found, f">= {tracker.FOUND_TARGET}",
          found is not None and found >= tracker.FOUND_TARGET),
-        ("parameters within 1 LSB (RTL)", within, f">= {tracker.AGREEMENT_TARGET}",
+        (f"parameters within 1 LSB ({label})", within, f">= {tracker.AGREEMENT_TARGET}",
          within is not None and within >= tracker.AGREEMENT_TARGET),
-        ("parameters over 2 LSB off (RTL)", rtl.far_off if rtl.params else None,
+        (f"parameters over 2 LSB off ({label})", rtl.far_off if rtl.params else None,
          f"<= {tracker.FAR_OFF_TARGET}", rtl.params > 0 and rtl.far_off <= tracker.FAR_OFF_TARGET),
     ]
     for name, value, target, ok in results:
