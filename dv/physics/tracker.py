@@ -310,20 +310,20 @@ def reason(bank, layers, valid, stubs, combinations):
             return f"chi-square {best['chi2']} above the cut"
         return "removed as a duplicate"
 
-    roads, _, _ = bank.match(layers, valid, MAJORITY)
+    roads, _, road_capped = bank.match(layers, valid, MAJORITY)
     own = [road for road in roads
            if all(layers[layer].ss[stub] >> detector.DONT_CARE[layer]
                   == (bank.words[road, layer] & 1023) >> detector.DONT_CARE[layer]
                   for layer, stub in stubs.items())]
     if not own:
-        return "no road"
+        return "no road within the event's road cap" if road_capped else "no road"
     granted = sum(1 for c in combinations if c["road"] == own[0])
     if granted == block.ROAD_COMB_CAP:
         return f"road {own[0]} at its combination cap"
     return f"road {own[0]} cut by the event's combination cap ({granted} granted)"
 
 
-CAUSES = ("above the cut", "duplicate", "no road", "its combination cap",
+CAUSES = ("above the cut", "duplicate", "road cap", "no road", "its combination cap",
           "event's combination cap")
 
 
