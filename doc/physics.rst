@@ -6,8 +6,10 @@ model of the block's data rules (``dv/physics/``) runs a large study, and the
 first events of that study run through the RTL of the large build in the
 simulator. The model follows the superstrip, matching, combination, fit and
 duplicate-removal rules of the interface specification bit for bit, so the two
-must give the same records. ``make physics`` runs both on fixed seeds and fails
-when a target is missed on either, or when a figure cannot be computed.
+must give the same records. The study has a prompt sample, whose tracks come
+from the beam line, and a displaced sample for five-parameter sets.
+``make physics`` runs both samples in both ways on fixed seeds and fails when a
+target is missed on either, or when a figure cannot be computed.
 
 Toy detector
 ------------
@@ -186,6 +188,137 @@ combination cap. This run has no target. It exercises the left-out
 combinations, and it shows that a sector with this noise should run at 6/6
 while all its layers are valid.
 
+Displaced sample
+----------------
+
+The displaced sample takes its tracks as above, with a transverse impact
+parameter d0 drawn uniformly from -2 mm to +2 mm. The point of closest
+approach lies at d0 (-sin phi0, cos phi0), so a positive d0 is on the left of
+the direction of flight. Module map, noise and block settings are those of the
+prompt study. The sample has its own seeds.
+
+We chose ±2 mm for two reasons:
+
+* The four-parameter fit loses displaced tracks to the chi-square cut from
+  about 0.2 mm on and keeps none beyond 1 mm, so most of the sample needs the
+  fifth parameter (see the table below).
+* At 2 mm the shift d0/r is about 20 strips on every layer, a sixth of a
+  128-strip superstrip, so a bank of the same size still covers a share of the
+  tracks close to the prompt one. Tracks near the sector edge can leave the
+  module map's window, which puts 13 of the 12,000 tracks of the study outside
+  the acceptance.
+
+The sample has a bank of its own, trained on 2,000,000 displaced tracks in the
+same way as the prompt bank. It holds displaced patterns only, 16,384 of
+91,617 distinct keys, which cover 76.2% of the training tracks.
+
+The five-parameter constants come from 400,000 further displaced tracks. For
+each set we take the principal components of its coordinates as before,
+express the five parameters through the five largest, and scale each remaining
+component to 1/8 of its standard deviation. That leaves seven chi-square
+components for set 0 and five for the sets with a missing layer, whose rows
+10 and 11 are zero. All seven sets are loaded with kind 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - quantity
+     - output LSB
+   * - 0
+     - q/pT
+     - 2\ :sup:`-15` c/GeV
+   * - 1
+     - phi0 − 1.0 rad
+     - 2\ :sup:`-15` rad
+   * - 2
+     - cot θ
+     - 2\ :sup:`-13`
+   * - 3
+     - z0
+     - 2\ :sup:`-7` cm
+   * - 4
+     - d0
+     - 2\ :sup:`-10` cm
+   * - 5 to 11
+     - chi-square terms
+     - 1/8 standard deviation
+
+With d0 free, q/pT and phi0 are correlated with it and less well measured, so
+their coefficients grow. At the prompt LSBs, and with d0 at 2\ :sup:`-12` cm,
+the largest coefficients of these three rows were two to four times the ±32 of
+the coefficient field. The coarser LSBs above bring the largest coefficient to
+28.6 and still give at least seven LSBs per standard deviation of resolution,
+as in the prompt sets. The five-parameter cut (``CHI2_CUT_5P``) is 1,536, the
+same χ² = 24 as the prompt cut, because both count the components in eighths
+of a standard deviation.
+
+The displaced study runs the same 3,000 events with two kinds of constants: the
+five-parameter sets, which carry the targets, and the prompt four-parameter
+sets for comparison. Bank, events and settings are the same in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make physics``)
+     - target
+     - five-parameter sets
+     - four-parameter sets
+   * - covered tracks found
+     - at least 95%
+     - 97.95% (8,956 of 9,143)
+     - 19.68% (1,799 of 9,143)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%
+     - 100% of 3,461,275 (largest 0.758 LSB)
+     - 100% of 2,769,020 (largest 0.685 LSB)
+   * - fitted parameters more than 2 LSB off
+     - none
+     - none
+     - none
+   * - all tracks found
+     - 
+     - 80.2% (9,619 of 11,987)
+     - 16.2% (1,938 of 11,987)
+
+Only the five-parameter column has targets. An event carries 72 roads and 231
+combinations on average, and 771 of the 3,000 events reach a cap. The 187
+misses of the five-parameter sets are printed. Of these, 118 lost their true
+combination to the cap of 16 combinations per road, 68 to the event's
+combination cap and one to the event's road cap of 256 roads. None was lost to
+the chi-square cut or to duplicate removal. Of the 7,344 misses with
+four-parameter sets, 7,153 fail the chi-square cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - \|d0\| (mm)
+     - covered found, five-parameter sets
+     - covered found, four-parameter sets
+   * - 0 to 0.05
+     - 97.8%
+     - 97.8%
+   * - 0.05 to 0.1
+     - 97.7%
+     - 97.7%
+   * - 0.1 to 0.2
+     - 97.8%
+     - 97.3%
+   * - 0.2 to 0.5
+     - 98.6%
+     - 58.1%
+   * - 0.5 to 1
+     - 97.7%
+     - 5.2%
+   * - 1 to 2
+     - 97.9%
+     - 0.0%
+
+The resolutions of the tracks found with five-parameter sets are 9.0 ×
+10\ :sup:`-4` c/GeV in q/pT, 0.45 mrad in phi0, 1.2 × 10\ :sup:`-3` in cot θ,
+0.59 mm in z0 and 0.10 mm in d0. Freeing d0 costs a factor of 1.6 in q/pT and
+3 in phi0 against the prompt fit.
+
 Run on the RTL
 --------------
 
@@ -209,6 +342,13 @@ reference model checks every stage as in the other top-level tests, and the
 test writes each track beat taken to ``track_beats.txt`` and compares the beats
 with ``expected.txt``.
 
+For the displaced sample the tracker writes the same files into
+``build/physics/cases_displaced/``, with the displaced bank and the
+five-parameter constants. The group-3 beat of row 0 of every set carries kind 1
+in bit 36, and ``registers.txt`` also sets ``CHI2_CUT_5P`` (0x060) to 1,536.
+``make physics`` runs the test on both folders, one after the other, as
+``top_physics`` and ``top_physics_displaced`` in ``build/physics/tests.list``.
+
 ``dv/physics/measure.py`` splits the beats into events at the trailers. A
 record carries its road ID and combination index, but not its stubs, so we take
 the stubs from the model's combination of that road and index and check that
@@ -216,9 +356,16 @@ the constant set, the parameters and the chi-square agree. A covered track is
 found when a record shares at least four stubs with it. Each parameter of a
 record is compared with the float64 evaluation of the fit before quantization
 on the same coordinates, as in the study. A record that names a combination
-the model does not grant counts as four parameters more than 2 LSB off. Only
+the model does not grant counts as all its parameters more than 2 LSB off. Only
 kept tracks leave the block, so on the RTL the fit agreement covers the
 parameters of the records, while the study covers every fitted combination.
+
+A five-parameter record is told apart by bit 63 of its first beat. It carries
+five parameters, but of the constant set only whether it is not 0, so for
+these records we compare that bit in place of the set. For the displaced
+sample the measurement also runs the model with the four-parameter sets on the
+same events and gives the share found beside the RTL's figures. The RTL does
+not run the four-parameter sets on this sample.
 
 Results on the RTL
 ------------------
