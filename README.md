@@ -163,6 +163,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
+| displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
 The RTL physics figures come from the first 500 events of the toy tracker's study, run through
 the large build in the simulator, and the study's 3,000 events on the NumPy model give the
