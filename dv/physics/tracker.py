@@ -36,6 +36,8 @@ SMALL_COMB_CAP = 256
 PARAM_NAMES = ("q/pT", "phi0", "cot theta", "z0", "d0")
 PARAM_UNITS = ("c/GeV", "rad", "", "cm", "cm")
 PARAM_LSB = np.array([2.0 ** -16, 2.0 ** -17, 2.0 ** -13, 2.0 ** -7])
+# Five-parameter sets take coarser q/pT and phi0 LSBs, because with d0 free their coefficients
+# at the prompt LSBs pass the +-32 of the coefficient field.
 DISPLACED_LSB = np.array([2.0 ** -15, 2.0 ** -15, 2.0 ** -13, 2.0 ** -7, 2.0 ** -10])
 PARAM_ORIGIN = np.array([0.0, detector.PHI0_LOW, 0.0, 0.0, 0.0])
 COMPONENT_SCALE = 8.0  # chi-square components in eighths of a standard deviation
