@@ -56,7 +56,7 @@ Pipeline
      - pattern fetch, stub counts, grants, deal, list walks, enumeration, ordered merge, caps
    * - eam_fit_const, eam_fit
      - 1, 4 or 2
-     - constant store, 12-coordinate linear fit, chi-square, cut
+     - constant store with a kind bit per set, 12-coordinate linear fit, four or five parameters, chi-square, cut
    * - eam_dup
      - 1
      - duplicate removal, 64-track cap, four tracks per cycle
@@ -865,7 +865,7 @@ Fit, duplicates and output
 
 Each fitter is a fixed-latency pipeline (``FIT_LATENCY`` cycles) with no
 stall. It passes ``last`` along and produces a ``track_t`` per combination
-with the four parameters, the chi-square and the pass bit against the slot's
+with the parameters, the chi-square and the pass bit against the slot's
 cut. comb sends a group only two cycles after dup's ``o_comb_ready`` was
 high. dup raises the ready only while its FIFO has room for 14 more groups: the
 ready register, comb's window read and output register, the ``FIT_LATENCY`` (8)
@@ -878,7 +878,7 @@ write.
    * - stage
      - work
    * - 1
-     - constant set select, coordinates
+     - constant set and kind select, coordinates, cut of the kind
    * - 2
      - products, phi in two 8-bit halves
    * - 3
@@ -888,7 +888,7 @@ write.
    * - 5
      - rounding and saturation
    * - 6
-     - squares of the eight chi-square components
+     - squares of rows 4 to 11, the square of row 4 cleared in a five-parameter track
    * - 7
      - carry-save reduction of the squares to two words
    * - 8
@@ -897,6 +897,12 @@ write.
 The row sums and the sum of squares cross a register as a sum word and a carry
 word, so their carries propagate only in the next stage. The phi products are
 taken in two halves, which the row sums shift and add back.
+
+The kind bit of the combination's set is taken with its coefficients in stage 1,
+where it also selects the slot's cut for that kind, and travels with the track.
+In a five-parameter track row 4 leaves as ``param4``, and the square register of
+stage 6 is cleared for it by the kind flop of stage 5. The sum of squares thus
+has the same depth for both kinds. ``param4`` is zero in a four-parameter track.
 
 Stage 1 keeps a copy of the coordinates for each of the 12 rows, which costs
 about 1,700 flops per fitter. With one copy, every coordinate bit drove the
@@ -952,6 +958,40 @@ opening two cycles after the header reaches the port, so it raises the due
 level ``DUE_LEAD`` (2) cycles before the slot's age reaches the output latency. The trailer then reaches the port exactly at the
 opening plus the latency. A trailer that could not be presented in the first due cycle is late.
 When the trailer has been taken, out pulses the release.
+
+Five-parameter sets
+~~~~~~~~~~~~~~~~~~~
+
+A track from a long-lived particle misses the beam line, so a fit that takes
+d0 as zero gives it a large chi-square and the cut loses it. A constant set can
+therefore be loaded as a five-parameter set, whose rows are read as five
+parameters and seven chi-square components. The multipliers, the row sums, the
+pipeline and the constant store stay as they are. Only the use of row 4
+changes: it leaves as parameter 4 and is left out of the sum of squares.
+
+The kind belongs to the set, because it says how the set's rows are read. It
+rides on the loader beat of the set's row 0 offset, is read back with it, is
+written only while the block is stopped and keeps its value through reset, like
+the rows. A shadowed mode register would have let an event fit old rows under a
+new mode, and a reset would have put d0 back into the chi-square of a set loaded
+as five-parameter. The second chi-square cut is a register, because it is a
+threshold, and it is snapshotted at the opening like ``CHI2_CUT``. Each
+combination is cut by the cut of its own set's kind, so one event can mix
+kinds.
+
+A five-parameter record is two beats like any other, marked by bit 63 of the
+first beat, which is zero in a four-parameter record. Five parameters, the
+chi-square, the road ID, the combination index and the whole set would take
+130 bits, so the record keeps the index, which names the stubs, and one bit
+that tells a set other than 0. A third beat would take 193 beats for 64 tracks,
+more than an event period. The road ID is split into bits 13 to 10 and 9 to 0
+rather than a bank and a pattern, so the fields mean the same at every bank
+size.
+
+dup carries parameter 4 and the mark with each track, 19 bits more per keep
+list entry, and applies its rules unchanged. The lower chi-square wins whatever
+the kinds, and software that mixes kinds sets the two cuts to a common scale.
+out formats each record by its mark.
 
 Stage deadlines and flush
 -------------------------

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import fnmatch
+import heapq
 import os
 import re
 import shlex
@@ -25,6 +25,9 @@ DEFAULT_TIMEOUT = 1200  # seconds of wall clock per run
 BUILD_CAP_FACTOR = 8  # a build's wall clock limit, in timeouts
 BUILD_STALL = 900  # seconds a build may go without output, a changed file or CPU time
 POLL = 5
+# Runs give way to builds, whose end frees every run that waits on them
+RUN_NICENESS = 5
+TIMES = "times.txt"  # seconds of each build and run of the last runs, in the output folder
 
 print_lock = threading.Lock()
 
@@ -47,10 +50,16 @@ class Test:
         self.args = []
         self.shared = name
         self.tags = []
+        self.tagged_seeds = {}  # tag: seeds that run only with it
         for option in options:
             key, _, value = option.partition("=")
             if key == "tag":
                 self.tags = value.split(",")
+            elif key == "tag_seeds":
+                tag, _, seeds = value.partition(":")
+                if not tag:
+                    raise ValueError("tag_seeds needs TAG:SEEDS")
+                self.tagged_seeds.setdefault(tag, []).extend(parse_seeds(seeds))
             elif key == "timeout":
                 self.timeout = int(value)
             elif key == "args":
@@ -90,6 +99,8 @@ def read_manifest(path, simulators, problems):
             problems.append(f"{where}: unknown simulator {', '.join(unknown)}")
         elif test.build not in BUILDS:
             problems.append(f"{where}: build must be one of {', '.join(BUILDS)}")
+        elif any(set(test.seeds) & set(seeds) for seeds in test.tagged_seeds.values()):
+            problems.append(f"{where}: a seed of {test.name} is also tagged")
         elif any(test.name == other.name for other in tests):
             problems.append(f"{where}: test {test.name} is listed twice")
         elif any(test.shared == other.shared and (test.filelist, test.top, test.build, test.flags)
@@ -138,7 +149,7 @@ def session_cpu(session):
     return ticks
 
 
-def run_command(command, cwd, log_path, limit, stall=None):
+def run_command(command, cwd, log_path, limit, stall=None, niceness=0):
     """Returns the exit code and None, or None and the limit that ended the command.
 
     The command is ended after limit seconds of wall clock, and, where stall is given, once
@@ -150,8 +161,8 @@ def run_command(command, cwd, log_path, limit, stall=None):
         log.flush()
         start = time.monotonic()
         process = subprocess.Popen(
-            ["bash", "-c", command], cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL, start_new_session=True)
+            ["nice", "-n", str(niceness), "bash", "-c", command], cwd=cwd, stdout=log,
+            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True)
         last_change = newest_change(cwd)
         last_ticks = {}
         last_progress = start
@@ -188,6 +199,23 @@ def log_verdict(log_path):
             return f"log line: {line.strip()[:100]}"
         passed = passed or bool(PASS_LINE.search(line))
     return None if passed else "no TEST PASSED line"
+
+
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_times(path, times):
+    path.write_text("".join(f"{key} {seconds:.1f}\n" for key, seconds in sorted(times.items())))
 
 
 def fill(template, fields):
@@ -236,6 +264,13 @@ def main():
         for test in [test for test in tests if test.tags and not chosen_tags & set(test.tags)]:
             say(f"NOTE  {test.name} left out, it runs with tag {' or '.join(test.tags)}")
             tests.remove(test)
+        for test in tests:
+            for tag, seeds in test.tagged_seeds.items():
+                if tag in chosen_tags:
+                    test.seeds += [seed for seed in seeds if seed not in test.seeds]
+                else:
+                    say(f"NOTE  {test.name} seed{'s' if len(seeds) > 1 else ''}"
+                        f" {','.join(map(str, seeds))} left out, it runs with tag {tag}")
         if args.sims:
             chosen = args.sims.split(",")
             for test in tests:
@@ -282,7 +317,8 @@ def main():
         }
 
     def build(test, sim):
-        objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
+        build_id = f"{test.shared}-{sim}-build"
+        objdir = (args.out / build_id).resolve()
         error = setup_error(test, sim)
         if error:
             return error
@@ -290,26 +326,32 @@ def main():
         objdir.mkdir(parents=True)
         log_path = objdir / "build.log"
         command = fill(build_commands[sim], fields_of(test, sim, 0, objdir))
+        start = time.monotonic()
         code, limit = run_command(command, objdir, log_path, test.timeout * BUILD_CAP_FACTOR,
                                   BUILD_STALL)
+        seconds = time.monotonic() - start
         if code is None:
             return f"build {limit}, see {log_path}"
         if code != 0:
             return f"build exit {code}, see {log_path}"
+        say(f"NOTE  build {build_id} ended after {seconds:.1f} s")
+        with results_lock:
+            measured[build_id] = seconds
         return None
 
-    def run(test, sim, seed, build_future):
+    def run(test, sim, seed, build_error):
         run_id = f"{test.name}-{sim}-{seed}"
         folder = (args.out / run_id).resolve()
         objdir = (args.out / f"{test.shared}-{sim}-build").resolve()
         start = time.monotonic()
-        error = build_future.result() if build_future else setup_error(test, sim)
+        error = build_error if sim in build_commands else setup_error(test, sim)
         shutil.rmtree(folder, ignore_errors=True)
         folder.mkdir(parents=True)
         if not error:
             log_path = folder / "run.log"
             command = fill(run_commands[sim], fields_of(test, sim, seed, objdir))
-            code, limit = run_command(command, folder, log_path, test.timeout)
+            code, limit = run_command(command, folder, log_path, test.timeout,
+                                      niceness=RUN_NICENESS)
             if code is None:
                 error = f"run {limit}"
             elif code != 0:
@@ -332,45 +374,106 @@ def main():
         (folder / "verdict").write_text(verdict + "\n")
         with results_lock:
             results.append(verdict)
+            if error is None or is_known:
+                measured[run_id] = seconds
 
     for problem in problems:
         say(f"FAIL  {problem}")
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        builds = {}
-        for test in tests:
-            for sim in test.simulators:
-                if sim in build_commands and (test.shared, sim) not in builds:
-                    builds[(test.shared, sim)] = pool.submit(build, test, sim)
-        # A run is queued once its build has ended, so that no worker waits on a slow build
-        # while other runs could go
-        runs = []
-        queued = threading.Condition()
+    # ORDER
+    # Builds start first, because the runs of each wait for it, and then the heaviest runs, so
+    # that the last to end are short. A run's class is the longest timeout among the tests of its
+    # file list, twice that for a simulator that builds apart, because those runs can start only
+    # once a long build has ended and the large build's are among the longest. Within its class a
+    # run weighs its time in the last run, or else the time of the same test on another seed or
+    # simulator.
+    last_times = read_times(args.out / TIMES)
+    measured = {}
+    scale = {}
+    for test in tests:
+        scale[test.filelist] = max(scale.get(test.filelist, 0), test.timeout)
 
-        def queue_run(test, sim, seed, build_future):
-            with queued:
-                runs.append(pool.submit(run, test, sim, seed, build_future))
-                queued.notify()
+    def run_class(test, sim):
+        return scale[test.filelist] * (2 if sim in build_commands else 1)
 
-        total = 0
-        for test in tests:
-            for sim in test.simulators:
-                for seed in test.seeds:
-                    total += 1
-                    build_future = builds.get((test.shared, sim))
-                    if build_future is None:
-                        queue_run(test, sim, seed, None)
-                    else:
-                        build_future.add_done_callback(
-                            lambda done, test=test, sim=sim, seed=seed:
-                            queue_run(test, sim, seed, done))
-        with queued:
-            queued.wait_for(lambda: len(runs) == total)
-        for future in runs:
-            future.result()
+    def run_weight(test, sim, seed):
+        seconds = last_times.get(f"{test.name}-{sim}-{seed}")
+        if seconds is None:
+            with results_lock:
+                known_times = {**last_times, **measured}
+            siblings = [known_times.get(f"{test.name}-{other}-{number}", 0.0)
+                        for other in test.simulators for number in test.seeds]
+            seconds = max(siblings, default=0.0)
+        return (0, run_class(test, sim), seconds)
+
+    build_runs = {}
+    for test in tests:
+        for sim in test.simulators:
+            for seed in test.seeds:
+                key = (test.shared, sim) if sim in build_commands else None
+                build_runs.setdefault(key, []).append((test, sim, seed))
+    builds = [key for key in build_runs if key]
+
+    ready = []
+    order = iter(range(1 << 62))
+    remaining = sum(len(runs) for runs in build_runs.values()) + len(builds)
+    crashes = []
+    queue_lock = threading.Condition()
+
+    def queue(weight, action):
+        with queue_lock:
+            heapq.heappush(ready, (tuple(-part for part in weight), next(order), action))
+            queue_lock.notify()
+
+    # A run is queued once its build has ended, so that no worker waits on a slow build while
+    # other runs could go. It is weighed then, so that it can take the times of this run.
+    def queue_runs(key, build_error):
+        for test, sim, seed in build_runs.get(key, []):
+            queue(run_weight(test, sim, seed),
+                  lambda test=test, sim=sim, seed=seed: run(test, sim, seed, build_error))
+
+    def build_and_queue(test, sim):
+        error = f"build stopped by a runner error, see {args.out}"
+        try:
+            error = build(test, sim)
+        finally:
+            queue_runs((test.shared, sim), error)
+
+    for key in builds:
+        runs = build_runs[key]
+        test, sim, _ = runs[0]
+        weight = (1, max(run_class(*run[:2]) for run in runs),
+                  last_times.get(f"{test.shared}-{sim}-build", 0.0), len(runs))
+        queue(weight, lambda test=test, sim=sim: build_and_queue(test, sim))
+    queue_runs(None, None)
+
+    def worker():
+        nonlocal remaining
+        while True:
+            with queue_lock:
+                queue_lock.wait_for(lambda: ready or remaining == 0)
+                if not ready:
+                    return
+                action = heapq.heappop(ready)[-1]
+            try:
+                action()
+            except Exception as error:
+                with results_lock:
+                    crashes.append(f"runner error: {error!r}")
+                say(f"FAIL  runner error: {error!r}")
+            with queue_lock:
+                remaining -= 1
+                queue_lock.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    write_times(args.out / TIMES, {**last_times, **measured})
 
     passed = results.count("PASS")
-    failed = results.count("FAIL") + len(problems)
+    failed = results.count("FAIL") + len(problems) + len(crashes)
     known_failed = results.count("KNOWN")
     print(f"{passed} passed, {failed} failed, {known_failed} known", flush=True)
     return 1 if failed else 0
