@@ -372,9 +372,10 @@ Results on the RTL
 
 The sample is the first 500 events of the acceptance run, with 2,000 tracks in
 acceptance, of which 1,542 are covered by the bank. The run takes about 90,000
-cycles, 17,000 of them for the loader. The simulator took 7 minutes on it, and
-``make physics`` about 12 minutes in all on a shared machine, so it stays
-outside CI.
+cycles, 17,000 of them for the loader. In the last run of ``make physics`` on a
+shared machine the simulator took 6.3 minutes on this sample and 5.4 minutes on
+the displaced one, and the target took 15 minutes in all, so it stays outside
+CI.
 
 .. list-table::
    :header-rows: 1
@@ -412,6 +413,48 @@ event's cap of 512 combinations (for example event 26, track 1, road 12041,
 cut by the event's cap, and event 91, track 3, road 5405, at its own cap).
 
 The RTL and the model have not disagreed on any record or trailer.
+
+The displaced run takes the first 500 events of the displaced study, with
+1,998 tracks in acceptance, of which 1,503 are covered by the displaced bank.
+Every record is a five-parameter record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make physics``)
+     - target
+     - RTL, five-parameter sets
+     - NumPy model, five-parameter sets
+     - NumPy model, four-parameter sets
+   * - covered tracks found
+     - at least 95%
+     - 98.34% (1,478 of 1,503)
+     - 98.34% (1,478 of 1,503)
+     - 19.23% (289 of 1,503)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%
+     - 100% of 7,940 (largest 0.548 LSB)
+     - 100% of 7,940 (largest 0.548 LSB)
+     - 
+   * - fitted parameters more than 2 LSB off
+     - none
+     - none
+     - none
+     - 
+   * - records equal to the model's
+     - all
+     - 1,588 of 1,588, and all 500 trailers
+     - 
+     - 
+   * - all tracks found
+     - 
+     - 79.48% (1,588 of 1,998)
+     - 79.48% (1,588 of 1,998)
+     - 
+
+Against the loaded constants no parameter is more than 0.500 LSB off here
+either. The 25 misses are misses of the model too. 15 lost their road's
+combinations to its cap of 16 and 10 to the event's cap of 512.
 
 Smoke test
 ----------
