@@ -213,6 +213,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
+| displaced tracks (d0 uniform in ±2 mm) covered by their own bank found on the RTL with five-parameter sets, the same conditions (500 events, 1,503 covered tracks), and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 98.3% (1,478 of 1,503), and 100% of 7,940 (largest 0.55 LSB), as the NumPy model; 19.2% found by the NumPy model with four-parameter sets (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
 The RTL physics figures come from the first 500 events of the toy tracker's study, run through
