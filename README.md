@@ -50,6 +50,10 @@ VERSION register reads 1.0.
 - Per-pattern usage counts in every bank (16-bit, saturating), with freeze and
   clear taken into each event's snapshot, a count of events not scanned and
   indirect readback by pattern address.
+- Five-parameter constant sets for tracks off the beam line: a kind bit per
+  set, loaded and read back with the set, a chi-square cut of their own
+  (`CHI2_CUT_5P`) and a two-beat record with parameter 4 (d0), marked by bit
+  63 of its first beat.
 
 The small build for outer sectors has 2 banks, two lanes and fitters, and a
 cap of 256 combinations, with the same ports and latency.
@@ -85,7 +89,7 @@ make lint test elab
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
 | `make equiv` | the equivalence check of each routed netlist against its RTL |
 | `make gates` | the small build at 64 patterns per bank, synthesized and run through `top_one_track` from unknown state |
-| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) and its first 500 events through the large build in the simulator (`PHYSICS_EVENTS`) |
+| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) on a prompt sample and on a displaced sample with five-parameter sets, and the first 500 events of each through the large build in the simulator (`PHYSICS_EVENTS`) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
 coverage. Verilator runs each test once, built with coverage, and `make coverage` reads those
@@ -195,6 +199,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending at 564, 12 cycles before the trailer time, because they start once the previous trailer has left (both simulators) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
+| five-parameter sets: mixed kinds within events at the caps, every record field at its extremes, `CHI2_CUT_5P` written at T_open - 1, T_open and T_open + 1, kind bits read back and discarded while running, reset in mid-traffic, dup across kinds, cut and flushed events, roads above one bank at 256 patterns per bank | bit-exact, trailers on time | bit-exact and on time in both builds and both simulators | `make test` (`top_five_*`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
