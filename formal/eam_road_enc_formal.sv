@@ -49,7 +49,7 @@ module eam_road_enc_formal
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0] flags_r;
   logic [BANKS-1:0][PATTERNS_PER_BANK-1:0][LAYERS-1:0] masks_r;
   logic [SLOT_W-1:0] flag_slot_r;
-  logic [ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
+  logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
   logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data_r;
   logic release_pulse;
   logic start;
@@ -85,7 +85,7 @@ module eam_road_enc_formal
     end
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ROADS_PER_CYCLE; lane++) begin
-        mask_data_r[bank][lane] <= masks_r[bank][mask_addr[lane]];
+        mask_data_r[bank][lane] <= masks_r[bank][mask_addr[bank][lane]];
       end
     end
   end

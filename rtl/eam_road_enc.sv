@@ -12,7 +12,7 @@ module eam_road_enc
     input logic i_flag_full,
     input logic [SLOT_W-1:0] i_flag_slot,
     output logic o_release,
-    output logic [ROADS_PER_CYCLE-1:0][$clog2(PATTERNS_PER_BANK)-1:0] o_mask_addr,
+    output logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][$clog2(PATTERNS_PER_BANK)-1:0] o_mask_addr,
     input logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] i_mask,
     input logic [SLOTS-1:0] i_abort,
     output road_beat_t o_road,
@@ -37,6 +37,8 @@ module eam_road_enc
   localparam int LANE_LATENCY = 4;  // rank to mask address
   localparam int FIFO_DEPTH = 8;  // covers rank issue to output at full rate
   localparam int FIFO_W = $clog2(FIFO_DEPTH);
+  localparam int COPY_BANKS = 4;  // banks on one copy of the mask address
+  localparam int COPIES = (BANKS + COPY_BANKS - 1) / COPY_BANKS;
 
   typedef enum logic [1:0] {
     ENC_IDLE,
@@ -216,12 +218,14 @@ module eam_road_enc
   logic [ROADS_PER_CYCLE-1:0] lane_valid;
   logic [ROADS_PER_CYCLE-1:0][BANK_W-1:0] lane_bank;
   logic [ROADS_PER_CYCLE-1:0][INDEX_W-1:0] lane_index;
+  logic [ROADS_PER_CYCLE-1:0][COPIES-1:0][INDEX_W-1:0] lane_mask_index;
 
   for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_lane
     eam_road_enc_lane #(
         .BANKS(BANKS),
         .PATTERNS_PER_BANK(PATTERNS_PER_BANK),
-        .CAP(CAP)
+        .CAP(CAP),
+        .COPY_BANKS(COPY_BANKS)
     ) u_lane (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -232,7 +236,8 @@ module eam_road_enc
         .i_flags     (i_flags),
         .o_valid     (lane_valid[lane]),
         .o_bank      (lane_bank[lane]),
-        .o_index     (lane_index[lane])
+        .o_index     (lane_index[lane]),
+        .o_mask_index(lane_mask_index[lane])
     );
   end
 
@@ -244,7 +249,13 @@ module eam_road_enc
     end
   end
 
-  assign o_mask_addr = lane_index;
+  // Each bank reads its mask at its own group's copy of the index, so that no register drives
+  // the address of every bank
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_mask_addr
+    for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_copy
+      assign o_mask_addr[bank][lane] = lane_mask_index[lane][bank/COPY_BANKS];
+    end
+  end
 
   // ==========================================================================
   // MASK READ
@@ -490,6 +501,10 @@ module eam_road_enc
     a_lane_tag :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         lane_valid[lane] |-> tag_r[LANE_LATENCY-1].valid);
+
+    a_mask_addr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_valid[lane] |-> o_mask_addr[lane_bank[lane]][lane] == lane_index[lane]);
   end
 
   // Lanes fill in order: a beat never holds only its upper road

@@ -5,6 +5,8 @@ module eam_road_enc_lane
     parameter  int BANKS             = 16,
     parameter  int PATTERNS_PER_BANK = 1024,
     parameter  int CAP               = ROAD_CAP,
+    parameter  int COPY_BANKS        = 4,
+    localparam int COPIES            = (BANKS + COPY_BANKS - 1) / COPY_BANKS,
     localparam int GROUP_FLAGS       = 16,
     localparam int GROUPS            = PATTERNS_PER_BANK / GROUP_FLAGS,
     localparam int RANK_W            = $clog2(CAP),
@@ -20,11 +22,13 @@ module eam_road_enc_lane
     input  logic [  BANKS-1:0][PATTERNS_PER_BANK-1:0]                   i_flags,
     output logic                                                        o_valid,
     output logic [ BANK_W-1:0]                                          o_bank,
-    output logic [INDEX_W-1:0]                                          o_index
+    output logic [INDEX_W-1:0]                                          o_index,
+    output logic [ COPIES-1:0][          INDEX_W-1:0]                   o_mask_index
 );
 
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int BIT_W = $clog2(GROUP_FLAGS);
+  localparam int COPY_SHIFT = $clog2(COPY_BANKS);
 
   // ==========================================================================
   // BANK SEARCH
@@ -198,9 +202,30 @@ module eam_road_enc_lane
     road_index_r <= {select_group_r, bit_index};
   end
 
+  // ==========================================================================
+  // MASK ADDRESS COPIES
+  // ==========================================================================
+  // Each copy takes the index only for a road of its own banks and is zero otherwise. Equal
+  // copies would be merged by synthesis back into one register driving every bank.
+  logic [COPIES-1:0] copy_load;
+  logic [COPIES-1:0][INDEX_W-1:0] mask_index_r;
+
+  always_comb begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      copy_load[copy] = select_valid_r && 32'(select_bank_r >> COPY_SHIFT) == copy;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int copy = 0; copy < COPIES; copy++) begin
+      mask_index_r[copy] <= copy_load[copy] ? {select_group_r, bit_index} : '0;
+    end
+  end
+
   assign o_valid = road_valid_r;
-  assign o_bank  = road_bank_r;
+  assign o_bank = road_bank_r;
   assign o_index = road_index_r;
+  assign o_mask_index = mask_index_r;
 
   // ==========================================================================
   // ASSERTIONS
@@ -209,6 +234,10 @@ module eam_road_enc_lane
   if (BANKS < 2 || (1 << BANK_W) != BANKS || GROUPS < 2 || (1 << GROUP_W) != GROUPS)
   begin : g_size_check
     $error("eam_road_enc_lane: BANKS and PATTERNS_PER_BANK must be powers of two");
+  end
+
+  if (COPY_BANKS < 1 || (1 << COPY_SHIFT) != COPY_BANKS) begin : g_copy_size_check
+    $error("eam_road_enc_lane: COPY_BANKS must be a power of two");
   end
 
   // Every level must find exactly one candidate for a rank below the total
@@ -220,6 +249,14 @@ module eam_road_enc_lane
 
   a_bit_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) select_valid_r |-> $onehot(bit_hit));
+
+  // The copy of the chosen bank holds the road's index, and every other copy is zero
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy_check
+    a_mask_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_mask_index[copy] == (road_valid_r && 32'(road_bank_r >> COPY_SHIFT) == copy
+            ? road_index_r : INDEX_W'(0)));
+  end
 `endif
 
 endmodule

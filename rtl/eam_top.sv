@@ -102,7 +102,7 @@ module eam_top
   logic [BANKS-1:0] flag_full;
   logic [BANKS-1:0][SLOT_W-1:0] flag_slot;
   logic flag_release;
-  logic [ROADS_PER_CYCLE-1:0][$clog2(PATTERNS_PER_BANK)-1:0] mask_addr;
+  logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][$clog2(PATTERNS_PER_BANK)-1:0] mask_addr;
   logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data;
 
   logic count_sweep;
@@ -302,7 +302,7 @@ module eam_top
         .o_flag_full(flag_full[bank]),
         .o_flag_slot(flag_slot[bank]),
         .i_release(flag_release),
-        .i_mask_addr(mask_addr),
+        .i_mask_addr(mask_addr[bank]),
         .o_mask(mask_data[bank]),
         .i_count_sweep(count_sweep),
         .o_sweep_busy(sweep_busy[bank]),

@@ -47,7 +47,7 @@ module tb_eam_road_enc_env
   logic flag_full;
   logic [SLOT_W-1:0] flag_slot;
   logic release_pulse;
-  logic [ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
+  logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][INDEX_W-1:0] mask_addr;
   logic [BANKS-1:0][ROADS_PER_CYCLE-1:0][LAYERS-1:0] mask_data;
   logic [SLOTS-1:0] abort;
   road_beat_t road;
@@ -82,7 +82,7 @@ module tb_eam_road_enc_env
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < BANKS; bank++) begin
       for (int lane = 0; lane < ROADS_PER_CYCLE; lane++) begin
-        mask_data[bank][lane] <= masks[bank][mask_addr[lane]];
+        mask_data[bank][lane] <= masks[bank][mask_addr[bank][lane]];
       end
     end
   end
