@@ -37,9 +37,12 @@ Missed targets
   manager, from the header rules' jump slot to the slot table's input close (69 levels). The
   event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
   (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
-  Two attempts were made at the event manager's paths. The next steps are a copy of the mask
-  address per group of banks in the road encoder, and a prefix form of the header rules' chain,
-  so that the opening, the jump bit and the refusals no longer pass through each layer's rules.
+  Two attempts were made at the event manager's paths. The road encoder now gives each group
+  of four banks its own copy of the mask address, but the whole large build has not been
+  synthesized with it, because both runs were stopped when the machine ran out of memory. The
+  362 ps are therefore of the RTL before the copies. The next step for the event manager is a
+  prefix form of the header rules' chain, so that the opening, the jump bit and the refusals no
+  longer pass through each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
@@ -138,7 +141,18 @@ Weaknesses found by reasoning or in review
 - After dup closes an event at its deadline, the testbench's dup monitor opens a second pass
   for the event's marker, which arrives later. Timing lines of later events of the same slot
   can then show the wrong first input cycle.
-- The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
+- The bound of the link receiver's token queue (16 entries) is proved only while the layer
+  enters a slot at most once in 130 cycles (``make formal``, ``formal/eam_link_rx.sby``,
+  k-induction of depth 2). The queue then holds at most three tokens. An event pushes at most
+  its START, 128 kept stubs and its END, and only an END pushed beside a START or a stub raises
+  the queue. Entries closer together are outside the proof, and legal input can bring them. A
+  late layer that joins several open events in a row adds one token for each. Frames sent
+  without their count and CRC beats, each header entering a new slot, add one token per frame
+  with no cycle to drain when a frame is shorter than 130 beats. At the default output latency
+  the eight slots free up fast enough for frames of a header and 72 stubs (twice the rated
+  event rate) to go on, and the queue would overflow after about 16 of them. This was found by
+  reasoning and has not been run. The assertion in ``eam_link_rx_fifo`` still guards the bound
+  in simulation.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
@@ -165,6 +179,11 @@ Weaknesses found by reasoning or in review
   so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
   grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
   cleared where its row's coefficient is zero.
+- Each road encoder lane keeps a copy of the mask address for every group of four banks, 80
+  flops at 16 banks, so that no register drives the address inputs of all 16 banks. The
+  copies stay apart in synthesis only because each is zero unless the lane's road lies in its
+  own group. The synthesized encoder at 16 banks keeps all 80 beside the two index registers
+  (``make build/synth/eam_road_enc/summary.json``).
 - The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
   count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
   the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have

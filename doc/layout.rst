@@ -103,14 +103,16 @@ Their equivalence checks took 107 s, 8 s, 7 s and 24 s. out and dup were laid ou
 just before those changes, and the other layouts earlier, from sources equal in every file that
 their top reads apart from constants of the package that only evt_mgr and cfg use. The bank at
 1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
-after synthesis) and has not been laid out again.
+after synthesis) and has not been laid out again. The road encoder at two banks was laid out
+again by its own target after it took a copy of the mask address for each group of four banks
+(one copy per lane at two banks), and its equivalence check took 61 s.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 eam_evt_mgr        32,856   0       88 x 88    228 / 0     53 / 0    1169 / 0  14 / 0    0    0         226    equal
 eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
-eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
+eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,342    4       63 x 63    684 / 0     48 / 0    811 / 0   12 / 0    0    0         55     equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
@@ -232,7 +234,7 @@ Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 eam_am_bank     389,432    89,777     +246      8       +1058          34
 eam_top_small   1,739,271  370,527    +35       72      -344           580
 eam_top_large   1,634,798  292,112    +80       67      -362           573
-eam_road_enc    134,567    24,298     +133      1       +474           21
+eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,501    77,409     +17       6       +81            36
 eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
@@ -246,7 +248,9 @@ eam_out         3,228      797        +668      5       +724           1
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs, apart from the two
+whole builds. They predate the road encoder's copies of the mask address, and both later runs
+of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +80 ps, from the event manager's busy bits through its header rules to
@@ -269,5 +273,6 @@ The netlist's own timing is negative in the two whole builds. In the small build
 344 ps inside the event manager, from the header rules' jump slot to the slot table's input
 close (69 levels). In the large build it misses by 362 ps on the road encoder's mask address,
 where one inverter drives the address input of all 16 banks' timing models (1,616 ps on that
-net without the buffer tree that the estimate adds), and by 211 ps inside the event manager, from
+net without the buffer tree that the estimate adds, before the encoder's copies of the address
+for each group of four banks), and by 211 ps inside the event manager, from
 its age order to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.

@@ -11,9 +11,10 @@ cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
 2,777 ps at the slow corner with 80 ps to spare by its estimate of the layout
 (`make synth`), and the small build with 35 ps. The netlist's own timing
-without placement is negative in both, on the road encoder's mask address and
-inside the event manager (see the results). This is release 1.0, and the
-VERSION register reads 1.0.
+without placement is negative in both, inside the event manager, and in the
+large build also on the road encoder's mask address, measured before the encoder
+took a copy of it for each group of four banks (see the results). This is
+release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -78,7 +79,7 @@ make lint test elab
 | `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests), with Verilator counting coverage |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and eqy on the survivors marked proved |
-| `make formal` | SymbiYosys proofs of event-slot ownership and road order at small sizes (`formal/`) |
+| `make formal` | SymbiYosys proofs of event-slot ownership, of road order at small sizes and of the link receiver's token queue bound (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL and the testbench's cover points, from the Verilator runs of `make test` (tests without current data run first) |
 | `make synth` | synthesis and timing at the slow corner: every unit at large-build size, the whole small build, and the whole large build with the bank's timing model for its 16 banks |
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
@@ -154,9 +155,10 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
+| link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, before the encoder's copies of the address (not run since), and -211 ps inside the event manager (known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -181,7 +183,7 @@ times.
 | whole large build (bank's timing model for its 16 instances) | +80 | -362 |
 | whole small build | +35 | -344 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
-| road_enc | +133 | +474 |
+| road_enc | +133 | +493 |
 | comb | +17 | +81 |
 | cfg | +104 | +626 |
 | data_org | +657 | +662 |
@@ -192,6 +194,9 @@ times.
 | dup | +52 | +394 |
 | link_rx | +356 | +603 |
 | out | +668 | +724 |
+
+The two whole builds were not synthesized again after the road encoder took its copies of the
+mask address. Both runs of the large build were stopped when the machine ran out of memory.
 
 ### Layouts
 
@@ -206,7 +211,7 @@ times and reasons are in `doc/layout.rst`.
 |---|---|---|---|---|---|---|---|---|
 | evt_mgr | 32,856 | 88 x 88 | 228 | 53 | 1,169 | 14 | 0 | equal |
 | cfg | 29,896 | 89 x 89 | 638 | 48 | 784 | 14 | 0 | equal |
-| road_enc, 2 banks | 24,403 | 87 x 87 | 1,200 | 41 | 1,551 | 9 | 0 | equal |
+| road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,342 | 63 x 63 | 684 | 48 | 811 | 12 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
