@@ -29,20 +29,20 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +80 ps large and
-  +35 ps small). In the large build it misses by 362 ps on the road encoder's mask address,
-  whose last inverter drives the address input of all 16 banks' timing models (1,616 ps on that
-  net), and by 211 ps inside the event manager, from its age order (``older_r``) through the
-  header rules to ``jump_expected_r``. In the small build it misses by 344 ps inside the event
-  manager, from the header rules' jump slot to the slot table's input close (69 levels). The
-  event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +137 ps large and
+  +35 ps small). In the large build it misses by 422 ps inside the event manager, from its busy
+  bits (``busy_r``) through the header rules to ``refused_id_r`` (67 levels), and the 20 worst
+  endpoints all lie there (-358 ps and worse). Before the road encoder gave each group of four
+  banks its own copy of the mask address, the large build missed by 362 ps on that address,
+  whose last inverter drove the address input of all 16 banks' timing models (1,616 ps on that
+  net), and by 211 ps inside the event manager. The event manager's RTL did not change between
+  the two runs. In the small build it misses by 344 ps inside the event manager, from the
+  header rules' jump slot to the slot table's input close (69 levels), on the RTL before the
+  copies. The event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
   (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
-  Two attempts were made at the event manager's paths. The road encoder now gives each group
-  of four banks its own copy of the mask address, but the whole large build has not been
-  synthesized with it, because both runs were stopped when the machine ran out of memory. The
-  362 ps are therefore of the RTL before the copies. The next step for the event manager is a
-  prefix form of the header rules' chain, so that the opening, the jump bit and the refusals no
-  longer pass through each layer's rules.
+  Two attempts were made at the event manager's paths. The next step is a prefix form of the
+  header rules' chain, so that the opening, the jump bit and the refusals no longer pass
+  through each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).

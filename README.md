@@ -9,12 +9,10 @@ event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
-2,777 ps at the slow corner with 80 ps to spare by its estimate of the layout
+2,777 ps at the slow corner with 137 ps to spare by its estimate of the layout
 (`make synth`), and the small build with 35 ps. The netlist's own timing
-without placement is negative in both, inside the event manager, and in the
-large build also on the road encoder's mask address, measured before the encoder
-took a copy of it for each group of four banks (see the results). This is
-release 1.0, and the VERSION register reads 1.0.
+without placement is negative in both, inside the event manager (see the
+results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -158,7 +156,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, before the encoder's copies of the address (not run since), and -211 ps inside the event manager (known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +137 ps by the synthesis estimate (dup's fill valid bits to its resolve count, 57 levels); the netlist's own timing -422 ps inside the event manager (its busy bits through the header rules to the refused ID, 67 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -180,7 +178,7 @@ times.
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +80 | -362 |
+| whole large build (bank's timing model for its 16 instances) | +137 | -422 |
 | whole small build | +35 | -344 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
@@ -195,8 +193,8 @@ times.
 | link_rx | +356 | +603 |
 | out | +668 | +724 |
 
-The two whole builds were not synthesized again after the road encoder took its copies of the
-mask address. Both runs of the large build were stopped when the machine ran out of memory.
+The whole small build was not synthesized again after the road encoder took its copies of the
+mask address.
 
 ### Layouts
 
