@@ -30,19 +30,19 @@ Missed targets
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +137 ps large and
-  +35 ps small). In the large build it misses by 422 ps inside the event manager, from its busy
+  +151 ps small). In the large build it misses by 422 ps inside the event manager, from its busy
   bits (``busy_r``) through the header rules to ``refused_id_r`` (67 levels), and the 20 worst
   endpoints all lie there (-358 ps and worse). Before the road encoder gave each group of four
   banks its own copy of the mask address, the large build missed by 362 ps on that address,
   whose last inverter drove the address input of all 16 banks' timing models (1,616 ps on that
   net), and by 211 ps inside the event manager. The event manager's RTL did not change between
-  the two runs. In the small build it misses by 344 ps inside the event manager, from the
-  header rules' jump slot to the slot table's input close (69 levels), on the RTL before the
-  copies. The event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
+  the two runs. In the small build it misses by 182 ps inside the event manager, from a layer's
+  slot (``layer_slot_r``) to the compare's ``last_id_hit_r`` (70 levels), where it missed by 344
+  ps before. The event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
   (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
   Two attempts were made at the event manager's paths. The next step is a prefix form of the
-  header rules' chain, so that the opening, the jump bit and the refusals no longer pass
-  through each layer's rules.
+  header rules' chain, so that the opening, the jump bit and the refusals no longer pass through
+  each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
@@ -183,7 +183,11 @@ Weaknesses found by reasoning or in review
   flops at 16 banks, so that no register drives the address inputs of all 16 banks. The
   copies stay apart in synthesis only because each is zero unless the lane's road lies in its
   own group. The synthesized encoder at 16 banks keeps all 80 beside the two index registers
-  (``make build/synth/eam_road_enc/summary.json``).
+  (``make build/synth/eam_road_enc/summary.json``), and so does the whole large build, where
+  the banks are timing models. In the whole small build, with two banks and one copy per lane,
+  synthesis drops the copies and drives both banks from the lane's index register, because a
+  copy differs from it only where no bank's mask is used. A flat synthesis of the large build
+  could join its copies the same way.
 - The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
   count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
   the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have

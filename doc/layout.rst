@@ -232,7 +232,7 @@ from the area, and is listed beside it. Figures are in ps.
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
 eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,739,271  370,527    +35       72      -344           580
+eam_top_small   1,740,557  370,527    +151      62      -182           326
 eam_top_large   1,634,485  292,192    +137      57      -422           392
 eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,501    77,409     +17       6       +81            36
@@ -248,16 +248,14 @@ eam_out         3,228      797        +668      5       +724           1
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs, apart from the whole
-small build, which predates the road encoder's copies of the mask address. Two earlier runs of
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. Two earlier runs of
 the large build on this RTL were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +137 ps, from dup's fill valid bits to its resolve count (57 levels), and the whole
-small build's +35 ps, from the event manager's
-input-deadline levels to the same register (72 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +13 ps, comb +17 ps) says that the unit met the clock, not
-how deep its logic is.
+small build's +151 ps, from out's flush history to the event manager's ``jump_expected_r`` (62
+levels). Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +13 ps,
+comb +17 ps) says that the unit met the clock, not how deep its logic is.
 
 comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
 and +81 ps in the netlist's own timing (inside its count stage, 35 levels). It has 354,501 cells and 232 macros (32 ``fakeram7_2048x39``, 96
@@ -270,10 +268,11 @@ before the list search. Before the last, the netlist's own timing missed by 39 t
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
 The netlist's own timing is negative in the two whole builds. In the small build it misses by
-344 ps inside the event manager, from the header rules' jump slot to the slot table's input
-close (69 levels). In the large build it misses by 422 ps inside the event manager, from its
-busy bits through the header rules to ``refused_id_r`` (67 levels), and its 20 worst endpoints
-all lie there. Before the road encoder took a copy of the mask address for each group of four
-banks, one inverter drove the address input of all 16 banks' timing models (1,616 ps on that
-net without the buffer tree that the estimate adds), and that path missed by 362 ps. Each copy
-now drives four banks through its own inverter. These are listed in ``doc/known_issues.rst``.
+182 ps inside the event manager, from a layer's slot in the header rules to the compare's
+``last_id_hit_r`` (70 levels). In the large build it misses by 422 ps inside the event manager,
+from its busy bits through the header rules to ``refused_id_r`` (67 levels), and its 20 worst
+endpoints all lie there. Before the road encoder took a copy of the mask address for each group
+of four banks, one inverter drove the address input of all 16 banks' timing models (1,616 ps on
+that net without the buffer tree that the estimate adds), and that path missed by 362 ps. Each
+copy now drives four banks through its own inverter. These are listed in
+``doc/known_issues.rst``.

@@ -10,7 +10,7 @@ event, at a fixed latency after the event's opening. The block runs on one
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
 2,777 ps at the slow corner with 137 ps to spare by its estimate of the layout
-(`make synth`), and the small build with 35 ps. The netlist's own timing
+(`make synth`), and the small build with 151 ps. The netlist's own timing
 without placement is negative in both, inside the event manager (see the
 results). This is release 1.0, and the VERSION register reads 1.0.
 
@@ -155,7 +155,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +151 ps by the synthesis estimate (out's flush history to the event manager's expected ID after a jump, 62 levels); the netlist's own timing -182 ps (inside the event manager, a layer's slot to the compare's last-ID hit, 70 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +137 ps by the synthesis estimate (dup's fill valid bits to its resolve count, 57 levels); the netlist's own timing -422 ps inside the event manager (its busy bits through the header rules to the refused ID, 67 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
@@ -179,7 +179,7 @@ times.
 | run | estimate | netlist's own |
 |---|---|---|
 | whole large build (bank's timing model for its 16 instances) | +137 | -422 |
-| whole small build | +35 | -344 |
+| whole small build | +151 | -182 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
 | comb | +17 | +81 |
@@ -192,9 +192,6 @@ times.
 | dup | +52 | +394 |
 | link_rx | +356 | +603 |
 | out | +668 | +724 |
-
-The whole small build was not synthesized again after the road encoder took its copies of the
-mask address.
 
 ### Layouts
 
