@@ -29,22 +29,20 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``). In the small build
-  (``make build/synth/eam_top_small/summary.json``, estimate +11 ps) it misses by 1,043 ps inside
-  comb, from its merge group (``group_r``) to a lane's window valid bits (22 levels), on two nets
-  of fanout 31 and 34 that take 838 and 770 ps without the buffer trees that the estimate adds.
-  The 20 worst endpoints of that report are all in comb, down to -984 ps. The event manager
-  still misses by 262 ps, from the header rules' jump slot to a layer's last ID (45 levels),
-  which the same synthesis gives when every endpoint is reported. Before its header rules were
-  reworked it missed by 344 ps, from the jump slot to the slot table's input close (69 levels). In the
-  large build, not synthesized again since that rework, it missed by 362 ps on the road
-  encoder's mask address, whose last inverter drives the address input of all 16 banks' timing
-  models (1,616 ps on that net), and by 211 ps inside the event manager, from its age order
-  (``older_r``) through the header rules to ``jump_expected_r``. The event manager alone gives
-  +0.5 ps by the estimate and +21 ps in its own netlist
-  (``make build/synth/eam_evt_mgr/summary.json``). The next steps are a copy of the mask address
-  per group of banks in the road encoder, and buffered copies of comb's merge group for the
-  lanes.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +137 ps large and
+  +151 ps small). In the large build it misses by 422 ps inside the event manager, from its busy
+  bits (``busy_r``) through the header rules to ``refused_id_r`` (67 levels), and the 20 worst
+  endpoints all lie there (-358 ps and worse). Before the road encoder gave each group of four
+  banks its own copy of the mask address, the large build missed by 362 ps on that address,
+  whose last inverter drove the address input of all 16 banks' timing models (1,616 ps on that
+  net), and by 211 ps inside the event manager. The event manager's RTL did not change between
+  the two runs. In the small build it misses by 182 ps inside the event manager, from a layer's
+  slot (``layer_slot_r``) to the compare's ``last_id_hit_r`` (70 levels), where it missed by 344
+  ps before. The event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
+  (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
+  Two attempts were made at the event manager's paths. The next step is a prefix form of the
+  header rules' chain, so that the opening, the jump bit and the refusals no longer pass through
+  each layer's rules.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
@@ -140,7 +138,18 @@ Weaknesses found by reasoning or in review
   allows a rise of zero or one on every loaded pattern for such an event. Since late-closed
   events now usually carry that bit, these reads are checked more tightly than the
   specification asks. No test has failed on it.
-- The link receiver's token queue (16 entries) has no proved bound. An assertion guards it.
+- The bound of the link receiver's token queue (16 entries) is proved only while the layer
+  enters a slot at most once in 130 cycles (``make formal``, ``formal/eam_link_rx.sby``,
+  k-induction of depth 2). The queue then holds at most three tokens. An event pushes at most
+  its START, 128 kept stubs and its END, and only an END pushed beside a START or a stub raises
+  the queue. Entries closer together are outside the proof, and legal input can bring them. A
+  late layer that joins several open events in a row adds one token for each. Frames sent
+  without their count and CRC beats, each header entering a new slot, add one token per frame
+  with no cycle to drain when a frame is shorter than 130 beats. At the default output latency
+  the eight slots free up fast enough for frames of a header and 72 stubs (twice the rated
+  event rate) to go on, and the queue would overflow after about 16 of them. This was found by
+  reasoning and has not been run. The assertion in ``eam_link_rx_fifo`` still guards the bound
+  in simulation.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
@@ -170,6 +179,15 @@ Weaknesses found by reasoning or in review
   so that no coordinate bit drives the multipliers of all rows. fit at its large-build size
   grew from 15,218 to 17,519 um2. The copies stay apart in synthesis only because each is
   cleared where its row's coefficient is zero.
+- Each road encoder lane keeps a copy of the mask address for every group of four banks, 80
+  flops at 16 banks, so that no register drives the address inputs of all 16 banks. The
+  copies stay apart in synthesis only because each is zero unless the lane's road lies in its
+  own group. The synthesized encoder at 16 banks keeps all 80 beside the two index registers
+  (``make build/synth/eam_road_enc/summary.json``), and so does the whole large build, where
+  the banks are timing models. In the whole small build, with two banks and one copy per lane,
+  synthesis drops the copies and drives both banks from the lane's index register, because a
+  copy differs from it only where no bank's mask is used. A flat synthesis of the large build
+  could join its copies the same way.
 - The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
   count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
   the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have

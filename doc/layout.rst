@@ -106,14 +106,16 @@ Their equivalence checks took 442 s and 6 s. The other layouts were made earlier
 equal in every file that their top reads apart from constants of the package that only evt_mgr
 and cfg use. The bank at
 1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
-after synthesis) and has not been laid out again.
+after synthesis) and has not been laid out again. The road encoder at two banks was laid out
+again by its own target after it took a copy of the mask address for each group of four banks
+(one copy per lane at two banks), and its equivalence check took 61 s.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 eam_evt_mgr        32,896   0       89 x 89    465 / 0     58 / 0    1185 / 0  15 / 0    0    0         515    equal
 eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
-eam_road_enc_b2    24,403   0       87 x 87    1200 / 0    41 / 0    1551 / 0  9 / 0     0    0         190    equal
+eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
@@ -233,9 +235,9 @@ from the area, and is listed beside it. Figures are in ps.
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
 eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,732,512  370,528    +11       32      -1043          745
-eam_top_large   1,634,798  292,112    +80       67      -362           573
-eam_road_enc    134,567    24,298     +133      1       +474           21
+eam_top_small   1,740,557  370,527    +151      62      -182           326
+eam_top_large   1,634,485  292,192    +137      57      -422           392
+eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,501    77,409     +17       6       +81            36
 eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
@@ -249,15 +251,14 @@ eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs, apart from the whole
-large build, which was synthesized before the event manager's header rules were reworked.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. Two earlier runs of
+the large build on this RTL were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +80 ps, from the event manager's busy bits through its header rules to
-``jump_expected_r`` (67 levels), and the whole small build's +11 ps, from comb's window count
-to its skid count in the road queue (32 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +0.5 ps, comb +17 ps) says that the unit met the clock, not
-how deep its logic is.
+estimate is +137 ps, from dup's fill valid bits to its resolve count (57 levels), and the whole
+small build's +151 ps, from out's flush history to the event manager's ``jump_expected_r`` (62
+levels). Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +13 ps,
+comb +17 ps) says that the unit met the clock, not how deep its logic is.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected
@@ -277,10 +278,11 @@ before the list search. Before the last, the netlist's own timing missed by 39 t
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
 The netlist's own timing is negative in the two whole builds. In the small build it misses by
-1,043 ps inside comb, from its merge group to a lane's window valid bits (22 levels), where two
-nets of fanout 31 and 34 take 838 and 770 ps without buffer trees. The event manager misses by
-262 ps, from the header rules' jump slot to a layer's last ID (45 levels), where it missed by
-344 ps to the slot table's input close (69 levels) before its header rules were reworked. In the large build it misses by 362 ps on the road encoder's mask address,
-where one inverter drives the address input of all 16 banks' timing models (1,616 ps on that
-net without the buffer tree that the estimate adds), and by 211 ps inside the event manager, from
-its age order to ``jump_expected_r``. These are listed in ``doc/known_issues.rst``.
+182 ps inside the event manager, from a layer's slot in the header rules to the compare's
+``last_id_hit_r`` (70 levels). In the large build it misses by 422 ps inside the event manager,
+from its busy bits through the header rules to ``refused_id_r`` (67 levels), and its 20 worst
+endpoints all lie there. Before the road encoder took a copy of the mask address for each group
+of four banks, one inverter drove the address input of all 16 banks' timing models (1,616 ps on
+that net without the buffer tree that the estimate adds), and that path missed by 362 ps. Each
+copy now drives four banks through its own inverter. These are listed in
+``doc/known_issues.rst``.
