@@ -66,6 +66,13 @@ export PLACE_DENSITY = 0.40
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)macro_pin_keepout.tcl
 endif
 
+# The bank's two count register files stand at the die edge, and a first layout of the bank with
+# its scan buffer left three violations on M4 at one of their pins, a short to the supply among
+# them. M5 is kept off their pin edges as for comb.
+ifeq ($(DESIGN_NICKNAME),eam_am_bank)
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)macro_pin_keepout.tcl
+endif
+
 # comb holds 80 macros: its two pattern copies, the road queue and the lanes' road buffers. Placed
 # by the macro placer alone, it routed with 75 violations, 9 of them shorts, at the pin edges of
 # the road buffers' register files, so M5 is kept off the pin edges here too.
