@@ -55,6 +55,22 @@ module eam_comb
   end
 
   // ==========================================================================
+  // ABORT
+  // ==========================================================================
+  // The abort port has a long input delay, so the abort is registered here and every part of
+  // comb takes it from this register. Work of a slot read, stored or decided in the abort's
+  // first cycle is dropped at its next stage.
+  logic [SLOTS-1:0] abort_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r <= '0;
+    end else begin
+      abort_r <= i_abort;
+    end
+  end
+
+  // ==========================================================================
   // COUNT AND GRANT
   // ==========================================================================
   counted_beat_t counted;
@@ -85,7 +101,7 @@ module eam_comb
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_counted(counted),
-      .i_abort(i_abort),
+      .i_abort(abort_r),
       .o_push(push),
       .o_push_desc(push_desc),
       .o_beat_done(beat_done),
@@ -124,17 +140,6 @@ module eam_comb
   logic [$clog2(END_DEPTH):0] end_free;
   logic end_write;
   end_entry_t end_write_entry;
-  logic [SLOTS-1:0] deal_abort_r;
-
-  // The deal sees the abort a cycle late, to keep the port off its take. A road dealt in that
-  // cycle is dropped by its lane, which sees the abort at once.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      deal_abort_r <= '0;
-    end else begin
-      deal_abort_r <= i_abort;
-    end
-  end
 
   eam_comb_deal #(
       .LANES(LANES)
@@ -146,7 +151,7 @@ module eam_comb
       .o_pop(pop),
       .o_skip(skip),
       .o_skip_slot(skip_slot),
-      .i_abort(deal_abort_r),
+      .i_abort(abort_r),
       .i_lane_ready(lane_ready),
       .i_lane_pending(lane_pending),
       .o_lane_push(lane_push),
@@ -202,7 +207,7 @@ module eam_comb
         .i_road(lane_road[lane]),
         .o_ready(lane_ready[lane]),
         .o_pending(lane_pending[lane]),
-        .i_abort(i_abort),
+        .i_abort(abort_r),
         .o_stub_read(lane_read),
         .i_stub(lane_stub),
         .i_group(group),
@@ -226,7 +231,7 @@ module eam_comb
       .i_end_valid(end_valid),
       .i_end(end_head),
       .o_end_pop(end_pop),
-      .i_abort(i_abort),
+      .i_abort(abort_r),
       .o_group(group),
       .i_row_valid(row_valid),
       .i_row_slot(row_slot),
@@ -261,6 +266,22 @@ module eam_comb
   a_beat_done_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_done |-> inflight_r != '0)
   else $error("count pipeline produced a beat it never took");
+
+  // A group leaves comb two cycles after its decision, so nothing of a slot leaves two cycles or
+  // more after the slot's abort was high at the port
+  logic [SLOTS-1:0] port_abort_before_r;
+
+  always_ff @(posedge i_clk) begin
+    port_abort_before_r <= abort_r;
+  end
+
+  for (genvar position = 0; position < LANES; position++) begin : g_assert_position
+    a_not_aborted_at_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_comb[position].valid |-> !port_abort_before_r[o_comb[position].comb.slot])
+    else
+      $error("combination of slot %0d sent two cycles after its abort", o_comb[position].comb.slot);
+  end
 `endif
 
 endmodule

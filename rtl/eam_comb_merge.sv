@@ -43,7 +43,6 @@ module eam_comb_merge
   // register of its own, to keep the adder off the compare with the event end.
   logic [GROUP_W-1:0] group_r;
   logic [GROUP_W-1:0] group_after_r;
-  logic [COMB_COUNT_W-1:0] count_r;  // combinations sent of the event
 
   assign o_group = group_r;
 
@@ -126,15 +125,12 @@ module eam_comb_merge
     if (!i_rst_n) begin
       group_r <= '0;
       group_after_r <= GROUP_W'(1);
-      count_r <= '0;
     end else if (end_send) begin
       group_r <= i_end.next[INDEX_W-1:GROUP_BITS];
       group_after_r <= i_end.next[INDEX_W-1:GROUP_BITS] + 1'b1;
-      count_r <= '0;
     end else if (group_send) begin
       group_r <= group_after_r;
       group_after_r <= group_after_r + 1'b1;
-      count_r <= count_r + COMB_COUNT_W'($countones(due));
     end
   end
 
@@ -146,17 +142,20 @@ module eam_comb_merge
   // event end waits beside it.
   logic [LANES-1:0][LANES-1:0] take_lanes_r;  // by position and lane
   logic [LANES-1:0] take_valid_r;
+  logic [SLOTS-1:0] take_slots_r;  // slot of the group, one bit
   logic take_r;
+  logic take_dropped;
   logic marker_r;
   logic [SLOT_W-1:0] marker_slot_r;
   logic [SLOT_W-1:0] report_slot_r;
   logic [STATUS_W-1:0] report_status_r;
-  logic [COMB_COUNT_W-1:0] report_count_r;
+  logic [COMB_COUNT_W-1:0] count_r;  // combinations sent of the event
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_lanes_r <= '0;
       take_valid_r <= '0;
+      take_slots_r <= '0;
       take_r <= 1'b0;
       marker_r <= 1'b0;
     end else begin
@@ -166,8 +165,23 @@ module eam_comb_merge
         end
       end
       take_valid_r <= group_send ? due : '0;
+      take_slots_r <= group_send ? shown_slots : '0;
       take_r <= group_send;
       marker_r <= end_send;
+    end
+  end
+
+  // The abort comes from a register, so a group can be decided in the abort's first cycle. It
+  // is dropped here, a cycle later, and is not counted.
+  assign take_dropped = (take_slots_r & i_abort) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (marker_r) begin
+      count_r <= '0;
+    end else if (take_r && !take_dropped) begin
+      count_r <= count_r + COMB_COUNT_W'($countones(take_valid_r));
     end
   end
 
@@ -175,7 +189,6 @@ module eam_comb_merge
     if (end_send) begin
       marker_slot_r <= i_end.slot;
       report_slot_r <= i_end.slot;
-      report_count_r <= count_r;
       report_status_r <= '0;
       report_status_r[ST_ROAD_COMB_CAP] <= i_end.road_comb_cap;
       report_status_r[ST_COMB_CAP] <= i_end.comb_cap;
@@ -212,14 +225,18 @@ module eam_comb_merge
       report_r <= '0;
       hwm_r <= '0;
     end else begin
-      beat_valid_r <= take_valid_r;
+      beat_valid_r <= take_dropped ? '0 : take_valid_r;
       beat_last_r <= marker_r;
       report_r <= '0;
+      // An abort that rose in the cycle of the end's decision reaches the merge here and still
+      // sets the deadline bit, as it would have with the decision on the abort at the port
       if (marker_r) begin
-        report_r.valid  <= 1'b1;
-        report_r.slot   <= report_slot_r;
+        report_r.valid <= 1'b1;
+        report_r.slot <= report_slot_r;
         report_r.status <= report_status_r;
-        report_r.count  <= report_count_r;
+        report_r.status[ST_COMB_DEADLINE] <= report_status_r[ST_COMB_DEADLINE]
+            || i_abort[report_slot_r];
+        report_r.count <= count_r;
       end
       if (report_r.valid) begin
         hwm_r <= 16'(report_r.count);
@@ -253,19 +270,16 @@ module eam_comb_merge
 `ifndef SYNTHESIS
   logic [SENT_W-1:0] beat_count;
   logic [LANES-1:0][LANES-1:0] position_lanes;  // by position and lane
-  logic [SLOTS-1:0] abort_r;
-  logic [SLOTS-1:0] abort_decided_r;  // at the decision of the beat on o_comb
+  logic [SLOTS-1:0] abort_taken_r;  // at the take stage of the beat on o_comb
   logic [LANES-1:0] sent_aborted;
 
   always_ff @(posedge i_clk) begin
-    abort_r <= i_abort;
-    abort_decided_r <= abort_r;
+    abort_taken_r <= i_abort;
   end
 
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
-      sent_aborted[position] = o_comb[position].valid
-          && abort_decided_r[o_comb[position].comb.slot];
+      sent_aborted[position] = o_comb[position].valid && abort_taken_r[o_comb[position].comb.slot];
     end
   end
 
