@@ -73,6 +73,13 @@ ifeq ($(DESIGN_NICKNAME),eam_comb)
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)macro_pin_keepout.tcl
 endif
 
+# comb's clock tree is held to 5% skew. At the tree's default limit of 10% it reached the macros'
+# clock pins some 270 ps before the flops they feed, and hold repair ran out of buffers on the
+# paths from the windows' register files to the merge.
+ifeq ($(DESIGN_NICKNAME),eam_comb)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 5%
+endif
+
 # ============================================================================
 # TIMING REPAIR
 # ============================================================================
