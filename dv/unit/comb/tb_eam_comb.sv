@@ -277,6 +277,136 @@ module tb_eam_comb
   end
 
   // ==========================================================================
+  // ABORTS AT A STAGE
+  // ==========================================================================
+  // An abort or flush placed in the cycle in which the target event's work is at a given stage
+  // of the unit. The unit registers its abort, so the abort can be raised within the cycle from
+  // that cycle's state. The checker and the model judge the outcome as for any other abort.
+  typedef enum int {
+    STAGE_COUNT,
+    STAGE_GRANT,
+    STAGE_QUEUE,
+    STAGE_DEAL,
+    STAGE_WALK,
+    STAGE_CANDIDATE,
+    STAGE_ISSUE,
+    STAGE_READ,
+    STAGE_STORE,
+    STAGE_WINDOW,
+    STAGE_MERGE,
+    STAGE_TAKE,
+    STAGE_BEAT,
+    STAGE_END_WRITE,
+    STAGE_END_ENTRY,
+    STAGE_END_DECISION,
+    STAGE_MARKER,
+    STAGES
+  } stage_t;
+
+  wire [SLOTS-1:0] walk_slots[LANES];
+  wire [SLOTS-1:0] candidate_slots[LANES];
+  wire [SLOTS-1:0] issue_slots[LANES];
+  wire [SLOTS-1:0] read_slots[LANES];
+  wire [SLOTS-1:0] store_slots[LANES];
+  wire [SLOTS-1:0] window_slots[LANES];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_probe
+    logic [SLOTS-1:0] walking;
+    logic [SLOTS-1:0] waiting;
+
+    always_comb begin
+      walking = '0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (u_dut.g_lane[lane].u_lane.write[layer]) begin
+          walking[u_dut.g_lane[lane].u_lane.road_r[u_dut.g_lane[lane].u_lane.write_buffer[layer]].slot]
+              = 1'b1;
+        end
+      end
+      waiting = '0;
+      for (int spot = 0; spot < eam_comb_pkg::LANE_CANDIDATES; spot++) begin
+        if (u_dut.g_lane[lane].u_lane.spot_valid_r[spot]) begin
+          waiting[u_dut.g_lane[lane].u_lane.spot_r[spot].slot] = 1'b1;
+        end
+      end
+    end
+
+    assign walk_slots[lane] = walking;
+    assign candidate_slots[lane] = waiting;
+    assign issue_slots[lane] = u_dut.g_lane[lane].u_lane.issue
+        ? SLOTS'(1) << u_dut.g_lane[lane].u_lane.spot_r[u_dut.g_lane[lane].u_lane.issue_spot].slot
+        : '0;
+    assign read_slots[lane] = u_dut.g_lane[lane].u_lane.read_valid_r
+        ? SLOTS'(1) << u_dut.g_lane[lane].u_lane.read_r.slot : '0;
+    assign store_slots[lane] = u_dut.g_lane[lane].u_lane.store
+        ? SLOTS'(1) << u_dut.g_lane[lane].u_lane.store_comb_r.slot : '0;
+    assign window_slots[lane] = u_dut.g_lane[lane].u_lane.window_busy;
+  end
+
+  bit stage_armed;
+  stage_t stage_kind;
+  int stage_skip;  // cycles at the stage to pass before the abort
+  bit stage_flush;
+  comb_event stage_event;
+
+  function automatic bit at_stage(stage_t kind, int slot);
+    bit hit;
+    hit = 1'b0;
+    case (kind)
+      STAGE_COUNT: hit = u_dut.accept && int'(u_dut.i_road.slot) == slot;
+      STAGE_GRANT: hit = u_dut.counted.valid && int'(u_dut.counted.slot) == slot;
+      STAGE_QUEUE: hit = queued_entries(slot) != 0;
+      STAGE_DEAL: begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          hit |= u_dut.lane_push[lane] && int'(u_dut.lane_road[lane].slot) == slot;
+        end
+      end
+      STAGE_WALK: foreach (walk_slots[lane]) hit |= walk_slots[lane][slot];
+      STAGE_CANDIDATE: foreach (candidate_slots[lane]) hit |= candidate_slots[lane][slot];
+      STAGE_ISSUE: foreach (issue_slots[lane]) hit |= issue_slots[lane][slot];
+      STAGE_READ: foreach (read_slots[lane]) hit |= read_slots[lane][slot];
+      STAGE_STORE: foreach (store_slots[lane]) hit |= store_slots[lane][slot];
+      STAGE_WINDOW: foreach (window_slots[lane]) hit |= window_slots[lane][slot];
+      STAGE_MERGE: hit = u_dut.u_merge.group_send && u_dut.u_merge.shown_slots[slot];
+      STAGE_TAKE: hit = u_dut.u_merge.take_r && u_dut.u_merge.take_slots_r[slot];
+      STAGE_BEAT: begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          hit |= comb[lane].valid && int'(comb[lane].comb.slot) == slot;
+        end
+      end
+      STAGE_END_WRITE: hit = u_dut.end_write && int'(u_dut.end_write_entry.slot) == slot;
+      STAGE_END_ENTRY: hit = u_dut.end_valid && int'(u_dut.end_head.slot) == slot;
+      STAGE_END_DECISION: hit = u_dut.u_merge.end_send && int'(u_dut.u_merge.i_end.slot) == slot;
+      STAGE_MARKER: hit = u_dut.u_merge.marker_r && int'(u_dut.u_merge.marker_slot_r) == slot;
+      default: hit = 1'b0;
+    endcase
+    return hit;
+  endfunction
+
+  function automatic void abort_now(comb_event e);
+    if (!e.aborted) begin
+      abort[e.slot] = 1'b1;
+      e.aborted = 1'b1;
+      e.abort_cycle = cycle;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n && stage_armed && at_stage(stage_kind, stage_event.slot)) begin
+      if (stage_skip > 0) begin
+        stage_skip--;
+      end else begin
+        if (stage_flush) begin
+          foreach (pending[i]) abort_now(pending[i]);
+        end else begin
+          abort_now(stage_event);
+        end
+        stage_armed = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // CHECKER
   // ==========================================================================
   int next_lane;
@@ -1545,6 +1675,121 @@ module tb_eam_comb
   endtask
 
   // ==========================================================================
+  // ABORTS AT EVERY STAGE
+  // ==========================================================================
+  // Each stage takes an abort of the event at work, with the next event's roads waiting behind
+  // it, and a flush of both. Two more events follow the target's marker and must come out whole.
+  function automatic string stage_name(stage_t kind);
+    case (kind)
+      STAGE_COUNT: return "count";
+      STAGE_GRANT: return "grant";
+      STAGE_QUEUE: return "queue";
+      STAGE_DEAL: return "deal";
+      STAGE_WALK: return "walk";
+      STAGE_CANDIDATE: return "candidate";
+      STAGE_ISSUE: return "issue";
+      STAGE_READ: return "read";
+      STAGE_STORE: return "store";
+      STAGE_WINDOW: return "window";
+      STAGE_MERGE: return "merge";
+      STAGE_TAKE: return "take";
+      STAGE_BEAT: return "beat";
+      STAGE_END_WRITE: return "end write";
+      STAGE_END_ENTRY: return "end entry";
+      STAGE_END_DECISION: return "end decision";
+      default: return "marker";
+    endcase
+  endfunction
+
+  function automatic int stage_skip_range(stage_t kind);
+    case (kind)
+      STAGE_COUNT, STAGE_GRANT: return 3;
+      STAGE_DEAL: return 2;
+      STAGE_QUEUE: return 20;
+      STAGE_END_WRITE, STAGE_END_ENTRY, STAGE_END_DECISION, STAGE_MARKER: return 0;
+      default: return 40;
+    endcase
+  endfunction
+
+  task automatic abort_stage_cases();
+    int targets[3] = '{6, MIX_TWO_LISTS, 4};
+    for (int kind = 0; kind < STAGES; kind++) begin
+      for (int flush = 0; flush < 2; flush++) begin
+        stage_t stage;
+        string how;
+        comb_event target;
+        comb_event next;
+        comb_event after[2];
+        stage = stage_t'(kind);
+        how   = flush ? "flushed" : "aborted";
+        scenario.clear();
+        target = stream_event(targets[(kind+flush)%3],
+                              $sformatf("%s at the %s", how, stage_name(stage)));
+        next = stream_event(
+            kind % 2 == 0 ? MIX_FOUR_BY_FOUR : 2,
+            $sformatf(
+                "waiting behind the %s %s", stage_name(stage), how)
+        );
+        after[0] =
+            stream_event(MIX_DEAL, $sformatf("first after the %s %s", stage_name(stage), how));
+        after[1] =
+            scenario.random_event($sformatf("second after the %s %s", stage_name(stage), how));
+        load_patterns();
+
+        // A stall holds the roads in the queue and the combinations in the windows
+        if (stage == STAGE_QUEUE || stage == STAGE_WINDOW) begin
+          push_ready(1'b1, 20);
+          push_ready(1'b0, 200);
+        end
+        stage_kind  = stage;
+        stage_skip  = $urandom_range(0, stage_skip_range(stage));
+        stage_flush = flush;
+        stage_event = target;
+        stage_armed = 1'b1;
+        issue_event(target, cycle);
+        issue_event(next, cycle);
+        while (target.report_cycle < 0) @(posedge clk);
+        ready_plan.delete();
+        foreach (after[i]) issue_event(after[i], cycle);
+        wait_idle();
+        $display("%s: aborted in cycle %0d, %0d of %0d issued, marker in cycle %0d%s", target.name,
+                 target.abort_cycle, target.issued, target.expected.size(), target.report_cycle,
+                 target.aborted ? " with the deadline bit" : "");
+
+        checks++;
+        if (stage_armed || target.abort_cycle < 0) begin
+          fail($sformatf("%s: the stage was not reached", target.name));
+          stage_armed = 1'b0;
+        end
+
+        // An abort ahead of the end's decision cuts the event
+        if (stage != STAGE_TAKE && stage != STAGE_BEAT && stage != STAGE_MARKER) begin
+          checks++;
+          if (!target.aborted) fail($sformatf("%s: no deadline bit", target.name));
+        end
+        checks++;
+        if (flush && next.abort_cycle != target.abort_cycle) begin
+          fail($sformatf("%s: not flushed with the target", next.name));
+        end else if (!flush && (next.aborted || next.issued != next.expected.size())) begin
+          fail($sformatf("%s: %0d of %0d combinations", next.name, next.issued, next.expected.size()
+               ));
+        end
+        foreach (after[i]) begin
+          checks++;
+          if (after[i].aborted || after[i].issued != after[i].expected.size()) begin
+            fail($sformatf(
+                 "%s: %0d of %0d combinations",
+                 after[i].name,
+                 after[i].issued,
+                 after[i].expected.size()
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
   // RUN AHEAD
   // ==========================================================================
   // Slow lists of one lane hold the merge while the others write ahead, first at full rate, then
@@ -1718,6 +1963,7 @@ module tb_eam_comb
       "last_road": last_road_cases();
       "abort_waiting": abort_waiting_cases();
       "abort_queued": abort_queued_cases();
+      "abort_stages": abort_stage_cases();
       "run_ahead": run_ahead_cases();
       "order": begin
         order_cases();
