@@ -828,13 +828,14 @@ Deadline and flush
 ~~~~~~~~~~~~~~~~~~
 
 ``i_abort`` of a slot discards the event's work at every step, also for roads
-that arrive after the abort, up to the event end:
+that arrive after the abort, up to the event end. comb registers the abort where
+it enters (``abort_r``), and every part below takes it from that register:
 
 * The grant grants nothing to an aborted slot, and still writes the end entry.
   Roads granted before the abort keep their indices, so ``stop`` counts them.
 * The deal pops the slot's roads without a lane, and writes the end entry into
-  the end queue. It takes the abort from a register, so a road dealt in the
-  abort's first cycle reaches a lane, which drops it.
+  the end queue. A road dealt in the abort's first cycle, while the register is
+  still low, reaches a lane, which drops it in the next.
 * The queue skips the slot's stored roads. While the deal's first head is a
   road of an aborted slot and the deal takes no end in that cycle, it asks for
   a skip, and in the next cycle the queue's read side jumps to the slot's end
@@ -844,14 +845,19 @@ that arrive after the abort, up to the event end:
   where each slot's end is from ``end_place_r`` and ``end_at_r``, written at
   the push of the end and cleared when the deal takes it. The entries already
   in the skid and the heads, at most 20, still go through the deal.
-* A lane drops the slot's held roads and candidates, also a road pushed in the
-  abort's first cycle, writes nothing more of the slot and clears its window
-  entries of the slot. ``o_busy`` shows every slot of which the lane holds a
-  road, a combination in flight or a window entry.
+* A lane drops the slot's held roads and candidates, writes nothing more of the
+  slot and clears its window entries of the slot. A combination read or stored
+  in the abort's first cycle is dropped at the next stage. ``o_busy`` shows
+  every slot of which the lane holds a road, a combination in flight or a
+  window entry.
 * The merge sends nothing of an aborted slot. A group with an entry of an
   aborted slot waits until the lanes have cleared it. A group decided in the
   cycle before the abort is already on its way and leaves comb in the abort's
-  second cycle. Once the end entry is at the head and no lane is busy with the
+  second cycle. A group decided in the abort's first cycle is dropped at the
+  merge's take stage and not counted, so nothing of the slot leaves comb after
+  the abort's second cycle. An abort that rises in the cycle in which a
+  finished event's end is decided still sets the deadline bit of its report.
+  Once the end entry is at the head and no lane is busy with the
   slot, the merge sends the marker once, reports with the comb deadline bit and
   moves ``group_r`` to the entry's ``next``. The rows of the groups it skips are
   empty by then, because they held only the aborted event's entries.
