@@ -1723,8 +1723,13 @@ module tb_eam_comb
         stage = stage_t'(kind);
         how   = flush ? "flushed" : "aborted";
         scenario.clear();
-        target = stream_event(targets[(kind+flush)%3],
-                              $sformatf("%s at the %s", how, stage_name(stage)));
+        // Roads wait in the queue only once the lanes' road buffers are full, so the queue's
+        // target has the most roads
+        target = stream_event(
+            stage == STAGE_QUEUE ? 4 : targets[(kind+flush)%3],
+            $sformatf(
+                "%s at the %s", how, stage_name(stage))
+        );
         next = stream_event(
             kind % 2 == 0 ? MIX_FOUR_BY_FOUR : 2,
             $sformatf(
