@@ -1750,9 +1750,11 @@ module tb_eam_comb
         stage_skip  = $urandom_range(0, stage_skip_range(stage));
         stage_flush = flush;
         stage_event = target;
-        stage_armed = 1'b1;
+
+        // Armed once both events are in the unit, so that a flush reaches both
         issue_event(target, cycle);
         issue_event(next, cycle);
+        stage_armed = 1'b1;
         while (target.report_cycle < 0) @(posedge clk);
         ready_plan.delete();
         foreach (after[i]) issue_event(after[i], cycle);
