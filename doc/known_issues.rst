@@ -40,9 +40,9 @@ Missed targets
   Two attempts were made at the event manager's paths. The next steps are a copy of the mask
   address per group of banks in the road encoder, and a prefix form of the header rules' chain,
   so that the opening, the jump bit and the refusals no longer pass through each layer's rules.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,501
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,285
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+81 ps).
+  synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+66 ps).
 - comb's layout misses timing after three attempts (``make pnr``, ``doc/layout.rst``). Laid out
   whole on the RTL that ships (547,106 cells, 232 macros, 671 um), it routed without DRC
   violations but misses WC setup by 49 ps, on paths from the abort input through each lane's

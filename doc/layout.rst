@@ -233,7 +233,7 @@ eam_am_bank     389,432    89,777     +246      8       +1058          34
 eam_top_small   1,739,271  370,527    +35       72      -344           580
 eam_top_large   1,634,798  292,112    +80       67      -362           573
 eam_road_enc    134,567    24,298     +133      1       +474           21
-eam_comb        354,501    77,409     +17       6       +81            36
+eam_comb        354,285    77,407     +13       12      +66            177
 eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
@@ -252,11 +252,12 @@ Levels are those of the estimate's worst path. The whole large build's least sla
 estimate is +80 ps, from the event manager's busy bits through its header rules to
 ``jump_expected_r`` (67 levels), and the whole small build's +35 ps, from the event manager's
 input-deadline levels to the same register (72 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +13 ps, comb +17 ps) says that the unit met the clock, not
+a unit's estimate near zero (evt_mgr +13 ps, comb +13 ps) says that the unit met the clock, not
 how deep its logic is.
 
-comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
-and +81 ps in the netlist's own timing (inside its count stage, 35 levels). It has 354,501 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +66 ps in the
+netlist's own timing (inside its count stage, 38 levels), with its abort registered on entry.
+Its run took 177 s on a loaded machine. It has 354,285 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

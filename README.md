@@ -154,7 +154,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +17 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +81 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +13 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +66 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
@@ -182,7 +182,7 @@ times.
 | whole small build | +35 | -344 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +474 |
-| comb | +17 | +81 |
+| comb | +13 | +66 |
 | cfg | +104 | +626 |
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
