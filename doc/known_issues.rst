@@ -43,13 +43,10 @@ Missed targets
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,285
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+66 ps).
-- comb's layout misses timing after three attempts (``make pnr``, ``doc/layout.rst``). Laid out
-  whole on the RTL that ships (547,106 cells, 232 macros, 671 um), it routed without DRC
-  violations but misses WC setup by 49 ps, on paths from the abort input through each lane's
-  decode of its slot's abort, and hold by 11 ps (WC) and 9 ps (BC), from the windows' register
-  files to the merge, where hold repair stopped at its buffer limit. The first rebuild's best
-  layout missed WC setup by 57 ps. The next steps are a register for the abort on entry to comb
-  and macro columns with their own branch of the clock tree.
+- comb takes its abort from a register, so its end marker after a deadline can come a cycle
+  later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
+  comb's end marker, 6 to 11 cycles). The large build's late-close tests that measured them
+  (``top_comb_late_close_large`` among them) were not run again on this RTL.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because

@@ -33,7 +33,7 @@ Layout                 Top                    Parameters
 ``eam_ssid_map``       ``eam_ssid_map``       large-build size, 24 ``fakeram7_2048x39``
 ``eam_dup``            ``eam_dup``            large-build size (4 lanes)
 ``eam_data_org_lane``  ``eam_data_org_lane``  one layer lane (``LAYER=0``, 4 comb lanes), 84 ``fakeregfile_128x64``
-``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 80 macros
+``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 232 macros
 =====================  =====================  =====================================================================
 
 The bank is laid out at its full 1,024 patterns, and at 64 and 256 patterns, which keep its
@@ -41,9 +41,10 @@ compare-and-latch path and its majority logic whole and take minutes rather than
 road encoder at 16 banks has 16,384
 flag inputs, more pins than a die of its area holds, so it takes the small build's two banks.
 comb is laid out whole since its road storage moved into the lanes (276,262 cells after
-synthesis, where the shared pool of road buffers had 1.8 million). It holds 80 macros: the two
-pattern copies (32 ``fakeram7_2048x39``), the road queue (24 ``fakeregfile_64x64``) and the
-road buffers (24 ``fakeregfile_128x64``). The config keeps M5 off the macros' pin edges for it,
+synthesis on the first rebuild, where the shared pool of road buffers had 1.8 million). It
+holds 232 macros: the two pattern copies (32 ``fakeram7_2048x39``), the road queue (24
+``fakeregfile_64x64``), the road buffers (96 ``fakeregfile_128x64``) and the windows (80
+``fakeregfile_32x46``). The config keeps M5 off the macros' pin edges for it,
 as for the data organizer's lane, because a first layout of a version of the rebuilt comb
 with the macro placer alone routed with 75 violations, 9 of them shorts, all at the pin edges
 of the road buffers' register files.
@@ -158,32 +159,45 @@ layouts of the earlier RTL. fit_const's first equivalence check ran out of its b
 undecided (exit 2) on the overloaded machine, and a second check of the same netlist proved it
 equal in 398 s. The checks of fit and the stub mapper took 377 s and 111 s.
 
-comb was laid out whole on the RTL that ships, and before that twice on its first rebuild
-(lanes that issued a road's combinations in order, before the windows, the deal by size and the
-registered head rows). The first rebuild's second attempt routed without DRC violations and was
-proved equal (its check took 826 s), but missed setup at the slow corner. The layout of the RTL
-that ships (``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``) routed
-without DRC violations too and was proved equal (about 850 s), but misses setup at the slow
-corner and hold at both corners.
+comb was laid out whole on the RTL that ships, before that on the RTL without its abort
+register, and twice on its first rebuild (lanes that issued a road's combinations in order,
+before the windows, the deal by size and the registered head rows). The first rebuild's second
+attempt routed without DRC violations and was proved equal (its check took 826 s), but missed
+setup at the slow corner. The layout without the abort register (``eam_comb, earlier``) routed
+without DRC violations too and was proved equal (about 850 s), but missed setup at the slow
+corner and hold at both corners. The RTL that ships registers the abort on entry to comb, and
+the config holds comb's clock tree to 5% skew (``CTS_ARGS``). Its layout (``make
+build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, PNR_THREADS=2) routed
+without DRC violations, meets setup and hold at both corners and was proved equal (382 s).
 
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-Layout             Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
-eam_comb, earlier  383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+Layout                    Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb                  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
+eam_comb, earlier         547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
+eam_comb, first rebuild   383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 
-- On the RTL that ships, setup misses by 49 ps on paths from the abort input (``i_abort``, with
+- Without the register, setup missed by 49 ps on paths from the abort input (``i_abort``, with
   the constraints' 900 ps input delay) through each lane's decode of its slot's abort to the
-  lane's read register. The fix is a register for the abort on entry to comb, as the head rows
-  have, at one cycle more between a deadline and comb's end marker.
-- Hold misses by 11 ps at the slow corner and 9 ps at the fast one, from the windows'
-  register-file outputs to the merge's beat registers. After the clock tree 19,073 endpoints
-  missed hold, because the tree reaches the macros' clock pins well before the flops they feed
-  (434 against 705 ps on the worst path), and hold repair stopped at its buffer limit after
-  95,599 buffers.
-  Macros in columns with their own branch of the tree, as for the data organizer's lane, would
-  shorten that difference. Neither fix was tried, since this was the third attempt at comb.
+  lane's read register. With the abort registered the least setup slack at the slow corner
+  (+126 ps) lies on the path from the fitters' ready (``i_comb_ready``) to the end queue's
+  count (``u_ends.stored_r``).
+- Without the skew limit, hold missed by 11 ps at the slow corner and 9 ps at the fast one,
+  from the windows' register-file outputs to the merge's beat registers. The tree had kept
+  within its default limit of 10% of the period and reached the macros' clock pins well before
+  the flops they feed (434 against 705 ps on the worst path). After the tree 19,073 endpoints
+  missed hold, and hold repair stopped at its buffer limit after 95,599 buffers.
+- With the limit at 5% (139 ps) the tree reaches its 77,839 sinks at 619 to 720 ps at the slow
+  corner (101 ps of skew). After the tree 7,433 endpoints missed hold, and hold repair closed
+  them with 63,685 buffers, and 26,670 more after global routing. The least hold slack (+7 ps
+  at the fast corner) lies on a pattern copy's staged write data into its RAM macro. Macro
+  columns with a branch of the tree of their own were not needed and were not tried.
+- Clock-tree synthesis took 2,212 s of the 3,984 s, with a peak of 7.4 GB while the machine ran
+  short of memory. The first run of this layout was stopped by the kernel during clock-tree
+  synthesis when the machine ran out of memory. The flow was then resumed at clock-tree
+  synthesis from that run's placement, with the same config, and the run time is the sum of the
+  flow's own step times.
 - The first rebuild missed by 57 ps (775 ps in total over its failing endpoints), on paths from
   its head-row input (``i_head_row``) through the count stage's mask of the pattern's
   superstrips and the sum of their stub counts into ``sum_r``. The head rows have since been

@@ -157,8 +157,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +13 ps, comb +13 ps, dup +52 ps) and in the netlist's own timing (least: evt_mgr +36 ps, comb +66 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +35 ps by the synthesis estimate (the event manager's input-deadline levels to its header rules, 72 levels); the netlist's own timing -344 ps (inside the event manager, its jump slot to the input close, 69 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +80 ps by the synthesis estimate (the event manager's busy bits through its header rules, 67 levels); the netlist's own timing -362 ps on the road encoder's mask address into all 16 banks without a buffer tree, and -211 ps inside the event manager (known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks) and the bank (64 and 256 patterns). The bank at 1,024 patterns passed before its scan buffer | `make pnr` |
+| routed netlists equal to their RTL | proved | the 13 passing layouts of the shipped RTL proved equal | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -214,15 +214,14 @@ times and reasons are in `doc/layout.rst`.
 | fit | 206,672 | 346 x 346 | 279 | 48 | 1,079 | 11 | 0 | equal |
 | fit_const | 138,380 | 281 x 281 | 363 | 69 | 1,157 | 22 | 0 | equal |
 | dup | 294,829 | 285 x 285 | 751 | 52 | 1,338 | 12 | 0 | equal |
+| comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
 
-comb, laid out whole on the RTL that ships (547,106 cells, 232 macros, 671 um), routed with no
-DRC violation and was proved equal, but misses WC setup by 49 ps on paths from its abort input
-and hold by 11 ps (WC) and 9 ps (BC) from its windows' register files to the merge, where hold
-repair stopped at its buffer limit. This was the third attempt at comb, and the first rebuild's
-best layout missed WC setup by 57 ps. ssid_map passes with the usual
+comb passes since it registers its abort on entry and its clock tree is held to 5% skew. Without
+them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
+(BC) from its windows' register files to the merge. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
