@@ -45,8 +45,10 @@ Missed targets
   synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+66 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
-  comb's end marker, 6 to 11 cycles). The large build's late-close tests that measured them
-  (``top_comb_late_close_large`` among them) were not run again on this RTL.
+  comb's end marker, 6 to 11 cycles). The small build's ``top_comb_late_close``,
+  ``top_late_close_stream``, ``top_late_close_gaps`` and ``top_late_close_heavy_next`` pass on
+  this RTL in the simulator, but the large build's tests that measured those times
+  (``top_comb_late_close_large`` among them) were not run again.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because
