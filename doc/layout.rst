@@ -33,7 +33,7 @@ Layout                 Top                    Parameters
 ``eam_ssid_map``       ``eam_ssid_map``       large-build size, 24 ``fakeram7_2048x39``
 ``eam_dup``            ``eam_dup``            large-build size (4 lanes), 16 ``fakeregfile_32x46``
 ``eam_data_org_lane``  ``eam_data_org_lane``  one layer lane (``LAYER=0``, 4 comb lanes), 84 ``fakeregfile_128x64``
-``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 80 macros
+``eam_comb``           ``eam_comb``           large-build size (4 lanes, cap 512, 16,384 patterns), 232 macros
 =====================  =====================  =====================================================================
 
 The bank is laid out at its full 1,024 patterns, and at 64 and 256 patterns, which keep its
@@ -41,9 +41,10 @@ compare-and-latch path and its majority logic whole and take minutes rather than
 road encoder at 16 banks has 16,384
 flag inputs, more pins than a die of its area holds, so it takes the small build's two banks.
 comb is laid out whole since its road storage moved into the lanes (276,262 cells after
-synthesis, where the shared pool of road buffers had 1.8 million). It holds 80 macros: the two
-pattern copies (32 ``fakeram7_2048x39``), the road queue (24 ``fakeregfile_64x64``) and the
-road buffers (24 ``fakeregfile_128x64``). The config keeps M5 off the macros' pin edges for it,
+synthesis on the first rebuild, where the shared pool of road buffers had 1.8 million). It
+holds 232 macros: the two pattern copies (32 ``fakeram7_2048x39``), the road queue (24
+``fakeregfile_64x64``), the road buffers (96 ``fakeregfile_128x64``) and the windows (80
+``fakeregfile_32x46``). The config keeps M5 off the macros' pin edges for it,
 as for the data organizer's lane, because a first layout of a version of the rebuilt comb
 with the macro placer alone routed with 75 violations, 9 of them shorts, all at the pin edges
 of the road buffers' register files.
@@ -163,32 +164,45 @@ five-parameter sets were added, one after the other, each on its first attempt. 
 machine was loaded to about 50, and fit_const when the load had fallen to about 10. Their
 equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s.
 
-comb was laid out whole on the RTL that ships, and before that twice on its first rebuild
-(lanes that issued a road's combinations in order, before the windows, the deal by size and the
-registered head rows). The first rebuild's second attempt routed without DRC violations and was
-proved equal (its check took 826 s), but missed setup at the slow corner. The layout of the RTL
-that ships (``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``) routed
-without DRC violations too and was proved equal (about 850 s), but misses setup at the slow
-corner and hold at both corners.
+comb was laid out whole on the RTL that ships, before that on the RTL without its abort
+register, and twice on its first rebuild (lanes that issued a road's combinations in order,
+before the windows, the deal by size and the registered head rows). The first rebuild's second
+attempt routed without DRC violations and was proved equal (its check took 826 s), but missed
+setup at the slow corner. The layout without the abort register (``eam_comb, earlier``) routed
+without DRC violations too and was proved equal (about 850 s), but missed setup at the slow
+corner and hold at both corners. The RTL that ships registers the abort on entry to comb, and
+the config holds comb's clock tree to 5% skew (``CTS_ARGS``). Its layout (``make
+build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, PNR_THREADS=2) routed
+without DRC violations, meets setup and hold at both corners and was proved equal (382 s).
 
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-Layout             Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
-eam_comb, earlier  383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
-=================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+Layout                    Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb                  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
+eam_comb, earlier         547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
+eam_comb, first rebuild   383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
+========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 
-- On the RTL that ships, setup misses by 49 ps on paths from the abort input (``i_abort``, with
+- Without the register, setup missed by 49 ps on paths from the abort input (``i_abort``, with
   the constraints' 900 ps input delay) through each lane's decode of its slot's abort to the
-  lane's read register. The fix is a register for the abort on entry to comb, as the head rows
-  have, at one cycle more between a deadline and comb's end marker.
-- Hold misses by 11 ps at the slow corner and 9 ps at the fast one, from the windows'
-  register-file outputs to the merge's beat registers. After the clock tree 19,073 endpoints
-  missed hold, because the tree reaches the macros' clock pins well before the flops they feed
-  (434 against 705 ps on the worst path), and hold repair stopped at its buffer limit after
-  95,599 buffers.
-  Macros in columns with their own branch of the tree, as for the data organizer's lane, would
-  shorten that difference. Neither fix was tried, since this was the third attempt at comb.
+  lane's read register. With the abort registered the least setup slack at the slow corner
+  (+126 ps) lies on the path from the fitters' ready (``i_comb_ready``) to the end queue's
+  count (``u_ends.stored_r``).
+- Without the skew limit, hold missed by 11 ps at the slow corner and 9 ps at the fast one,
+  from the windows' register-file outputs to the merge's beat registers. The tree had kept
+  within its default limit of 10% of the period and reached the macros' clock pins well before
+  the flops they feed (434 against 705 ps on the worst path). After the tree 19,073 endpoints
+  missed hold, and hold repair stopped at its buffer limit after 95,599 buffers.
+- With the limit at 5% (139 ps) the tree reaches its 77,839 sinks at 619 to 720 ps at the slow
+  corner (101 ps of skew). After the tree 7,433 endpoints missed hold, and hold repair closed
+  them with 63,685 buffers, and 26,670 more after global routing. The least hold slack (+7 ps
+  at the fast corner) lies on a pattern copy's staged write data into its RAM macro. Macro
+  columns with a branch of the tree of their own were not needed and were not tried.
+- Clock-tree synthesis took 2,212 s of the 3,984 s, with a peak of 7.4 GB while the machine ran
+  short of memory. The first run of this layout was stopped by the kernel during clock-tree
+  synthesis when the machine ran out of memory. The flow was then resumed at clock-tree
+  synthesis from that run's placement, with the same config, and the run time is the sum of the
+  flow's own step times.
 - The first rebuild missed by 57 ps (775 ps in total over its failing endpoints), on paths from
   its head-row input (``i_head_row``) through the count stage's mask of the pattern's
   superstrips and the sum of their stub counts into ``sum_r``. The head rows have since been
@@ -238,7 +252,7 @@ eam_am_bank     389,432    89,777     +246      8       +1058          34
 eam_top_small   1,740,557  370,527    +151      62      -182           326
 eam_top_large   1,634,485  292,192    +137      57      -422           392
 eam_road_enc    134,728    24,378     +133      1       +493           18
-eam_comb        354,501    77,409     +17       6       +81            36
+eam_comb        354,285    77,407     +13       12      +66            177
 eam_cfg         24,270     5,085      +104      3       +626           3
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
@@ -257,8 +271,8 @@ the large build on this RTL were stopped when the machine ran out of memory.
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +137 ps, from dup's fill valid bits to its resolve count (57 levels), and the whole
 small build's +151 ps, from out's flush history to the event manager's ``jump_expected_r`` (62
-levels). Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +13 ps,
-comb +17 ps) says that the unit met the clock, not how deep its logic is.
+levels). Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +0.5 ps,
+comb +13 ps) says that the unit met the clock, not how deep its logic is.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected
@@ -267,8 +281,9 @@ from the combination input to ``cut_open_r`` (+154 ps, 16 levels), so both cuts 
 first and the kind selects the result. The constant store's least slack is on the readback, from
 the read address to ``rdata_r``.
 
-comb is +17 ps by the estimate (from its input enable to a RAM wrapper's held write, 6 levels)
-and +81 ps in the netlist's own timing (inside its count stage, 35 levels). It has 354,501 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +66 ps in the
+netlist's own timing (inside its count stage, 38 levels), with its abort registered on entry.
+Its run took 177 s on a loaded machine. It has 354,285 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

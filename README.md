@@ -209,11 +209,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +0.5 ps, comb +17 ps, dup +28 ps) and in the netlist's own timing (least: evt_mgr +21 ps, comb +81 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +0.5 ps, comb +13 ps, dup +28 ps) and in the netlist's own timing (least: evt_mgr +21 ps, comb +66 ps) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +151 ps by the synthesis estimate (out's flush history to the event manager's expected ID after a jump, 62 levels); the netlist's own timing -182 ps (inside the event manager, a layer's slot to the compare's last-ID hit, 70 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +137 ps by the synthesis estimate (dup's fill valid bits to its resolve count, 57 levels); the netlist's own timing -422 ps inside the event manager (its busy bits through the header rules to the refused ID, 67 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 12 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks), the bank (64 and 256 patterns) and comb. The bank at 1,024 patterns passed before its scan buffer. comb misses WC setup by 49 ps and hold by 11 ps (WC) and 9 ps (BC) after three attempts (known issue) | `make pnr` |
-| routed netlists equal to their RTL | proved | the 12 passing layouts of the shipped RTL and comb's proved equal | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks) and the bank (64 and 256 patterns). The bank at 1,024 patterns passed before its scan buffer | `make pnr` |
+| routed netlists equal to their RTL | proved | the 13 passing layouts of the shipped RTL proved equal | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -239,7 +239,7 @@ times.
 | whole small build | +151 | -182 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
-| comb | +17 | +81 |
+| comb | +13 | +66 |
 | cfg | +104 | +626 |
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
@@ -271,15 +271,14 @@ times and reasons are in `doc/layout.rst`.
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
+| comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
 
-comb, laid out whole on the RTL that ships (547,106 cells, 232 macros, 671 um), routed with no
-DRC violation and was proved equal, but misses WC setup by 49 ps on paths from its abort input
-and hold by 11 ps (WC) and 9 ps (BC) from its windows' register files to the merge, where hold
-repair stopped at its buffer limit. This was the third attempt at comb, and the first rebuild's
-best layout missed WC setup by 57 ps. ssid_map passes with the usual
+comb passes since it registers its abort on entry and its clock tree is held to 5% skew. Without
+them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
+(BC) from its windows' register files to the merge. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
