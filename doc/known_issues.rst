@@ -23,6 +23,16 @@ Test                                   Reason
                                        simulator and fails in Verilator (seed 1), where the second
                                        late event keeps 50 tracks and leaves 5 cycles late with the
                                        late bit.
+``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
+                                       back, with no count or CRC beat. From the tenth opened event
+                                       on, every trailer also carries the encoder, comb and dup
+                                       deadline bits, and from the twelfth on it leaves late (457
+                                       cycles at the last with seed 1), in the simulator with seeds 1
+                                       and 2. The likely cause is the link receiver's token queue,
+                                       which grows by one token for each frame closed by a header
+                                       with no cycle to drain.
+``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
+                                       (simulator, seed 1), with the same mismatches.
 =====================================  ================================================================
 
 Missed targets

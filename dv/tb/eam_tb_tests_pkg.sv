@@ -95,6 +95,7 @@ package eam_tb_tests_pkg;
         "top_dead_silent": dead_and_silent();
         "top_physics": physics();
         "top_error_sweep": error_sweep();
+        "top_fast_frames_no_trailer": fast_frames_no_trailer(24);
         default: env.fail({"unknown test ", name});
       endcase
       env.finish();
@@ -1825,6 +1826,47 @@ package eam_tb_tests_pkg;
       end
       env.drain();
       if (env.check_counters_at_end) env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // BACK-TO-BACK FRAMES WITHOUT TRAILER
+    // ------------------------------------------------------------------------
+    // Layer 0 alone sends a header and 71 stubs per frame with no count or CRC beat, so every
+    // header closes the previous event on a missing trailer in the cycle after its last stub.
+    localparam int FRAME_STUBS = 71;
+
+    task fast_frames_no_trailer(int frames);
+      tb_track tracks[$];
+      tb_track none[$];
+      int roads[$];
+      int trailers_before;
+      longint open;
+      start(8, 0, 0);
+      random_tracks(20, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_DEAD_LAYERS, 32'b111110);
+      env.set_run(1);
+      open = env.now + LEAD_IN;
+
+      // Frames of layer 0
+      trailers_before = env.trailer_ids.size();
+      for (int i = 0; i < frames; i++) begin
+        tb_event ev = env.make_event(next_id, none, FRAME_STUBS, 0);
+        next_id++;
+        for (int layer = 1; layer < LAYERS; layer++) ev.layer[layer] = null;
+        ev.layer[0].trailer_loss = 2;
+        ev.error[0] = ERR_MISSING_TRAILER;
+        env.send(ev, open + i * (FRAME_STUBS + 1));
+      end
+      env.drain();
+      $display("%0d: %0d frames gave %0d trailers", env.now, frames,
+               env.trailer_ids.size() - trailers_before);
+
+      // Good event on every layer after the gap
+      env.axil_write(REG_DEAD_LAYERS, 32'd0);
+      env.send(tracks_event(tracks, 4, 5, 3), env.now + PERIOD);
+      env.drain();
+      env.check_counters();
     endtask
   endclass
 
