@@ -28,9 +28,14 @@ Test                                   Reason
                                        on, every trailer also carries the encoder, comb and dup
                                        deadline bits, and from the twelfth on it leaves late (457
                                        cycles at the last with seed 1), in the simulator with seeds 1
-                                       and 2. The likely cause is the link receiver's token queue,
-                                       which grows by one token for each frame closed by a header
-                                       with no cycle to drain.
+                                       and 2. Headers open events every 72 cycles, twice the rated
+                                       event rate, and the specification promises trailers on time
+                                       only at one event per 144 cycles. Each bank's usage scan
+                                       takes 128 cycles per event, so the match of such a stream
+                                       falls 56 cycles further behind with each event, which fits
+                                       the tenth event's deadline bits (not confirmed). The token
+                                       queue's assertion did not fire. The test expects no deadline
+                                       bits and goes past the specification.
 ``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
                                        (simulator, seed 1), with the same mismatches.
 =====================================  ================================================================
