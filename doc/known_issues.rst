@@ -162,8 +162,10 @@ Weaknesses found by reasoning or in review
   with no cycle to drain when a frame is shorter than 130 beats. At the default output latency
   the eight slots free up fast enough for frames of a header and 72 stubs (twice the rated
   event rate) to go on, and the queue would overflow after about 16 of them. This was found by
-  reasoning and has not been run. The assertion in ``eam_link_rx_fifo`` still guards the bound
-  in simulation.
+  reasoning. ``top_fast_frames_no_trailer`` sends 24 such frames on one layer and the assertion
+  in ``eam_link_rx_fifo`` did not fire there, because a header meets a busy slot and is refused
+  every eight or nine frames, which drains the queue. Frames short enough to grow it past 16
+  between two refusals have not been run. The assertion still guards the bound in simulation.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
