@@ -1391,6 +1391,27 @@ package eam_tb_tests_pkg;
     // DEADLINES, BACKPRESSURE AND BROADCAST OVERFLOW
     // ------------------------------------------------------------------------
     // Tracks, noise and a road flood, so that every stage works for a while
+    // Sends a busy event every period. A stage deadline is lowered halfway through the event
+    // before the first event marked with that stage and restored halfway through the last one.
+    task send_lowered(tb_track tracks[$], int lowered_stage[], logic [11:0] address[], int low[],
+                      int standard[]);
+      int events = lowered_stage.size();
+      longint open = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        env.send(busy_event(tracks), open + i * PERIOD);
+        if (i + 1 < events && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
+                       32'(low[lowered_stage[i+1]]));
+        end else if (lowered_stage[i] >= 0 && (i + 1 == events || lowered_stage[i+1] < 0)) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i]],
+                       32'(standard[lowered_stage[i]]));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+    endtask
+
     function tb_event busy_event(tb_track tracks[$]);
       tb_event ev = tracks_event(tracks, 8, 20, 4);
       add_flood(ev, 3);
@@ -1415,7 +1436,6 @@ package eam_tb_tests_pkg;
       int lowered_stage[EVENTS];
       tb_track tracks[$];
       int roads[$];
-      longint open;
       int first;
       if (!$value$plusargs("ENC_LOW=%d", low[0])) low[0] = ENC_LOW;
       if (!$value$plusargs("COMB_LOW=%d", low[1])) low[1] = COMB_LOW;
@@ -1437,20 +1457,7 @@ package eam_tb_tests_pkg;
       end
 
       first = env.model.serial;
-      open  = env.now + LEAD_IN;
-      for (int i = 0; i < EVENTS; i++) begin
-        env.send(busy_event(tracks), open + i * PERIOD);
-        if (i + 1 < EVENTS && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
-                       32'(low[lowered_stage[i+1]]));
-        end else if (lowered_stage[i] >= 0 && (i + 1 == EVENTS || lowered_stage[i+1] < 0)) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i]],
-                       32'(standard[lowered_stage[i]]));
-        end else begin
-          env.wait_until(open + i * PERIOD + MIDWAY);
-        end
-      end
-      env.drain();
+      send_lowered(tracks, lowered_stage, address, low, standard);
 
       // Every lowered event was cut by its own stage, and only by it
       foreach (env.model.all_events[k]) begin
@@ -6165,20 +6172,7 @@ package eam_tb_tests_pkg;
         for (int k = 0; k < PER_STAGE; k++) lowered_stage[1+stage*(PER_STAGE+1)+k] = stage;
       end
       first = env.model.serial;
-      open  = env.now + LEAD_IN;
-      for (int i = 0; i < EVENTS; i++) begin
-        env.send(busy_event(tracks), open + i * PERIOD);
-        if (i + 1 < EVENTS && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
-                       32'(low[lowered_stage[i+1]]));
-        end else if (lowered_stage[i] >= 0 && (i + 1 == EVENTS || lowered_stage[i+1] < 0)) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i]],
-                       32'(standard[lowered_stage[i]]));
-        end else begin
-          env.wait_until(open + i * PERIOD + MIDWAY);
-        end
-      end
-      env.drain();
+      send_lowered(tracks, lowered_stage, address, low, standard);
 
       foreach (env.model.all_events[k]) begin
         ref_event ev = env.model.all_events[k];
