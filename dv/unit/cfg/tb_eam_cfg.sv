@@ -207,7 +207,7 @@ module tb_eam_cfg;
       int'(REG_MAJORITY): return 32'h7;
       int'(REG_DEAD_LAYERS): return 32'h3F;
       int'(REG_BANK_ENABLE): return 32'((64'd1 << BANKS) - 1);
-      int'(REG_CHI2_CUT): return 32'h3_FFFF;
+      int'(REG_CHI2_CUT), int'(REG_CHI2_CUT_5P): return 32'h3_FFFF;
       int'(REG_DUP_THRESHOLD): return 32'h7;
       int'(REG_OUT_LATENCY), int'(REG_INPUT_DEADLINE), int'(REG_ENC_DEADLINE): return 32'h3FF;
       int'(REG_COMB_DEADLINE), int'(REG_DUP_DEADLINE): return 32'h3FF;
@@ -225,6 +225,7 @@ module tb_eam_cfg;
     model_rw[int'(REG_DEAD_LAYERS)] = 32'd0;
     model_rw[int'(REG_BANK_ENABLE)] = 32'((64'd1 << BANKS) - 1);
     model_rw[int'(REG_CHI2_CUT)] = 32'h3_FFFF;
+    model_rw[int'(REG_CHI2_CUT_5P)] = 32'h3_FFFF;
     model_rw[int'(REG_DUP_THRESHOLD)] = 32'd3;
     model_rw[int'(REG_OUT_LATENCY)] = 32'd576;
     model_rw[int'(REG_INPUT_DEADLINE)] = 32'd256;
@@ -537,6 +538,7 @@ module tb_eam_cfg;
                 active.dead_layers == 6'(model_rw[int'(REG_DEAD_LAYERS)]) &&
                 active.bank_enable == 16'(model_rw[int'(REG_BANK_ENABLE)]) &&
                 active.chi2_cut == 18'(model_rw[int'(REG_CHI2_CUT)]) &&
+                active.chi2_cut_5p == 18'(model_rw[int'(REG_CHI2_CUT_5P)]) &&
                 active.dup_threshold == 3'(model_rw[int'(REG_DUP_THRESHOLD)]) &&
                 active.out_latency == 10'(model_rw[int'(REG_OUT_LATENCY)]) &&
                 active.input_deadline == 10'(model_rw[int'(REG_INPUT_DEADLINE)]) &&
@@ -998,7 +1000,7 @@ module tb_eam_cfg;
   // ==========================================================================
   // TESTS
   // ==========================================================================
-  localparam logic [AXIL_ADDR_W-1:0] RW_REGS[11] = '{
+  localparam logic [AXIL_ADDR_W-1:0] RW_REGS[12] = '{
       REG_CTRL,
       REG_MAJORITY,
       REG_DEAD_LAYERS,
@@ -1009,7 +1011,8 @@ module tb_eam_cfg;
       REG_INPUT_DEADLINE,
       REG_ENC_DEADLINE,
       REG_COMB_DEADLINE,
-      REG_DUP_DEADLINE
+      REG_DUP_DEADLINE,
+      REG_CHI2_CUT_5P
   };
 
   function automatic void phase(input string name);
@@ -1102,11 +1105,11 @@ module tb_eam_cfg;
     phase("concurrent");
     for (int round = 0; round < 40; round++) begin
       fork
-        axi_write(RW_REGS[$urandom_range(10, 1)], $urandom);
+        axi_write(RW_REGS[$urandom_range($size(RW_REGS) - 1, 1)], $urandom);
         axi_read(AXIL_ADDR_W'(4 * $urandom_range(20, 0)), data, READ_FREE);
       join
     end
-    for (int index = 0; index < 11; index++) read_check(RW_REGS[index]);
+    for (int index = 0; index < $size(RW_REGS); index++) read_check(RW_REGS[index]);
   endtask
 
   task automatic read_all_counters();

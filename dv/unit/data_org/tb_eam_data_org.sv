@@ -426,6 +426,7 @@ module tb_eam_data_org;
           dead_layers: ev_dead[slot],
           bank_enable: 16'(next_random(RNG_OPENER)),
           chi2_cut: RESET_CHI2_CUT,
+          chi2_cut_5p: RESET_CHI2_CUT_5P,
           dup_threshold: RESET_DUP_THRESHOLD,
           out_latency: RESET_OUT_LATENCY,
           input_deadline: RESET_INPUT_DEADLINE,

@@ -101,6 +101,7 @@ module tb_eam_evt_mgr;
     a.majority = RESET_MAJORITY;
     a.bank_enable = '1;
     a.chi2_cut = RESET_CHI2_CUT;
+    a.chi2_cut_5p = RESET_CHI2_CUT_5P;
     a.dup_threshold = RESET_DUP_THRESHOLD;
     a.out_latency = RESET_OUT_LATENCY;
     a.input_deadline = RESET_INPUT_DEADLINE;
