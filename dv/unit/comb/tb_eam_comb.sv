@@ -102,6 +102,19 @@ module tb_eam_comb
     $error("[%0d] %s", cycle, text);
   endtask
 
+  // An event that no abort reached issues every combination of the model
+  task automatic check_whole(comb_event event_item);
+    checks++;
+    if (event_item.aborted || event_item.issued != event_item.expected.size()) begin
+      fail($sformatf(
+           "%s: %0d of %0d combinations",
+           event_item.name,
+           event_item.issued,
+           event_item.expected.size()
+           ));
+    end
+  endtask
+
   // ==========================================================================
   // DATA ORGANIZER STAND-IN
   // ==========================================================================
@@ -1572,17 +1585,7 @@ module tb_eam_comb
       if (front.abort_cycle >= 0 && next.last_accept >= 0 && next.last_accept < front.abort_cycle) begin
         waiting++;
       end
-      foreach (after[i]) begin
-        checks++;
-        if (after[i].aborted || after[i].issued != after[i].expected.size()) begin
-          fail($sformatf(
-               "%s: %0d of %0d combinations",
-               after[i].name,
-               after[i].issued,
-               after[i].expected.size()
-               ));
-        end
-      end
+      foreach (after[i]) check_whole(after[i]);
     end
     ready_percent = 100;
     checks++;
@@ -1659,17 +1662,7 @@ module tb_eam_comb
       if (!middle.aborted) fail($sformatf("%s: no deadline bit", middle.name));
       later[0] = heavy;
       later[1] = next;
-      foreach (later[i]) begin
-        checks++;
-        if (later[i].aborted || later[i].issued != later[i].expected.size()) begin
-          fail($sformatf(
-               "%s: %0d of %0d combinations",
-               later[i].name,
-               later[i].issued,
-               later[i].expected.size()
-               ));
-        end
-      end
+      foreach (later[i]) check_whole(later[i]);
     end
     $display("queued aborts: longest marker %0d cycles late", longest);
   endtask
@@ -1781,17 +1774,7 @@ module tb_eam_comb
           fail($sformatf("%s: %0d of %0d combinations", next.name, next.issued, next.expected.size()
                ));
         end
-        foreach (after[i]) begin
-          checks++;
-          if (after[i].aborted || after[i].issued != after[i].expected.size()) begin
-            fail($sformatf(
-                 "%s: %0d of %0d combinations",
-                 after[i].name,
-                 after[i].issued,
-                 after[i].expected.size()
-                 ));
-          end
-        end
+        foreach (after[i]) check_whole(after[i]);
       end
     end
   endtask
