@@ -44,29 +44,30 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +137 ps large and
-  +151 ps small). In the large build it misses by 422 ps inside the event manager, from its busy
-  bits (``busy_r``) through the header rules to ``refused_id_r`` (67 levels), and the 20 worst
-  endpoints all lie there (-358 ps and worse). Before the road encoder gave each group of four
-  banks its own copy of the mask address, the large build missed by 362 ps on that address,
-  whose last inverter drove the address input of all 16 banks' timing models (1,616 ps on that
-  net), and by 211 ps inside the event manager. The event manager's RTL did not change between
-  the two runs. In the small build it misses by 182 ps inside the event manager, from a layer's
-  slot (``layer_slot_r``) to the compare's ``last_id_hit_r`` (70 levels), where it missed by 344
-  ps before. The event manager alone gives +13 ps by the estimate and +36 ps in its own netlist
-  (``make build/synth/eam_evt_mgr/summary.json``); the whole build's extra loads cost the rest.
-  Two attempts were made at the event manager's paths. The next step is a prefix form of the
-  header rules' chain, so that the opening, the jump bit and the refusals no longer pass through
-  each layer's rules.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
+  +17 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
+  the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
+  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 910 ps
+  inside comb, from the merge's group register to a lane's window valid bits (20 levels), over
+  two nets of fanout 31 and 34 that take about 800 ps each without buffer trees. The event
+  manager alone gives +6 ps by the estimate and -27 ps in its own netlist, from its flush
+  register through the header rules to a layer's last ID
+  (``make build/synth/eam_evt_mgr/summary.json``), where it gave +21 ps before the snapshot
+  gained the five-parameter cut. Two attempts were made at the header rules: the prefix form
+  now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
+  address for each group of four banks took that address, which missed by 362 ps, out of the
+  worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of
+  comb's merge group for each lane, and a header rule chain that passes one fact per layer
+  rather than the layer's whole decision.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,285
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+66 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
-  comb's end marker, 6 to 11 cycles). The small build's ``top_comb_late_close``,
-  ``top_late_close_stream``, ``top_late_close_gaps`` and ``top_late_close_heavy_next`` pass on
-  this RTL in the simulator, but the large build's tests that measured those times
-  (``top_comb_late_close_large`` among them) were not run again.
+  comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,
+  ``top_late_close_gaps``, ``top_late_close_heavy_next`` and ``top_deadline_cut`` pass on this
+  RTL in both builds in the simulator, and the figures of those times in the README were not
+  measured again.
 - The road encoder's proof (``make formal``) is bounded, on two banks of 32 patterns with a
   cap of 4 roads. With all 64 flags free it runs to 16 cycles, one whole event. An event queued
   behind another is proved at 28 cycles only with 8 of the 32 flags of each bank free, because

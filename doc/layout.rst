@@ -97,25 +97,31 @@ slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three
 other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
 its eight cores, at times above 100.
 
-The layouts below were made on the RTL that ships, apart from the bank at 1,024 patterns.
-cfg and the bank at 64 and 256 patterns were laid out again by their own targets after the
-bank's scan buffer, the reserves for late-closed events and comb's deadline default of 416, and
-evt_mgr after its header rules were reworked. Their equivalence checks took 8 s, 7 s, 24 s and
-64 s. dup and out were laid out again by their own targets once they carried the five-parameter
-tracks, while the machine was loaded past 40, so dup's flow took 2,997 s against 531 s before.
-Their equivalence checks took 442 s and 6 s. The other layouts were made earlier, from sources
-equal in every file that their top reads apart from constants of the package that only evt_mgr
-and cfg use. The bank at
-1,024 patterns was made before its scan buffer (1,024 flops and their load, about 4,000 cells
-after synthesis) and has not been laid out again. The road encoder at two banks was laid out
-again by its own target after it took a copy of the mask address for each group of four banks
-(one copy per lane at two banks), and its equivalence check took 61 s.
+The layouts below were made on the RTL that ships, apart from comb and the data organizer's
+lane, whose snapshot port predates the five-parameter cut (see below). The five-parameter sets
+and the registered abort changed most units, so most layouts were made again by their own
+targets:
+
+- evt_mgr and cfg after the header rules' prefix form and the second chi-square cut. Their equivalence checks took 12 s and 25 s.
+- fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
+  machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
+  checks took 918 s, 237 s, 442 s and 6 s.
+- the road encoder at two banks after it took a copy of the mask address for each group of four
+  banks (one copy per lane at two banks). Its equivalence check took 61 s.
+- the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
+- comb with its registered abort (below).
+
+The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
+from sources equal in every file that their top reads apart from package types and constants
+that they do not use. comb's layout and the data organizer's lane were made before the snapshot
+type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
+unused input bits narrower than in the RTL that ships. Neither was laid out again.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        32,896   0       89 x 89    465 / 0     58 / 0    1185 / 0  15 / 0    0    0         515    equal
-eam_cfg            29,896   0       89 x 89    638 / 0     48 / 0    784 / 0   14 / 0    0    0         130    equal
+eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  15 / 0    0    0         163    equal
+eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
@@ -126,7 +132,7 @@ eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  2
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
 eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
-eam_am_bank        431,313  2       354 x 354  727 / 0     47 / 0    1303 / 0  13 / 0    0    0         7455   equal
+eam_am_bank        438,738  2       356 x 356  614 / 0     46 / 0    1289 / 0  9 / 0     0    0         632    equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
@@ -135,11 +141,15 @@ register-file tiles of the count RAM at 1,024 patterns, flops at the smaller siz
 the 256-pattern layout was stopped by the kernel at clock-tree synthesis when the machine ran
 out of memory, and the figures are of a second, complete run of the same flow.
 
-The bank at its full 1,024 patterns (``make build/pnr/eam_am_bank/layout.json
-build/pnr/eam_am_bank/equivalence.done``, PNR_THREADS=4, 385,420 cells by synthesis) passes on
-its second attempt. The first was stopped by the kernel at clock-tree synthesis when the machine
-ran out of memory. The second ran while test builds filled the machine's memory for an hour, so
-its 7,455 s say little about the flow itself. The equivalence check took 785 s.
+The bank at its full 1,024 patterns was laid out again with its scan buffer
+(``make build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done``,
+389,432 cells by synthesis). The first attempt, on two threads, routed with three violations left
+on M4 at a pin of one of the count RAM's register files (an end-of-line rule, a spacing and a short
+to the supply), which the router could not open. The config now keeps M5 off the pin edges of the
+bank's two macros, as for comb and the data organizer's lane, and the second attempt, on three
+threads, passes with no violation in 632 s of flow. Its equivalence check took 171 s. An earlier
+layout of the bank without the scan buffer had passed in 7,455 s on a machine whose memory test
+builds had filled.
 
 The stub mapper passes with the usual hold margin, after two layouts of the RTL before it had
 missed:
@@ -249,14 +259,14 @@ from the area, and is listed beside it. Figures are in ps.
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
 eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,740,557  370,527    +151      62      -182           326
-eam_top_large   1,634,485  292,192    +137      57      -422           392
+eam_top_small   1,745,815  373,860    +17       44      -910           481
+eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,285    77,407     +13       12      +66            177
-eam_cfg         24,270     5,085      +104      3       +626           3
+eam_cfg         24,583     5,103      +189      3       +653           5
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,446     3,053      +1        52      +21            64
+eam_evt_mgr     25,922     3,251      +6        48      -27            14
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
 eam_dup         271,847    43,979     +28       47      +473           117
@@ -265,14 +275,28 @@ eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. Two earlier runs of
-the large build on this RTL were stopped when the machine ran out of memory.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
+data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
+of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +137 ps, from dup's fill valid bits to its resolve count (57 levels), and the whole
-small build's +151 ps, from out's flush history to the event manager's ``jump_expected_r`` (62
-levels). Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +0.5 ps,
-comb +13 ps) says that the unit met the clock, not how deep its logic is.
+estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
++17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
+a unit's estimate near zero (evt_mgr +6 ps, comb +13 ps) says that the unit met the clock, not
+how deep its logic is.
+
+The netlist's own timing misses in both whole builds and in the event manager alone. In the
+large build it misses by 592 ps inside the event manager's header rules, from the jump slot
+(``jump_slot_r``) to a layer's last ID (50 levels), and its 20 worst endpoints all lie there.
+In the small build it misses by 910 ps inside comb, from the merge's group register
+(``group_r``) to a lane's window valid bits (20 levels), over two nets of fanout 31 and 34 that
+the area wire loads take as slow without the buffer trees that the estimate adds. On comb's RTL
+before its registered abort, this path led one run of the small build (-1,043 ps) and was not
+among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
+as much as on the RTL. The event manager alone misses by 27 ps, from its flush register
+through the header rules to a layer's last ID (50 levels), where it had +21 ps before its
+snapshot gained the five-parameter cut. The road encoder's mask address, copied for each group
+of four banks, no longer appears among the large build's worst endpoints.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected

@@ -9,10 +9,10 @@ event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
-2,777 ps at the slow corner with 137 ps to spare by its estimate of the layout
-(`make synth`), and the small build with 151 ps. The netlist's own timing
-without placement is negative in both, inside the event manager (see the
-results). This is release 1.0, and the VERSION register reads 1.0.
+2,777 ps at the slow corner with 10 ps to spare by its estimate of the layout
+(`make synth`), and the small build with 17 ps. The netlist's own timing
+without placement is negative in both, inside the event manager's header rules
+in the large build and inside comb in the small build (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -209,11 +209,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +0.5 ps, comb +13 ps, dup +28 ps) and in the netlist's own timing (least: evt_mgr +21 ps, comb +66 ps) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | +151 ps by the synthesis estimate (out's flush history to the event manager's expected ID after a jump, 62 levels); the netlist's own timing -182 ps (inside the event manager, a layer's slot to the compare's last-ID hit, 70 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +137 ps by the synthesis estimate (dup's fill valid bits to its resolve count, 57 levels); the netlist's own timing -422 ps inside the event manager (its busy bits through the header rules to the refused ID, 67 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 layouts of the shipped RTL pass: every unit at large-build size but data_org (one of its six layer lanes), road_enc (2 banks) and the bank (64 and 256 patterns). The bank at 1,024 patterns passed before its scan buffer | `make pnr` |
-| routed netlists equal to their RTL | proved | the 13 passing layouts of the shipped RTL proved equal | `make equiv` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +13 ps, dup +28 ps), and every unit but the event manager in the netlist's own timing (least: comb +66 ps). The event manager misses by 27 ps there, from its flush through the header rules to a layer's last ID (50 levels, known issue) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 14 layouts pass at both corners: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb's layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
+| routed netlists equal to their RTL | proved | all 14 layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -235,15 +235,15 @@ times.
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +137 | -422 |
-| whole small build | +151 | -182 |
+| whole large build (bank's timing model for its 16 instances) | +10 | -592 |
+| whole small build | +17 | -910 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
 | comb | +13 | +66 |
-| cfg | +104 | +626 |
+| cfg | +189 | +653 |
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
-| evt_mgr | +1 | +21 |
+| evt_mgr | +6 | -27 |
 | fit | +223 | +115 |
 | fit_const | +626 | +627 |
 | dup | +28 | +473 |
@@ -255,14 +255,14 @@ times.
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all but the bank at 1,024 patterns were
-made on the RTL that ships. That one predates the bank's scan buffer. Sizes, total slack, run
-times and reasons are in `doc/layout.rst`.
+has every net routed and no router DRC violation, and all but comb and the data organizer's lane
+were made on the RTL that ships. Those two predate the snapshot's five-parameter cut, which
+neither unit reads. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 32,896 | 89 x 89 | 465 | 58 | 1,185 | 15 | 0 | equal |
-| cfg | 29,896 | 89 x 89 | 638 | 48 | 784 | 14 | 0 | equal |
+| evt_mgr | 33,577 | 90 x 90 | 511 | 49 | 1,214 | 15 | 0 | equal |
+| cfg | 29,605 | 89 x 89 | 679 | 53 | 807 | 13 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
@@ -274,7 +274,7 @@ times and reasons are in `doc/layout.rst`.
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
-| am_bank, 1,024 patterns | 431,313 | 354 x 354 | 727 | 47 | 1,303 | 13 | 0 | equal |
+| am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
 
 comb passes since it registers its abort on entry and its clock tree is held to 5% skew. Without
 them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
