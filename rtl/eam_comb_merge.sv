@@ -192,7 +192,6 @@ module eam_comb_merge
       report_status_r <= '0;
       report_status_r[ST_ROAD_COMB_CAP] <= i_end.road_comb_cap;
       report_status_r[ST_COMB_CAP] <= i_end.comb_cap;
-      report_status_r[ST_COMB_DEADLINE] <= end_aborted;
     end
   end
 
@@ -228,14 +227,14 @@ module eam_comb_merge
       beat_valid_r <= take_dropped ? '0 : take_valid_r;
       beat_last_r <= marker_r;
       report_r <= '0;
-      // An abort that rose in the cycle of the end's decision reaches the merge here and still
-      // sets the deadline bit, as it would have with the decision on the abort at the port
+      // The deadline bit is taken from the abort at the marker. It covers an abort that ended
+      // the event, which stays high until comb reports, and one that rose in the cycle of the
+      // end's decision, as the decision on the abort at the port would have.
       if (marker_r) begin
         report_r.valid <= 1'b1;
         report_r.slot <= report_slot_r;
         report_r.status <= report_status_r;
-        report_r.status[ST_COMB_DEADLINE] <= report_status_r[ST_COMB_DEADLINE]
-            || i_abort[report_slot_r];
+        report_r.status[ST_COMB_DEADLINE] <= i_abort[report_slot_r];
         report_r.count <= count_r;
       end
       if (report_r.valid) begin
@@ -319,6 +318,11 @@ module eam_comb_merge
       group_r
   ) + 1'b1)
   else $error("group number did not step by one after a group");
+
+  a_abort_held_to_marker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && end_aborted |=> i_abort[
+      report_slot_r])
+  else $error("abort of an ended slot dropped before its marker");
 
   a_group_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_after_r == group_r + 1'b1)
