@@ -245,9 +245,10 @@ Weaknesses found by reasoning or in review
   simulator's runs of both builds and Verilator's runs of the large build, whose top-level tests
   run one seed each. Moving the second seed of the small build's top-level tests to the long tag
   would take off about 15% of it, but we have not shown that every cover point of the testbench
-  stays hit without those seeds, which takes a Verilator run of the whole suite. For the same
-  reason ``make coverage`` has not been run since seeds 3 and 4 of the small build's random,
-  error, mix and count-settings tests moved to the long tag.
+  stays hit without those seeds, which takes a Verilator run of the whole suite. After seeds 3
+  and 4 of the small build's random, error, mix and count-settings tests moved to the long tag,
+  ``make coverage`` on a clean clone missed one bin (header rule 4 on layer 5), which only seed 4
+  of ``top_errors`` hit, so that seed runs in CI again.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in fit, ssid_map or out: the draws did not land there, and both rows

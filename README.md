@@ -122,7 +122,8 @@ least one seed in CI.
 | `top_count_full_large` | the test | the sampled counts of the other `top_count_*_large` tests |
 | `top_comb_mix_large` | seeds 2 to 4 | seed 1 |
 | `top_errors_large` | seed 2 | seed 1 |
-| `top_random_small`, `top_errors`, `top_comb_mix`, `top_count_settings` | seeds 3 and 4 | seeds 1 and 2 |
+| `top_random_small`, `top_comb_mix`, `top_count_settings` | seeds 3 and 4 | seeds 1 and 2 |
+| `top_errors` | seed 3 | seeds 1, 2 and 4 (seed 4 alone hits header rule 4 on layer 5, a cover point) |
 | `top_snapshot_edge` | seed 3 | seeds 1 and 2 |
 | `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
 | `comb_random_small` | seeds 7 and 8 | seeds 5 and 6 |
