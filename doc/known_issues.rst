@@ -235,20 +235,17 @@ Weaknesses found by reasoning or in review
 - dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
   because each takes its width from its own ``LANES`` parameter.
 - ``make coverage`` in the last CI run read every Verilator run of ``make test`` on the RTL
-  that ships: 99.8% of lines (825 of 827), 99.2% of branches (1,083 of 1,092) and all 274 bins
+  that ships: 99.8% of lines (839 of 841), 98.9% of branches (1,143 of 1,156) and all 304 bins
   of the top-level testbench, one more ignored.
-- On two cores CI has not been run on this tree, which has 535 runs in CI against 283 before. At
-  the earlier ratio of two-core to eight-core test time it would take close to two hours, the
-  limit of a CI run.
-- CI on 8 cores is bound by the work of ``make test`` and, on a loaded machine, still takes well
-  over half an hour (the README's CI time gives the estimate). The work is spread over the
-  simulator's runs of both builds and Verilator's runs of the large build, whose top-level tests
-  run one seed each. Moving the second seed of the small build's top-level tests to the long tag
-  would take off about 15% of it, but we have not shown that every cover point of the testbench
-  stays hit without those seeds, which takes a Verilator run of the whole suite. After seeds 3
-  and 4 of the small build's random, error, mix and count-settings tests moved to the long tag,
+- On two cores CI has not been run on this tree, which has 609 runs in CI against 283 in the
+  tree that passed on two cores in 3,524 s. It would likely take well over an hour there.
+- CI on 8 cores took 1,401 s on a clean clone (README, CI time) while a layout shared the
+  machine, and is bound by the work of ``make test``. Moving the second seed of the small
+  build's top-level tests to the long tag would take off about 15% of that work, but we have not
+  shown that every cover point of the testbench stays hit without those seeds. After seeds 3 and
+  4 of the small build's random, error, mix and count-settings tests moved to the long tag,
   ``make coverage`` on a clean clone missed one bin (header rule 4 on layer 5), which only seed 4
-  of ``top_errors`` hit, so that seed runs in CI again.
+  of ``top_errors`` hit, so that seed runs in CI again, and the next run hit every bin.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in fit, ssid_map or out: the draws did not land there, and both rows

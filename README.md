@@ -137,42 +137,29 @@ the other tests that `make mutants` uses.
 ### CI time
 
 On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
-2,206 s on the RTL that ships (653 runs: 649 passed, 4 of them runs of tests listed in
-`doc/known_issues.rst` that passed, and the 4 other runs of the 2 listed tests failed as
-known), while synthesis, layouts and the physics study shared the machine (load up to 45).
-A later run under heavier load took 58 minutes, of which `make test` took 2,864 s for the same
-653 runs, whose times add up to 15,680 s. Verilator builds comb's unit testbench without
-optimization (`dv/tests.list` gives the reason).
+1,401 s on the RTL that ships (609 runs: 599 passed, 2 of them runs of tests listed in
+`doc/known_issues.rst`, and the 10 other runs of the 4 listed tests failed as known), while a
+layout of comb ran beside it on four threads. The run before the seeds above moved to the long
+tag and the runner started the longest builds and runs first took 58 minutes under a heavier
+load, of which `make test` took 2,864 s for 653 runs. Verilator builds comb's unit testbench
+without optimization (`dv/tests.list` gives the reason).
 
-CI now has 535 runs, and the whole suite has not been run since the long tag took the seeds
-above. Its time is estimated from a sample taken on this machine under a load of 35 to 70:
-the first seed of every top-level and unit test in the simulator, and six tests of the small
-build in Verilator, with CPU times, together with the cycles of each top-level test and the
-553 s of `top_count_kinds_large` in Verilator. The runs of `make test` then add up to about
-13,800 s at the load of the 58-minute run, 12% less than before. A model of the runner on 8
-workers ends them 2% later than that work spread evenly over 8 workers would, against 7% with
-the earlier order. It gives 2,501 s for the earlier order and seeds, where the 58-minute run
-took 2,864 s, and at that ratio `make test` now takes about 2,450 s and `.ci/run` 51 minutes at
-the same load. With each run taking the CPU time measured here, as on
-a machine that CI has to itself, `.ci/run` would take about half an hour (31 minutes).
-
-On two cores this tree has not been run, and it would take close to two hours, the limit of a CI
-run. Restricted to two cores (`taskset -c 0,1` with `JOBS=2`), on a clean clone of the tree
-before the rebuild of comb and the registers between units (193 tests), CI passed in 3,524 s,
-while other runs shared the machine (load 15 to 36). In the two-core run no build or run was
-stopped by a limit. The Verilator build of the large top-level testbench took about 15 minutes,
-with up to 575 s between two files written, and the longest run took 110 s. An earlier two-core
-run, whose runner counted only output and changed files as progress, stopped that build after
-1,081 s while the compiler was still at work on its first files, so CPU time now counts as
-progress too.
+On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
+`JOBS=2`), on a clean clone of the tree before the rebuild of comb and the registers between
+units (193 tests), CI passed in 3,524 s, while other runs shared the machine (load 15 to 36).
+In that run no build or run was stopped by a limit. The Verilator build of the large top-level
+testbench took about 15 minutes, with up to 575 s between two files written, and the longest run
+took 110 s. An earlier two-core run, whose runner counted only output and changed files as
+progress, stopped that build after 1,081 s while the compiler was still at work on its first
+files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 46 | 60 |
-| `make test` | 1,863 | 2,797 |
-| `make elab` | 19 | 35 |
-| `make mutants`, with `make formal` beside it | 92 and 268 | 450 and 625 |
-| `make coverage` | 10 | 6 |
+| `make lint` | 26 | 60 |
+| `make test` | 1,174 | 2,797 |
+| `make elab` | 12 | 35 |
+| `make mutants`, with `make formal` beside it | 78 and 181 | 450 and 625 |
+| `make coverage` | 8 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -205,8 +192,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles); the test of each setting on each kind of event in both simulators on the small build and in the simulator alone on the large build (known issue) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.8% of lines (825 of 827), 99.2% of branches (1,083 of 1,092), all 274 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
-| planted faults caught | 30, at most 2 waived | 32 rows: 28 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving | `make mutants` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.8% of lines (839 of 841), 98.9% of branches (1,143 of 1,156), all 304 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
+| planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
