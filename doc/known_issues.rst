@@ -59,9 +59,9 @@ Missed targets
   worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of
   comb's merge group for each lane, and a header rule chain that passes one fact per layer
   rather than the layer's whole decision.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,285
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,397
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+66 ps).
+  synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+10 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
   comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,

@@ -262,7 +262,7 @@ eam_am_bank     389,432    89,777     +246      8       +1058          34
 eam_top_small   1,745,815  373,860    +17       44      -910           481
 eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
-eam_comb        354,285    77,407     +13       12      +66            177
+eam_comb        354,397    77,406     +13       12      +10            19
 eam_cfg         24,583     5,103      +189      3       +653           5
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
@@ -305,9 +305,9 @@ from the combination input to ``cut_open_r`` (+154 ps, 16 levels), so both cuts 
 first and the kind selects the result. The constant store's least slack is on the readback, from
 the read address to ``rdata_r``.
 
-comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +66 ps in the
-netlist's own timing (inside its count stage, 38 levels), with its abort registered on entry.
-Its run took 177 s on a loaded machine. It has 354,285 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +10 ps in the
+netlist's own timing (inside its count stage, 40 levels), with its abort registered on entry.
+Its run took 19 s. It has 354,397 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
