@@ -59,6 +59,14 @@ Missed targets
   worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of
   comb's merge group for each lane, and a header rule chain that passes one fact per layer
   rather than the layer's whole decision.
+- comb's layout of the RTL that ships did not route (``make build/pnr/eam_comb/layout.json``,
+  ``doc/layout.rst``): 187 violations were left after detailed routing, most of them shorts and
+  end-of-line faults on M6 in one spot with more nets than tracks. Its passing layout (+126 ps
+  WC setup, +7 ps BC hold, proved equal) is of the RTL one change before, which also took the
+  merge's deadline bit from the abort at the end's decision, a term that added nothing under
+  the event manager's abort. Two layouts of comb were made in this round. The next step is a
+  third from the same config, with the congested spot spread out (a lower placement density
+  near the merge).
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,397
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+10 ps).

@@ -98,7 +98,8 @@ other runs shared the machine. The stub mapper's 4,271 s were taken on a machine
 its eight cores, at times above 100.
 
 The layouts below were made on the RTL that ships, apart from comb and the data organizer's
-lane, whose snapshot port predates the five-parameter cut (see below). The five-parameter sets
+lane, whose snapshot port predates the five-parameter cut, and comb, whose passing layout also
+predates the change of its deadline bit (see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
@@ -109,7 +110,7 @@ targets:
 - the road encoder at two banks after it took a copy of the mask address for each group of four
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
-- comb with its registered abort (below).
+- comb with its registered abort, and again after its deadline bit changed (below).
 
 The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
@@ -174,21 +175,33 @@ five-parameter sets were added, one after the other, each on its first attempt. 
 machine was loaded to about 50, and fit_const when the load had fallen to about 10. Their
 equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s.
 
-comb was laid out whole on the RTL that ships, before that on the RTL without its abort
+comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
 before the windows, the deal by size and the registered head rows). The first rebuild's second
 attempt routed without DRC violations and was proved equal (its check took 826 s), but missed
 setup at the slow corner. The layout without the abort register (``eam_comb, earlier``) routed
 without DRC violations too and was proved equal (about 850 s), but missed setup at the slow
-corner and hold at both corners. The RTL that ships registers the abort on entry to comb, and
-the config holds comb's clock tree to 5% skew (``CTS_ARGS``). Its layout (``make
+corner and hold at both corners. comb now registers the abort on entry, and the config holds
+its clock tree to 5% skew (``CTS_ARGS``). The layout with the registered abort (``make
 build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, PNR_THREADS=2) routed
 without DRC violations, meets setup and hold at both corners and was proved equal (382 s).
+
+That passing layout is one change behind the RTL that ships. The merge then set its deadline
+bit from the abort both at the end's decision and at the marker. Under the event manager's
+abort, which stays high until comb reports, the first term added nothing (a planted fault that
+cleared it survived), so the RTL that ships takes the bit from the abort at the marker alone and
+asserts that the abort holds until then. It also predates the snapshot's five-parameter cut,
+which comb does not read. A second layout of the RTL that ships, from the same config on four
+threads (``eam_comb, shipped``), did not route: 187 violations were left after detailed
+routing, 68 of them shorts on M6, in a spot near (60, 560) um with more nets than tracks, and
+extraction then found 122 nets touching others. Its flow took 2,374 s, and no third attempt
+was made.
 
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                    Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 eam_comb                  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
+eam_comb, shipped         -        232     671 x 671  -           -            -         -           187  -         2374   -
 eam_comb, earlier         547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
 eam_comb, first rebuild   383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========

@@ -200,8 +200,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +13 ps, dup +28 ps), and every unit but the event manager in the netlist's own timing (least: comb +10 ps). The event manager misses by 27 ps there, from its flush through the header rules to a layer's last ID (50 levels, known issue) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | all 14 layouts pass at both corners: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb's layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
-| routed netlists equal to their RTL | proved | all 14 layouts proved equal to the RTL they were made from | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
+| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -245,7 +245,8 @@ extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
 has every net routed and no router DRC violation, and all but comb and the data organizer's lane
 were made on the RTL that ships. Those two predate the snapshot's five-parameter cut, which
-neither unit reads. Sizes, total slack, run times and reasons are in `doc/layout.rst`.
+neither unit reads, and comb's layout also predates the change of its deadline bit. A layout of
+comb on the RTL that ships did not route (187 violations). Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -264,8 +265,8 @@ neither unit reads. Sizes, total slack, run times and reasons are in `doc/layout
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
 
-comb passes since it registers its abort on entry and its clock tree is held to 5% skew. Without
-them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
+comb passes, one change behind the RTL that ships, since it registers its abort on entry and its
+clock tree is held to 5% skew. Without them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
 (BC) from its windows' register files to the merge. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
