@@ -65,8 +65,7 @@ Missed targets
   WC setup, +7 ps BC hold, proved equal) is of the RTL one change before, which also took the
   merge's deadline bit from the abort at the end's decision, a term that added nothing under
   the event manager's abort. Two layouts of comb were made in this round. The next step is a
-  third from the same config, with the congested spot spread out (a lower placement density
-  near the merge).
+  third from the same config, with a lower placement density to spread the congested spot.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,397
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+10 ps).
