@@ -1391,6 +1391,30 @@ package eam_tb_tests_pkg;
     // DEADLINES, BACKPRESSURE AND BROADCAST OVERFLOW
     // ------------------------------------------------------------------------
     // Tracks, noise and a road flood, so that every stage works for a while
+    // Stage whose deadline is lowered for each event of a deadline stream, -1 for none. The
+    // first event and the event after each stage's group run at the default deadlines.
+    function void plan_lowered(int stages, int per_stage, int events, output int lowered_stage[]);
+      lowered_stage = new[events];
+      foreach (lowered_stage[i]) lowered_stage[i] = -1;
+      for (int stage = 0; stage < stages; stage++) begin
+        for (int k = 0; k < per_stage; k++) lowered_stage[1+stage*(per_stage+1)+k] = stage;
+      end
+    endfunction
+
+    // Each event of the stream from serial first on has the deadline bit of its lowered stage
+    // and no other of the stages from first_bit on
+    function void check_lowered(int first, int lowered_stage[], int first_bit, int stages);
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        int index = ev.serial - first;
+        if (index < 0) continue;
+        for (int stage = 0; stage < stages; stage++) begin
+          check_value($sformatf("deadline bit %0d of %s", first_bit + stage, ev.name()),
+                      ev.seen_trailer[48+first_bit+stage], lowered_stage[index] == stage);
+        end
+      end
+    endfunction
+
     // Sends a busy event every period. A stage deadline is lowered halfway through the event
     // before the first event marked with that stage and restored halfway through the last one.
     task send_lowered(tb_track tracks[$], int lowered_stage[], logic [11:0] address[], int low[],
@@ -1433,7 +1457,7 @@ package eam_tb_tests_pkg;
           defaults.dup_deadline
       };
       int low[STAGES];
-      int lowered_stage[EVENTS];
+      int lowered_stage[];
       tb_track tracks[$];
       int roads[$];
       int first;
@@ -1451,24 +1475,13 @@ package eam_tb_tests_pkg;
       env.loose_stages = 1;
 
       // Event 0 and the event after each stage run at the default deadlines
-      foreach (lowered_stage[i]) lowered_stage[i] = -1;
-      for (int stage = 0; stage < STAGES; stage++) begin
-        for (int k = 0; k < PER_STAGE; k++) lowered_stage[1+stage*(PER_STAGE+1)+k] = stage;
-      end
+      plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
 
       first = env.model.serial;
       send_lowered(tracks, lowered_stage, address, low, standard);
 
       // Every lowered event was cut by its own stage, and only by it
-      foreach (env.model.all_events[k]) begin
-        ref_event ev = env.model.all_events[k];
-        int index = ev.serial - first;
-        if (index < 0) continue;
-        for (int stage = 0; stage < STAGES; stage++) begin
-          check_value($sformatf("deadline bit %0d of %s", ST_ENC_DEADLINE + stage, ev.name()),
-                      ev.seen_trailer[48+ST_ENC_DEADLINE+stage], lowered_stage[index] == stage);
-        end
-      end
+      check_lowered(first, lowered_stage, ST_ENC_DEADLINE, STAGES);
       env.check_counters();
     endtask
 
@@ -6146,7 +6159,7 @@ package eam_tb_tests_pkg;
       logic [11:0] address[STAGES] = '{REG_COMB_DEADLINE, REG_DUP_DEADLINE};
       int standard[STAGES] = '{defaults.comb_deadline, defaults.dup_deadline};
       int low[STAGES] = '{COMB_LOW, DUP_LOW};
-      int lowered_stage[EVENTS];
+      int lowered_stage[];
       tb_track tracks[$];
       int roads[$];
       longint open;
@@ -6167,21 +6180,15 @@ package eam_tb_tests_pkg;
       env.set_run(1);
       env.loose_stages = 1;
 
-      foreach (lowered_stage[i]) lowered_stage[i] = -1;
-      for (int stage = 0; stage < STAGES; stage++) begin
-        for (int k = 0; k < PER_STAGE; k++) lowered_stage[1+stage*(PER_STAGE+1)+k] = stage;
-      end
+      plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
       first = env.model.serial;
       send_lowered(tracks, lowered_stage, address, low, standard);
 
+      check_lowered(first, lowered_stage, ST_COMB_DEADLINE, STAGES);
       foreach (env.model.all_events[k]) begin
         ref_event ev = env.model.all_events[k];
         int index = ev.serial - first;
         if (index < 0) continue;
-        for (int stage = 0; stage < STAGES; stage++) begin
-          check_value($sformatf("deadline bit %0d of %s", ST_COMB_DEADLINE + stage, ev.name()),
-                      ev.seen_trailer[48+ST_COMB_DEADLINE+stage], lowered_stage[index] == stage);
-        end
         $display("%s: %0d five-parameter tracks of %0d kept, %0d of %0d fitted", ev.name(),
                  count_five(ev), ev.kept.size(), count_five(ev, 0), ev.combs.size());
         if (lowered_stage[index] >= 0 && count_five(ev) == 0) begin
