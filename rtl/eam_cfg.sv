@@ -266,7 +266,8 @@ module eam_cfg
           comb_deadline: comb_deadline_r,
           dup_deadline: dup_deadline_r,
           count_freeze: usage_ctrl_r[USAGE_FREEZE],
-          count_clear: usage_ctrl_r[USAGE_CLEAR]
+          count_clear: usage_ctrl_r[USAGE_CLEAR],
+          filter_enable: 1'b0
       };
 
   // ==========================================================================

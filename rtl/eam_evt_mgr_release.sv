@@ -173,12 +173,13 @@ module eam_evt_mgr_release
   // Fields of the snapshot that other stages read
   always_comb begin
     unused_fields = ^{i_active.majority, i_active.dead_layers, i_active.bank_enable,
-        i_active.chi2_cut, i_active.chi2_cut_5p, i_active.dup_threshold, i_active.count_freeze, i_active.count_clear};
+        i_active.chi2_cut, i_active.chi2_cut_5p, i_active.dup_threshold, i_active.count_freeze,
+        i_active.count_clear, i_active.filter_enable};
     for (int slot = 0; slot < SLOTS; slot++) begin
       unused_fields = unused_fields ^ (^{i_snapshot[slot].majority, i_snapshot[slot].dead_layers,
           i_snapshot[slot].bank_enable, i_snapshot[slot].chi2_cut, i_snapshot[slot].chi2_cut_5p,
           i_snapshot[slot].dup_threshold, i_snapshot[slot].count_freeze,
-          i_snapshot[slot].count_clear});
+          i_snapshot[slot].count_clear, i_snapshot[slot].filter_enable});
     end
   end
 

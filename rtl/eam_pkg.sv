@@ -70,6 +70,37 @@ package eam_pkg;
   localparam int FIT_LATENCY = 8;  // fitter pipeline, combination in to track out
 
   // ==========================================================================
+  // FINE FILTER FORMATS
+  // ==========================================================================
+  // One entry per layer and coordinate, at the fit coordinate's index (2L phi, 2L + 1 z). The
+  // seeds' coordinates and gamma are on the scale of the products, like the fit's offset.
+  localparam int FILTER_ENTRIES = FIT_COORDS;
+  localparam int FILTER_SEED_ENTRY = FILTER_ENTRIES;  // loader entry of the seeds and enable
+  localparam int FILTER_ENTRY_W = 4;
+  localparam int FILTER_GAMMA_W = OFFSET_W;
+  localparam int FILTER_WINDOW_W = FIT_W;  // unsigned
+  localparam int FILTER_LATENCY = FIT_LATENCY - 1;  // combination in to verdict at the cut
+
+  typedef struct packed {
+    logic [FILTER_WINDOW_W-1:0] window;
+    logic [FILTER_GAMMA_W-1:0]  gamma;
+    logic [COEF_W-1:0]          beta;
+    logic [COEF_W-1:0]          alpha;
+  } filter_coef_t;
+  localparam int FILTER_COEF_W = $bits(filter_coef_t);
+
+  typedef struct packed {
+    logic               enable;
+    logic [LAYER_W-1:0] seed_b;
+    logic [LAYER_W-1:0] seed_a;
+  } filter_seeds_t;
+
+  typedef struct packed {
+    filter_seeds_t                     seeds;
+    filter_coef_t [FILTER_ENTRIES-1:0] entry;
+  } filter_set_t;
+
+  // ==========================================================================
   // LAYER STREAM
   // ==========================================================================
   typedef enum logic [1:0] {
@@ -173,7 +204,8 @@ package eam_pkg;
     TGT_PATTERN = 4'd0,
     TGT_MODULE_MAP = 4'd1,
     TGT_HOT_MASK = 4'd2,
-    TGT_FIT_CONST = 4'd3
+    TGT_FIT_CONST = 4'd3,
+    TGT_FILTER = 4'd4
   } loader_target_e;
 
   typedef struct packed {
@@ -256,6 +288,7 @@ package eam_pkg;
   localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
   localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
   localparam logic [11:0] REG_CHI2_CUT_5P = 12'h060;
+  localparam logic [11:0] REG_FILTER_CTRL = 12'h064;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;  // layer * 0x80 + class * 4
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;  // index * 4
 
@@ -266,6 +299,7 @@ package eam_pkg;
   localparam int USAGE_FREEZE = 0;
   localparam int USAGE_CLEAR = 1;
   localparam int USAGE_DONE = 31;
+  localparam int FILTER_ENABLE = 0;
 
   localparam logic [31:0] VERSION_ID = 32'h0001_0000;
 
@@ -348,6 +382,7 @@ package eam_pkg;
     logic [9:0] dup_deadline;
     logic count_freeze;
     logic count_clear;
+    logic filter_enable;  // fine filter on for the sets that enable it
   } snapshot_t;
 
   // ==========================================================================
