@@ -167,6 +167,11 @@ counted in one class, and the framing state does not change.
 A header beat is never a framing error. A header inside an event is handled by
 the header rules below.
 
+These rules hold for every sequence of beats, at any rate. Whatever a link
+sends (headers on every beat, frames without count and CRC beats, a late layer
+that joins several events in a row), the kept stubs of each accepted event
+reach the event whole, in order, and in no other event.
+
 The first 128 stubs of an event on a layer are kept. Later stubs are dropped,
 the event's status gets the overlong bit, and the layer's overlong counter
 counts the event once. The layer stays valid. The count check compares the
@@ -256,8 +261,8 @@ refused too while no open event has that ID.
 
 At the opening the event takes a snapshot of the threshold registers
 (majority, dead layers, bank enable, the two chi-square cuts, duplicate
-threshold, output latency and the four deadlines) as they were at the start of the
-opening cycle. A register write in the same cycle applies from the next
+threshold, output latency, the four deadlines, the usage settings and the
+filter enable) as they were at the start of the opening cycle. A register write in the same cycle applies from the next
 opening on. Every stage uses the snapshot of the event that it works on.
 
 Input close and validity
@@ -422,7 +427,7 @@ coefficients ``c[s][r][j]`` (signed, 18 bits, 12 fraction bits) and an offset
    v[r]     = sat18((acc[r] + 2048) >> 12)                  (arithmetic shift)
    param[k] = v[k]          for k = 0 to 3
    chi2     = min(262143, sum over k = 0 to 7 of v[4 + k]^2)
-   pass     = chi2 <= chi-square cut of the snapshot
+   pass     = chi2 <= chi-square cut of the snapshot, and not vetoed
 
 ``sat18`` saturates to the signed range -131,072 to 131,071. The parameters
 are signed, the chi-square unsigned.
@@ -433,12 +438,49 @@ seven chi-square components, for tracks that miss the beam line::
 
    param[k] = v[k]          for k = 0 to 4
    chi2     = min(262143, sum over k = 0 to 6 of v[5 + k]^2)
-   pass     = chi2 <= five-parameter chi-square cut of the snapshot
+   pass     = chi2 <= five-parameter chi-square cut of the snapshot, and not vetoed
 
 Nothing else changes with the kind. A set with a missing layer has two
 coordinates less, so its rows 10 and 11 are loaded as zero whatever its kind.
 A track of a five-parameter set is a five-parameter track. Events may mix both
 kinds, because the kind follows the set of each combination.
+
+Fine filter
+~~~~~~~~~~~
+
+The fine filter checks every stub of a combination at full resolution against
+a line through two seed stubs of the same combination, and vetoes the
+combination when a stub lies outside its window. A vetoed combination does not
+pass, whatever its chi-square, so it is never a track for duplicate removal
+and never a record.
+
+Each constant set ``s`` has two seed layers ``a`` and ``b``, an enable bit, and
+for every coordinate ``e = 2L + c`` (layer L, coordinate c, 0 for phi and 1 for
+z, as in the fit) a coefficient pair ``alpha[s][e]`` and ``beta[s][e]`` (signed,
+18 bits, 12 fraction bits), an offset ``gamma[s][e]`` (signed, 36 bits, on the
+scale of the products) and a window ``w[s][e]`` (unsigned, 18 bits)::
+
+   acc[e] = alpha[s][e] * x[2a + c] + beta[s][e] * x[2b + c] + gamma[s][e]   (exact)
+   p[e]   = (acc[e] + 2048) >> 12                                            (arithmetic shift)
+   r[e]   = sat18(x[e] - p[e])
+   ok[e]  = |r[e]| <= w[s][e]
+
+``x`` holds the combination's coordinates as in the fit, so a layer that the
+combination does not use (missing, or left out) has zero coordinates. A seed
+layer that the combination does not use, or a seed field of 6 or 7, therefore
+enters the prediction as zero. The shift rounds halves towards plus infinity,
+as in the fit, and ``|r|`` of the saturated value -131,072 is 131,072.
+
+The combination is filtered when the filter enable bit of its event's snapshot
+and the enable bit of its set are both set. A filtered combination is vetoed
+when ``ok[e]`` is false for a coordinate of a layer that the combination uses.
+Layers that it does not use are not checked, and seed layers are checked like
+the others. An unfiltered combination is never vetoed. With the filter enable
+bit clear the track stream is the same as without the filter.
+
+Vetoed combinations are counted in event counter 22. A track with the
+left-out mark counts a full combination of its road as passed only if that
+combination was not vetoed either.
 
 Duplicate removal
 ~~~~~~~~~~~~~~~~~
@@ -553,8 +595,8 @@ combinations granted. The event ID is the agreed ID.
      - comb deadline
      - combinations were cut at their deadline
    * - 13
-     - dup deadline
-     - duplicate removal was cut at its deadline
+     - dup or out deadline
+     - duplicate removal was cut at its deadline, or records were dropped at the trailer's due cycle
    * - 14
      - FIFO overflow
      - a layer's broadcast overflowed (the layer is invalid)
@@ -569,19 +611,33 @@ Output timing
 ~~~~~~~~~~~~~
 
 The trailer of an event is due at ``T_open`` plus the output latency of its
-snapshot (576 by default). The records of an event are sent after the previous
-trailer has been taken. The trailer is presented when its records have been
-sent and it is due. If it could not be presented in its due cycle it is
-presented as soon as possible and carries the late bit. Backpressure on the
-track stream holds records and trailers in the block. Events whose trailers
-cannot leave keep their slots, and once all eight are busy new events are
-refused.
+snapshot (576 by default). Call that cycle ``D``. The records of an event are
+sent after the previous trailer has been taken, in the order of the kept list.
+A record is started (its first beat first presented) only in a cycle up to
+``D - 2``, so that it can end by ``D - 1``. The records that are not started by
+then are dropped, the trailer's track count gives the records sent, and the
+event's status gets bit 13. A record that has started is always completed.
+The trailer is presented in cycle ``D`` once the records sent have left, or as
+soon as possible after that, and then it carries the late bit.
+
+So a trailer is late only when the track stream held a record or the trailer,
+or held the previous trailer past ``D - 2``. Lateness does not build up from
+event to event, whatever the input rate. Backpressure on the track stream holds
+records and trailers in the block. Events whose trailers cannot leave keep
+their slots, and once all eight are busy new events are refused.
+
+An output latency below the stage deadlines can bring ``D`` before the event
+has left duplicate removal. The rule above still holds for its records, so a
+record that is not started by ``D - 2`` is dropped. The trailer then waits
+until duplicate removal has ended, and carries the late bit if that is after
+``D``.
 
 With the default registers and one event every 144 cycles, every trailer
-leaves exactly at ``T_open + 576``, which is within 600 cycles of the event's
-last input trailer, at every cap. An output latency below the stage deadlines
-gives no such guarantee: a trailer waits for its event's records, and if it
-cannot be presented in its due cycle it is late.
+leaves exactly at ``T_open + 576`` with every kept record, which is within 600
+cycles of the event's last input trailer, at every cap. Above that rate (events
+that open less than 144 cycles apart) every trailer still leaves at
+``T_open + 576`` unless the track stream holds it, with the records that fit
+between the previous trailer and ``D - 2``.
 
 Deadlines
 ~~~~~~~~~
@@ -625,6 +681,7 @@ small build) and 64 kept tracks. If its work cannot end in time, a stage
 deadline cuts it and that stage's deadline bit is set in the event's own
 trailer.
 
+The output stage's deadline is the trailer's due cycle (see Output timing).
 The defaults are set from this case, working back from the trailer. The 64
 records take 128 cycles on the track stream, so the first record beat must
 leave by ``T_open + 448``. An event's records start while dup still hands its
@@ -657,7 +714,7 @@ trailer on time are:
 
 Once a passing track of an event has reached dup, dup ends the event at its
 deadline at the latest, with the tracks it has kept by then, and drops the
-event's tracks that reach it later. Every kept track is sent. With the heavy
+event's tracks that reach it later. With the default registers every kept track is then sent. With the heavy
 roads last, dup's deadline can be the one that ends the event, and its first
 record beat still leaves by ``T_open + 448``.
 
@@ -730,17 +787,23 @@ A loader beat is a complete table write.
      - fit constants
      - [8:6] set, [5:2] row, [1:0] group
      - group 0 to 2: [18i+17:18i] coefficient 4 x group + i, for i = 0 to 3; group 3: [35:0] offset, and in row 0 also [36] kind (1 five-parameter)
+   * - 4
+     - filter constants
+     - [6:4] set, [3:0] entry
+     - entry e = 0 to 11 (coordinate e): [17:0] alpha, [35:18] beta, [71:36] gamma, [89:72] window; entry 12: [2:0] seed a, [5:3] seed b, [6] enable
 
 The kind bit of a set is written by the group-3 beat of the set's row 0,
 follows the loader's rules like the rows, and keeps its value through reset.
 Bit 36 of a group-3 beat of another row is ignored and reads back as zero.
+Data bits of a filter-constant beat outside the fields above are ignored and
+read back as zero.
 
 A beat is written when the run bit is clear and no slot is busy. While the run
 bit is clear and a slot is busy, ``o_ld_tready`` is low. While the run bit is
 set, beats are taken and discarded, the discard flag is set and the discard
 counter counts. A beat with an unknown target or an address outside the build
 (a road ID beyond the build's patterns, a layer above 5, a set above 6, a row
-above 11, a mask word above 15) is discarded and counted the same way, with no
+above 11, a mask word above 15, a filter entry above 12) is discarded and counted the same way, with no
 effect on any table. Other address bits are ignored.
 
 Readback is indirect. A write to READBACK_ADDR reads the table entry at that
@@ -776,6 +839,18 @@ For an event whose trailer carries the flushed bit or the encoder deadline bit,
 the match may have been cut before the copy. Which of its flags are set is not
 specified, so a count rises by zero or one for such an event.
 
+The banks add one event's flags to the counts at a time, in about 128 cycles,
+and one more event can wait for its turn. The counts never hold up the match.
+When an event's copy is due while an earlier event still waits for its turn,
+the waiting event is skipped: no count changes for it in any bank, and it is
+counted in event counter 21. Every bank counts or skips the same events. With
+one event every 144 cycles and the input of every event closed within 137
+cycles of its opening, no event is skipped. Events that open faster, and the
+event after one closed by the input deadline, can be skipped. Which events are
+skipped then depends on the times of their input closes, so at the ports it is
+known only that every accepted event is either counted in every bank or counted
+in event counter 21, exactly once.
+
 Two settings in USAGE_CTRL are taken into the event's snapshot at its opening,
 like the threshold registers, and apply to that event alone:
 
@@ -787,8 +862,10 @@ like the threshold registers, and apply to that event alone:
   counts, so software normally clears the bit again after one event.
 
 Freeze takes precedence, so an event with both bits set leaves the counts
-unchanged. Event counter 21 counts an event once its match is copied, which is
-before its trailer leaves.
+unchanged. The clear of a skipped event passes to the next event whose counts
+are updated (neither frozen nor skipped), which then restarts the counts as if
+its own clear bit were set. Event counter 21 counts an event once its match is copied
+or it is skipped, which is before its trailer leaves.
 
 A write of USAGE_CTRL with the clear bit set while the run bit is clear sweeps
 zeros into every count instead. The sweep waits until no slot is busy, the
@@ -960,6 +1037,11 @@ time.
      - RW
      - 0x3FFFF
      - [17:0] chi-square cut of five-parameter sets
+   * - 0x064
+     - FILTER_CTRL
+     - RW
+     - 0
+     - [0] fine filter enable
    * - 0x100 + 0x80 L + 4 c
      - layer counters
      - RO
@@ -971,8 +1053,8 @@ time.
      - 0
      - event counter i
 
-The threshold registers (0x008 to 0x02C), USAGE_CTRL and CHI2_CUT_5P are the
-active copy.
+The threshold registers (0x008 to 0x02C), USAGE_CTRL, CHI2_CUT_5P and
+FILTER_CTRL are the active copy.
 Each event takes its snapshot at its opening, so a write never changes an
 event that is already open.
 
@@ -989,7 +1071,10 @@ Each counter counts once per occurrence as listed, with these details. Refused
 events count once per refused ID, while the layer counter counts every refused
 header. Skipped events count once per layer and cycle in which the layer skips
 one or more events. Events closed by the input deadline and flushed events are
-counted when their trailer leaves.
+counted when their trailer leaves. Event counter 22 counts every vetoed
+combination once, in the event's fit, which is before its trailer leaves. For
+an event whose trailer carries the flushed bit or the comb deadline bit, which
+of its combinations reached the fit is not specified.
 
 .. list-table::
    :header-rows: 1
@@ -1057,7 +1142,7 @@ counted when their trailer leaves.
    * - 8
      - comb deadlines
    * - 9
-     - dup deadlines
+     - dup or out deadlines (trailers with status bit 13)
    * - 10
      - events closed by the input deadline
    * - 11
@@ -1081,7 +1166,9 @@ counted when their trailer leaves.
    * - 20
      - high-water mark: trailer age at release (cycles after opening)
    * - 21
-     - events not scanned (usage counts frozen)
+     - events not scanned (usage counts frozen or skipped)
+   * - 22
+     - combinations vetoed by the fine filter
 
 Reset
 -----
@@ -1093,7 +1180,7 @@ during reset. Reset frees every slot, clears status, counters and the ID state,
 sets every register to its reset value and clears the banks' loaded bits, so no
 pattern matches until it is loaded. It does not clear the other tables
 (pattern words, module maps, hot-strip masks, fit constants and their kind
-bits), which keep their contents. The usage counts read zero after reset. Every port accepts a
+bits, filter constants), which keep their contents. The usage counts read zero after reset. Every port accepts a
 transfer in the first cycle after reset.
 
 Requests that meet
@@ -1142,3 +1229,13 @@ Requests that meet
      - the lower chi-square is kept, whatever the kinds, and the kept track on a tie
    * - a fit-constant beat with the kind bit while run is set
      - taken and discarded, flagged and counted, and the kind is unchanged
+   * - a filter-constant beat while run is set
+     - taken and discarded, flagged and counted, and the filter constants are unchanged
+   * - a FILTER_CTRL write in the cycle an event opens
+     - the event keeps the old filter enable bit
+   * - a vetoed combination whose chi-square is within the cut
+     - it does not pass, and it is counted in event counter 22
+   * - an event's due cycle while the track stream holds one of its records
+     - the record is completed, later records of the event are dropped, and the trailer follows with the late bit
+   * - an event's copy due while an earlier event still waits for its counts to be updated
+     - the waiting event is skipped and counted in event counter 21
