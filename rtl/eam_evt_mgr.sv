@@ -68,6 +68,7 @@ module eam_evt_mgr
   logic release_valid_r;
   logic [SLOT_W-1:0] release_slot_r;
   logic [SLOTS-1:0] release_hot_r;
+  logic [SLOTS-1:0] closing_r;  // released or flushed in s2, whether busy or not
 
   hdr_req_t [LAYERS-1:0] req_s2_r;
   layer_close_t [LAYERS-1:0] close_s2_r;
@@ -136,7 +137,6 @@ module eam_evt_mgr
   logic [LAYERS-1:0] trailer_valid;
   logic [LAYERS-1:0] trailer_good;
   logic [LAYERS-1:0] trailer_overlong;
-  logic [LAYERS-1:0][SLOT_W-1:0] layer_slot;
   logic [LAYERS-1:0] in_event;
 
   // Slot table writes of the header rules
@@ -193,6 +193,7 @@ module eam_evt_mgr
       release_valid_r <= 1'b0;
       release_slot_r <= '0;
       release_hot_r <= '0;
+      closing_r <= '0;
       req_s2_r <= '0;
       close_s2_r <= '0;
       run_s2_r <= 1'b0;
@@ -206,6 +207,7 @@ module eam_evt_mgr
       release_valid_r <= i_release_valid;
       release_slot_r <= i_release_slot;
       release_hot_r <= i_release_valid ? SLOTS'(1) << i_release_slot : '0;
+      closing_r <= {SLOTS{flush_s1_r}} | (i_release_valid ? SLOTS'(1) << i_release_slot : '0);
       req_s2_r <= i_hdr_req;
       close_s2_r <= i_close;
       run_s2_r <= run_s1_r;
@@ -293,7 +295,7 @@ module eam_evt_mgr
         .i_close             (close_s2_r[layer]),
         .i_restart           (restart[layer]),
         .i_in_event          (in_event[layer]),
-        .i_layer_slot        (layer_slot[layer]),
+        .i_layer_hot         (layer_hot[layer]),
         .i_closed            (layer_closed[layer]),
         .i_await             (layer_await[layer]),
         .i_agreed_hit        (agreed_hit[layer]),
@@ -307,7 +309,6 @@ module eam_evt_mgr
         .o_in_event_pre      (in_event_pre[layer]),
         .o_in_event_hdr      (in_event_hdr[layer]),
         .o_abort             (o_layer_abort[layer]),
-        .o_layer_hot         (layer_hot[layer]),
         .o_match             (layer_match[layer]),
         .o_oldest_match      (oldest_match[layer]),
         .o_oldest_match_other(oldest_match_other[layer]),
@@ -346,7 +347,6 @@ module eam_evt_mgr
       .i_released          (released),
       .i_in_event_pre      (in_event_pre),
       .i_in_event_hdr      (in_event_hdr),
-      .i_layer_hot         (layer_hot),
       .i_await             (layer_await),
       .i_match             (layer_match),
       .i_oldest_match      (oldest_match),
@@ -357,7 +357,7 @@ module eam_evt_mgr
       .i_skip_match_other  (skip_match_other),
       .i_skip_old_jump     (skip_old_jump),
       .i_skip_next         (skip_next),
-      .o_layer_slot        (layer_slot),
+      .o_layer_hot         (layer_hot),
       .o_in_event          (in_event),
       .o_restart           (restart),
       .o_opened            (opened),
@@ -409,13 +409,14 @@ module eam_evt_mgr
       .i_active          (active_open),
       .i_released        (released),
       .i_in_event        (in_event),
-      .i_layer_slot      (layer_slot),
+      .i_layer_hot       (layer_hot),
       .i_trailer_valid   (trailer_valid),
       .i_trailer_good    (trailer_good),
       .i_trailer_overlong(trailer_overlong),
       .i_out_start       (out_start_s2_r),
       .i_out_start_slot  (out_start_slot_s2_r),
       .i_flush           (flush_s2_r),
+      .i_closing         (closing_r),
       .i_input_due       (input_due),
       .i_report          (report_r),
       .i_opened          (opened),

@@ -28,7 +28,6 @@ module eam_evt_mgr_header
     // Layers ahead of the rules
     input  logic           [    LAYERS-1:0]                 i_in_event_pre,
     input  logic           [    LAYERS-1:0]                 i_in_event_hdr,
-    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_layer_hot,
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_await,
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_match,
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_oldest_match,
@@ -40,7 +39,7 @@ module eam_evt_mgr_header
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_old_jump,
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_skip_next,
     // Layer state
-    output logic           [    LAYERS-1:0][    SLOT_W-1:0] o_layer_slot,
+    output logic           [    LAYERS-1:0][     SLOTS-1:0] o_layer_hot,
     output logic           [    LAYERS-1:0]                 o_in_event,
     output logic           [    LAYERS-1:0]                 o_restart,
     // Slot table writes of the header rules
@@ -104,14 +103,17 @@ module eam_evt_mgr_header
   logic refused_valid_r, refused_valid_nxt;
   logic jump_valid_r, jump_valid_nxt;
   logic [SLOT_W-1:0] jump_slot_r, jump_slot_nxt;
+  logic [SLOTS-1:0] jump_hot_r, jump_hot_nxt;
   logic [LAYER_W-1:0] jump_opener_r, jump_opener_nxt;
   event_id_t jump_expected_r, jump_expected_nxt;
   logic [SLOT_W-1:0] next_slot_r, next_slot_nxt;
+  logic [SLOTS-1:0] next_hot_r, next_hot_nxt;
   event_id_t [SLOTS-1:0] agreed_r, agreed_nxt;
 
   // Layer state
   logic [LAYERS-1:0] in_event_r, in_event_nxt;
   logic [LAYERS-1:0][SLOT_W-1:0] layer_slot_r, layer_slot_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] layer_hot_r, layer_hot_nxt;
   event_id_t [LAYERS-1:0] enter_id_r, enter_id_nxt;
   event_id_t [LAYERS-1:0] last_id_r, last_id_nxt;
   logic [LAYERS-1:0] last_id_valid_r, last_id_valid_nxt;
@@ -241,7 +243,6 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] rule_restore_same;
 
   // Working values of the rules
-  logic [LAYERS-1:0][SLOTS-1:0] layer_hot;
   logic [SLOT_W-1:0] current;
   logic [SLOT_W-1:0] target;
   logic [SLOTS-1:0] target_hot;
@@ -286,11 +287,10 @@ module eam_evt_mgr_header
   // ==========================================================================
   // SLOTS AND RESTARTS
   // ==========================================================================
+  // The slots are also held one-hot, so that the rules need no decoder at their start
   always_comb begin
-    next_hot = '0;
-    next_hot[next_slot_r] = 1'b1;
-    old_jump_hot = '0;
-    old_jump_hot[jump_slot_r] = 1'b1;
+    next_hot = next_hot_r;
+    old_jump_hot = jump_hot_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
       restart[layer] = rsp_nxt[layer].valid && rsp_nxt[layer].action != HDR_DUPLICATE;
     end
@@ -302,19 +302,19 @@ module eam_evt_mgr_header
   // Everything here reads only the state at the start of the cycle, so all layers are
   // classified at once.
   always_comb begin
-    jump_start = jump_valid_r && !i_released[jump_slot_r];
+    jump_start = jump_valid_r && !(|(i_released & old_jump_hot));
     jump_is_next = |(old_jump_hot & next_hot);
     window = since_open_r < SINCE_W'(STALE_WINDOW);
     guard = since_open_r < SINCE_W'(NEXT_GUARD);
-    next_blocked = i_busy[next_slot_r] || i_busy_pre[next_slot_r] || !i_run;
+    next_blocked = |(next_hot & (i_busy | i_busy_pre)) || !i_run;
     for (int slot = 0; slot < SLOTS; slot++) begin
       live_open[slot] = ~i_dead[slot] & ~i_done_pre[slot] & {LAYERS{i_busy_pre[slot]}};
     end
     for (int layer = 0; layer < LAYERS; layer++) begin
       live[layer] = i_req[layer].valid && !i_active_dead[layer];
-      in_jump[layer] = |(i_layer_hot[layer] & old_jump_hot);
+      in_jump[layer] = |(layer_hot_r[layer] & old_jump_hot);
       dup_base[layer] = live[layer] && i_in_event_hdr[layer] && (i_enter_hit[layer]
-          || |(i_agreed_hit[layer] & i_layer_hot[layer] & ~old_jump_hot));
+          || |(i_agreed_hit[layer] & layer_hot_r[layer] & ~old_jump_hot));
       dup_in_jump[layer] = live[layer] && i_in_event_hdr[layer] && in_jump[layer];
       agreed_jump[layer] = |(i_agreed_hit[layer] & old_jump_hot);
       awaits[layer] = |i_await[layer];
@@ -327,10 +327,7 @@ module eam_evt_mgr_header
       match_other_next[layer] = |(i_oldest_match_other[layer] & next_hot);
       await_next[layer] = |(i_oldest_await[layer] & next_hot);
       opener_in_jump[layer] = jump_opener_r == LAYER_W'(layer) && in_jump[layer];
-      leave_slot[layer] = '0;
-      if (i_req[layer].valid && i_in_event_hdr[layer]) begin
-        leave_slot[layer][layer_slot_r[layer]] = 1'b1;
-      end
+      leave_slot[layer] = layer_hot_r[layer] & {SLOTS{i_req[layer].valid && i_in_event_hdr[layer]}};
     end
   end
 
@@ -569,13 +566,16 @@ module eam_evt_mgr_header
     refused_valid_nxt = refused_valid_r;
     jump_valid_nxt = jump_start;
     jump_slot_nxt = jump_slot_r;
+    jump_hot_nxt = jump_hot_r;
     jump_opener_nxt = jump_opener_r;
     jump_expected_nxt = jump_expected_r;
     next_slot_nxt = next_slot_r;
+    next_hot_nxt = next_hot_r;
     agreed_nxt = agreed_r;
 
     in_event_nxt = i_in_event_pre;
     layer_slot_nxt = layer_slot_r;
+    layer_hot_nxt = layer_hot_r;
     enter_id_nxt = enter_id_r;
     last_id_nxt = last_id_r;
     last_id_valid_nxt = last_id_valid_r;
@@ -592,8 +592,6 @@ module eam_evt_mgr_header
     rsp_nxt = '0;
     layer_strobe = '0;
     event_strobe = '0;
-
-    layer_hot = i_layer_hot;
 
     // Effects of the earlier layers
     opened_any = 1'b0;
@@ -617,7 +615,7 @@ module eam_evt_mgr_header
     entered = '0;
 
     for (int layer = 0; layer < LAYERS; layer++) begin
-      current = layer_slot_nxt[layer];
+      current = layer_slot_r[layer];
       target = '0;
       target_hot = '0;
       oldest_await_id = '0;
@@ -656,8 +654,12 @@ module eam_evt_mgr_header
           leave = i_in_event_hdr[layer];
         end
         if (leave) begin
-          done_set[current][layer] = 1'b1;
-          link_error_set[current] = 1'b1;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (layer_hot_r[layer][slot]) begin
+              done_set[slot][layer] = 1'b1;
+              link_error_set[slot]  = 1'b1;
+            end
+          end
           in_event_nxt[layer] = 1'b0;
         end
 
@@ -710,7 +712,7 @@ module eam_evt_mgr_header
           for (int other = 0; other < LAYERS; other++) begin
             if (LAYER_W'(other) == opener) begin
               layer_strobe[other][CLS_ID_MISMATCH] = 1'b1;
-              if (|(layer_hot[other] & jump_hot)) begin
+              if (|(layer_hot_nxt[other] & jump_hot)) begin
                 last_id_nxt[other]   = i_req[layer].id;
                 last_id_from[other]  = LAYERS'(1) << layer;
                 last_id_await[other] = 1'b0;
@@ -759,11 +761,13 @@ module eam_evt_mgr_header
             if (jump) begin
               jump_new = 1'b1;
               jump_slot_nxt = next_slot_nxt;
+              jump_hot_nxt = next_hot_nxt;
               jump_opener_nxt = LAYER_W'(layer);
               jump_expected_nxt = expected_nxt;
               jump_expected_from = expected_from;
             end
             next_slot_nxt = next_slot_nxt + 1'b1;
+            next_hot_nxt = {next_hot_nxt[SLOTS-2:0], next_hot_nxt[SLOTS-1]};
 
             last_open_id_nxt = i_req[layer].id;
             behind_from = LAYERS'(1) << layer;
@@ -808,7 +812,7 @@ module eam_evt_mgr_header
           end
           in_event_nxt[layer] = 1'b1;
           layer_slot_nxt[layer] = target;
-          layer_hot[layer] = target_hot;
+          layer_hot_nxt[layer] = target_hot;
           enter_id_nxt[layer] = i_req[layer].id;
           // Every entry but a corrupted one carries the agreed ID of the slot it enters
           last_id_nxt[layer] = mismatch ? oldest_await_id : i_req[layer].id;
@@ -857,12 +861,15 @@ module eam_evt_mgr_header
       refused_valid_r <= 1'b0;
       jump_valid_r <= 1'b0;
       jump_slot_r <= '0;
+      jump_hot_r <= SLOTS'(1);
       jump_opener_r <= '0;
       jump_expected_r <= '0;
       next_slot_r <= '0;
+      next_hot_r <= SLOTS'(1);
       agreed_r <= '0;
       in_event_r <= '0;
       layer_slot_r <= '0;
+      layer_hot_r <= {LAYERS{SLOTS'(1)}};
       enter_id_r <= '0;
       last_id_r <= '0;
       last_id_valid_r <= '0;
@@ -876,12 +883,15 @@ module eam_evt_mgr_header
       refused_valid_r <= refused_valid_nxt;
       jump_valid_r <= jump_valid_nxt;
       jump_slot_r <= jump_slot_nxt;
+      jump_hot_r <= jump_hot_nxt;
       jump_opener_r <= jump_opener_nxt;
       jump_expected_r <= jump_expected_nxt;
       next_slot_r <= next_slot_nxt;
+      next_hot_r <= next_hot_nxt;
       agreed_r <= agreed_nxt;
       in_event_r <= in_event_nxt;
       layer_slot_r <= layer_slot_nxt;
+      layer_hot_r <= layer_hot_nxt;
       enter_id_r <= enter_id_nxt;
       last_id_r <= last_id_nxt;
       last_id_valid_r <= last_id_valid_nxt;
@@ -892,7 +902,7 @@ module eam_evt_mgr_header
   // ==========================================================================
   // OUTPUTS
   // ==========================================================================
-  assign o_layer_slot = layer_slot_r;
+  assign o_layer_hot = layer_hot_r;
   assign o_in_event = in_event_r;
   assign o_restart = restart;
 
@@ -952,6 +962,17 @@ module eam_evt_mgr_header
 
   a_jump_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_valid_r |-> i_busy[jump_slot_r]);
+
+  // The one-hot slots follow their indices
+  a_hot_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_hot_r == SLOTS'(1) << next_slot_r && jump_hot_r == SLOTS'(1) << jump_slot_r);
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
+    a_hot_layer_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        layer_hot_r[layer] == SLOTS'(1) << layer_slot_r[layer]);
+  end
 
   // The header rules take a pending jump slot as the newest busy slot
   a_jump_newest :

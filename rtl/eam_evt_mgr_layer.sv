@@ -8,7 +8,7 @@ module eam_evt_mgr_layer
     input  layer_close_t                                  i_close,
     input  logic                                          i_restart,
     input  logic                                          i_in_event,
-    input  logic         [    SLOT_W-1:0]                 i_layer_slot,
+    input  logic         [     SLOTS-1:0]                 i_layer_hot,
     input  logic         [     SLOTS-1:0]                 i_closed,
     // Slots
     input  logic         [     SLOTS-1:0]                 i_await,
@@ -25,7 +25,6 @@ module eam_evt_mgr_layer
     output logic                                          o_in_event_hdr,
     output logic                                          o_abort,
     // Slots for the rules
-    output logic         [     SLOTS-1:0]                 o_layer_hot,
     output logic         [     SLOTS-1:0]                 o_match,
     output logic         [     SLOTS-1:0]                 o_oldest_match,
     output logic         [     SLOTS-1:0]                 o_oldest_match_other,
@@ -104,7 +103,7 @@ module eam_evt_mgr_layer
   // A layer still inside a closed or released slot is aborted. Its own trailer is the only one
   // that can close it, so the abort reads the done bits without this cycle's trailers. A layer
   // never sends a header and a close in one cycle, so its rules need not wait for the trailer.
-  assign closed = i_closed[i_layer_slot];
+  assign closed = |(i_closed & i_layer_hot);
   assign abort_nxt = i_in_event && !trailer_valid && closed;
   assign o_in_event_pre = i_in_event && !trailer_valid && !closed;
   assign o_in_event_hdr = i_in_event && !closed;
@@ -114,8 +113,6 @@ module eam_evt_mgr_layer
   // ==========================================================================
   // The skips of every join target are ready before the rules pick the target
   always_comb begin
-    o_layer_hot = '0;
-    o_layer_hot[i_layer_slot] = 1'b1;
     o_match = i_await & i_agreed_hit;
     oldest_match = oldest_of(o_match, i_older);
     oldest_match_other = oldest_of(o_match & ~i_old_jump_hot, i_older);

@@ -8,13 +8,14 @@ module eam_evt_mgr_table
     // Release, trailers, output start, flush and input deadline
     input  logic           [     SLOTS-1:0]                 i_released,
     input  logic           [    LAYERS-1:0]                 i_in_event,
-    input  logic           [    LAYERS-1:0][    SLOT_W-1:0] i_layer_slot,
+    input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_layer_hot,
     input  logic           [    LAYERS-1:0]                 i_trailer_valid,
     input  logic           [    LAYERS-1:0]                 i_trailer_good,
     input  logic           [    LAYERS-1:0]                 i_trailer_overlong,
     input  logic                                            i_out_start,
     input  logic           [    SLOT_W-1:0]                 i_out_start_slot,
     input  logic                                            i_flush,
+    input  logic           [     SLOTS-1:0]                 i_closing,
     input  logic           [     SLOTS-1:0]                 i_input_due,
     input  stage_report_t  [    LAYERS+2:0]                 i_report,
     // Writes of the header rules
@@ -136,8 +137,7 @@ module eam_evt_mgr_table
     // Trailers
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int layer = 0; layer < LAYERS; layer++) begin
-        if (i_trailer_valid[layer] && i_in_event[layer] && i_layer_slot[layer] == SLOT_W'(slot))
-        begin
+        if (i_trailer_valid[layer] && i_in_event[layer] && i_layer_hot[layer][slot]) begin
           done_pre[slot][layer] = 1'b1;
           good_pre[slot][layer] = i_trailer_good[layer];
           if (!i_trailer_good[layer]) begin
@@ -235,16 +235,17 @@ module eam_evt_mgr_table
   // The rules read each slot's done bits as one OR of this cycle's changes, so that the release,
   // output start and flush do not pass through the steps above on their way to the rules.
   // Release and flush set every bit, and the deadline needs the flushed bit only of earlier
-  // flushes.
+  // flushes. The release and the flush reach the rules as one register per slot, set a cycle
+  // ahead, which keeps the flush's fan-out off the start of the rules.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       rules_busy[slot] = busy_r[slot] && !i_released[slot];
       rules_deadline[slot] = i_input_due[slot] && busy_r[slot] && !flushed_r[slot];
       for (int layer = 0; layer < LAYERS; layer++) begin
         trailer_set[slot][layer] = i_trailer_valid[layer] && i_in_event[layer]
-            && i_layer_slot[layer] == SLOT_W'(slot);
+            && i_layer_hot[layer][slot];
       end
-      rules_closed[slot] = done_r[slot] | {LAYERS{i_released[slot] || (i_flush && busy_r[slot])}}
+      rules_closed[slot] = done_r[slot] | {LAYERS{i_closing[slot] && busy_r[slot]}}
           | (~snapshot_r[slot].dead_layers & {LAYERS{rules_deadline[slot]}});
       rules_done[slot] = rules_closed[slot] | trailer_set[slot];
     end
@@ -255,8 +256,7 @@ module eam_evt_mgr_table
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       await_pre[slot] = ~snapshot_r[slot].dead_layers & ~joined_r[slot] & ~done_r[slot]
-          & {LAYERS{busy_r[slot] && !i_released[slot] && !i_flush
-          && !(i_input_due[slot] && !flushed_r[slot])}};
+          & {LAYERS{busy_r[slot] && !i_closing[slot] && !(i_input_due[slot] && !flushed_r[slot])}};
     end
   end
 
@@ -401,12 +401,29 @@ module eam_evt_mgr_table
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  logic [LAYERS-1:0][SLOTS-1:0] joined_column;
+  logic [LAYERS-1:0][SLOTS-1:0] done_column;
+
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        joined_column[layer][slot] = joined_r[slot][layer];
+        done_column[layer][slot]   = done_r[slot][layer];
+      end
+    end
+  end
+
+  // The early copy of the release and flush matches both on every busy slot
+  a_closing_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_closing & busy_r) == (i_released | ({SLOTS{i_flush}} & busy_r)));
+
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     // A layer inside an event is joined to a busy slot whose input it holds open
     a_layer_in_busy_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_in_event[layer] |-> busy_r[i_layer_slot[layer]]
-        && joined_r[i_layer_slot[layer]][layer] && !done_r[i_layer_slot[layer]][layer]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_event[layer] |-> $onehot(
+        i_layer_hot[layer]
+    ) && (i_layer_hot[layer] & ~(busy_r & joined_column[layer] & ~done_column[layer])) == '0);
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
