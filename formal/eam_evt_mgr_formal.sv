@@ -182,6 +182,23 @@ module eam_evt_mgr_formal
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       u_evt_mgr.u_header.next_slot_r == ref_next_r + SLOT_W'(event_strobe[EV_ACCEPTED]));
 
+  // The one-hot copies of the slots and the early copy of the release and flush follow their
+  // sources. Induction needs them stated, because an unreached state may hold any pair.
+  p_hot_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_evt_mgr.u_header.next_hot_r == SLOTS'(1) << u_evt_mgr.u_header.next_slot_r
+      && u_evt_mgr.u_header.jump_hot_r == SLOTS'(1) << u_evt_mgr.u_header.jump_slot_r);
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_slot
+    p_hot_layer_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        u_evt_mgr.u_header.layer_hot_r[layer] == SLOTS'(1) << u_evt_mgr.u_header.layer_slot_r[layer]);
+  end
+
+  p_closing_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_evt_mgr.closing_r == ({SLOTS{u_evt_mgr.flush_s2_r}} | u_evt_mgr.release_hot_r));
+
   // ==========================================================================
   // COVER
   // ==========================================================================

@@ -587,6 +587,11 @@ module eam_evt_mgr
         |=> !busy[slot] || event_strobe_r[EV_ACCEPTED]);
   end
 
+  // The early copy of the release and flush follows both
+  a_closing_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      closing_r == ({SLOTS{flush_s2_r}} | release_hot_r));
+
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
       busy
