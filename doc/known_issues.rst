@@ -45,20 +45,18 @@ Missed targets
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
-  +17 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
-  the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
-  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 910 ps
-  inside comb, from the merge's group register to a lane's window valid bits (20 levels), over
-  two nets of fanout 31 and 34 that take about 800 ps each without buffer trees. The event
-  manager alone gives +6 ps by the estimate and -27 ps in its own netlist, from its flush
-  register through the header rules to a layer's last ID
-  (``make build/synth/eam_evt_mgr/summary.json``), where it gave +21 ps before the snapshot
-  gained the five-parameter cut. Two attempts were made at the header rules: the prefix form
-  now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
-  address for each group of four banks took that address, which missed by 362 ps, out of the
-  worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of
-  comb's merge group for each lane, and a header rule chain that passes one fact per layer
-  rather than the layer's whole decision.
+  +17 ps small). In the large build it missed by 592 ps inside the event manager's header
+  rules, from the jump slot (``jump_slot_r``) to a layer's last ID (50 levels), and the 20 worst
+  endpoints all lay there. That run predates the one-hot slots of the header rules (see the
+  header-rule notes below), and the whole builds have not been synthesized since. In the small
+  build it misses by 910 ps inside comb, from the merge's group register to a lane's window
+  valid bits (20 levels), over two nets of fanout 31 and 34 that take about 800 ps each without
+  buffer trees. The event manager alone now meets the clock in both timings. The road
+  encoder's copy of the mask address for each group of four banks took that address, which
+  missed by 362 ps, out of the worst endpoints. No attempt was made at comb's path. The next
+  steps are buffered copies of comb's merge group for each lane, a new run of the large build,
+  and a header rule chain that passes one fact per layer rather than the layer's whole
+  decision.
 - comb's layout of the RTL that ships did not route (``make build/pnr/eam_comb/layout.json``,
   ``doc/layout.rst``): 187 violations were left after detailed routing, most of them shorts and
   end-of-line faults on M6 in one spot with more nets than tracks. Its passing layout (+126 ps
@@ -191,7 +189,24 @@ Weaknesses found by reasoning or in review
   for the writer of the expected ID at the opening. An earlier attempt worked out each layer's
   decision for the three outcomes of an earlier restore and selected with the restore flags.
   It made the paths longer, because the opening, the jump bit, the refusals and the forwarded
-  compares still passed through each layer's whole rules.
+  compares still passed through each layer's whole rules. A first form of the chain failed
+  lint.
+- The header rules now also hold the next slot, the jump slot and each layer's slot one-hot
+  (``next_hot_r``, ``jump_hot_r``, ``layer_hot_r``), and they take the release and the flush
+  from one register per slot (``closing_r``), which is loaded a cycle ahead from the same
+  inputs as the release and flush registers. The decoders and the flush's fan-out of about a
+  hundred loads left the start of the chain, and the block's ports behave as before. With the
+  snapshot's filter-enable bit, the RTL before this change gave +5 ps by the estimate and
+  +23 ps in the netlist's own timing (from the next slot through the header rules to a layer's
+  last ID, 43 levels), and -27 ps had been measured in its own timing one snapshot field
+  earlier. The RTL that ships gives +4 ps by the estimate (50 levels, from a slot's busy bit to
+  a slot's due level in the release logic) and +45 ps in the netlist's own timing (49 levels,
+  from the jump slot's one-hot register through the opening to the same register)
+  (``make build/synth/eam_evt_mgr/summary.json``). The deepest logic is still the pass through
+  the six layers, and the worst paths now end in the opening's writes of the slot table and
+  the release logic, over a net of fanout 60. A second copy of the one-hot slots for the
+  compare and the layer logic gave the same netlist, because synthesis merged the two copies.
+  The layout has 473 ps of WC setup slack, against 511 ps before (``doc/layout.rst``).
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left and the lane chain to the kept count. It has +28 ps
   by the synthesis estimate (47 levels) and +473 ps in the netlist's own timing at 2,777 ps.

@@ -103,7 +103,10 @@ predates the change of its deadline bit (see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
-- evt_mgr and cfg after the header rules' prefix form and the second chi-square cut. Their equivalence checks took 12 s and 25 s.
+- evt_mgr after its header rules took their slots one-hot and the release and flush from one
+  register per slot. Its flow took 609 s while the machine was loaded past 60, and its
+  equivalence check 97 s. An assertion added after it leaves the netlist unchanged.
+- cfg after the second chi-square cut. Its equivalence check took 25 s.
 - fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
   machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
   checks took 918 s, 237 s, 442 s and 6 s.
@@ -121,7 +124,7 @@ unused input bits narrower than in the RTL that ships. Neither was laid out agai
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  15 / 0    0    0         163    equal
+eam_evt_mgr        34,244   0       89 x 89    473 / 0     52 / 0    1191 / 0  12 / 0    0    0         609    equal
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
@@ -279,7 +282,7 @@ eam_comb        354,397    77,406     +13       12      +10            19
 eam_cfg         24,583     5,103      +189      3       +653           5
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,922     3,251      +6        48      -27            14
+eam_evt_mgr     25,553     3,328      +4        50      +45            37
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
 eam_dup         271,847    43,979     +28       47      +473           117
@@ -289,27 +292,29 @@ eam_out         3,322      831        +666      4       +676           2
 
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
-of the large build were stopped when the machine ran out of memory.
+data_org predate the snapshot's five-parameter cut, a field that neither reads, and the rows of
+the two whole builds predate the one-hot slots of the event manager's header rules. Two earlier
+runs of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
 +17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +6 ps, comb +13 ps) says that the unit met the clock, not
+a unit's estimate near zero (evt_mgr +4 ps, comb +13 ps) says that the unit met the clock, not
 how deep its logic is.
 
-The netlist's own timing misses in both whole builds and in the event manager alone. In the
-large build it misses by 592 ps inside the event manager's header rules, from the jump slot
-(``jump_slot_r``) to a layer's last ID (50 levels), and its 20 worst endpoints all lie there.
-In the small build it misses by 910 ps inside comb, from the merge's group register
-(``group_r``) to a lane's window valid bits (20 levels), over two nets of fanout 31 and 34 that
-the area wire loads take as slow without the buffer trees that the estimate adds. On comb's RTL
+The netlist's own timing misses in both whole builds. In the large build it missed by 592 ps
+inside the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last
+ID (50 levels), and its 20 worst endpoints all lay there. In the small build it misses by
+910 ps inside comb, from the merge's group register (``group_r``) to a lane's window valid bits
+(20 levels), over two nets of fanout 31 and 34 that the area wire loads take as slow without the
+buffer trees that the estimate adds. On comb's RTL
 before its registered abort, this path led one run of the small build (-1,043 ps) and was not
 among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
-as much as on the RTL. The event manager alone misses by 27 ps, from its flush register
-through the header rules to a layer's last ID (50 levels), where it had +21 ps before its
-snapshot gained the five-parameter cut. The road encoder's mask address, copied for each group
-of four banks, no longer appears among the large build's worst endpoints.
+as much as on the RTL. Both whole-build runs predate the one-hot slots of the event manager's
+header rules. With them the event manager alone has +45 ps in its own timing, from the jump
+slot's one-hot register through the opening to a slot's due level (49 levels), where the RTL
+before gave +23 ps and an earlier run -27 ps. The road encoder's mask address, copied for each
+group of four banks, no longer appears among the large build's worst endpoints.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected
