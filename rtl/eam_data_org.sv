@@ -33,6 +33,7 @@ module eam_data_org
   logic [LAYERS-1:0] head_valid;
   logic [LAYERS-1:0][SLOT_W-1:0] head_slot;
   logic [LAYERS-1:0] head_end;
+  logic [LAYERS-1:0] head_stub;
   logic [LAYERS-1:0][SS_W-1:0] head_ss;
   logic [LAYERS-1:0] pop;
   logic [LAYERS-1:0][FIFO_COUNT_W-1:0] count;
@@ -60,6 +61,7 @@ module eam_data_org
         .o_head_valid(head_valid[layer]),
         .o_head_slot(head_slot[layer]),
         .o_head_end(head_end[layer]),
+        .o_head_stub(head_stub[layer]),
         .o_head_ss(head_ss[layer]),
         .i_pop(pop[layer]),
         .o_count(count[layer]),
@@ -80,6 +82,7 @@ module eam_data_org
       .i_head_valid(head_valid),
       .i_head_slot(head_slot),
       .i_head_end(head_end),
+      .i_head_stub(head_stub),
       .i_head_ss(head_ss),
       .o_pop(pop),
       .i_start(start),

@@ -8,6 +8,7 @@ module eam_data_org_bcast
     input  logic         [LAYERS-1:0]             i_head_valid,
     input  logic         [LAYERS-1:0][SLOT_W-1:0] i_head_slot,
     input  logic         [LAYERS-1:0]             i_head_end,
+    input  logic         [LAYERS-1:0]             i_head_stub,
     input  logic         [LAYERS-1:0][  SS_W-1:0] i_head_ss,
     output logic         [LAYERS-1:0]             o_pop,
     // Layer events
@@ -106,7 +107,7 @@ module eam_data_org_bcast
 
     discard_nxt = discard_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      bcast_nxt[layer].valid = take_head[layer] && !i_head_end[layer] && !abort;
+      bcast_nxt[layer].valid = take_head[layer] && i_head_stub[layer] && !abort;
       bcast_nxt[layer].ss = i_head_ss[layer];
 
       if (drop_head[layer] && i_head_end[layer]) begin

@@ -18,6 +18,7 @@ module eam_data_org_lane
     output logic                                       o_head_valid,
     output logic           [               SLOT_W-1:0] o_head_slot,
     output logic                                       o_head_end,
+    output logic                                       o_head_stub,
     output logic           [                 SS_W-1:0] o_head_ss,
     input  logic                                       i_pop,
     output logic           [$clog2(BROADCAST_DEPTH):0] o_count,
@@ -39,9 +40,10 @@ module eam_data_org_lane
   localparam int STUB_ENTRY_W = $bits(stub_entry_t);
   localparam int INDEX_W = STUB_IDX_W + 1;
   localparam int FIFO_COUNT_W = $clog2(BROADCAST_DEPTH) + 1;
-  localparam int ENTRY_W = SLOT_W + 1 + SS_W;
-  localparam int ENTRY_END = SS_W;
-  localparam int ENTRY_SLOT = SS_W + 1;
+  localparam int ENTRY_W = SLOT_W + 2 + SS_W;
+  localparam int ENTRY_STUB = SS_W;
+  localparam int ENTRY_END = SS_W + 1;
+  localparam int ENTRY_SLOT = SS_W + 2;
   // One entry per slot stays free for the END of each event in flight
   localparam int STUB_LIMIT = BROADCAST_DEPTH - SLOTS;
 
@@ -60,6 +62,7 @@ module eam_data_org_lane
 
   always_ff @(posedge i_clk) begin
     token_r.kind <= i_token.kind;
+    token_r.ends <= i_token.ends;
     token_r.slot <= i_token.slot;
     token_r.ss <= i_token.ss;
     token_r.coord <= i_token.coord;
@@ -75,17 +78,33 @@ module eam_data_org_lane
   logic [SLOTS-1:0][ROWS-1:0] row_valid_nxt;
   logic [SLOTS-1:0] overflow_r;
   logic [SLOTS-1:0] overflow_nxt;
+  logic read_end;  // the token ends an event
+  logic [SLOT_W-1:0] read_end_slot;
+  logic [SLOT_W-1:0] open_slot_r;  // slot of the layer's last START
 
-  assign read_stub  = token_r.valid && token_r.kind == TOKEN_STUB;
+  assign read_stub = token_r.valid && token_r.kind == TOKEN_STUB;
   assign read_start = token_r.valid && token_r.kind == TOKEN_START;
-  assign read_row   = token_r.ss[SS_W-1:SEL_W];
+  assign read_row = token_r.ss[SS_W-1:SEL_W];
+  assign read_end = token_r.valid && (token_r.kind == TOKEN_END || token_r.ends);
+  assign read_end_slot = read_start ? open_slot_r : token_r.slot;
+
+  // A START with ends set ends the event of the layer's previous START, so that slot is kept
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_slot_r <= '0;
+    end else if (read_start) begin
+      open_slot_r <= token_r.slot;
+    end
+  end
 
   // ==========================================================================
   // MERGE STAGE
   // ==========================================================================
   logic merge_valid_r;
   token_e merge_kind_r;
+  logic merge_end_r;
   logic [SLOT_W-1:0] merge_slot_r;
+  logic [SLOT_W-1:0] merge_end_slot_r;
   logic [SS_W-1:0] merge_ss_r;
   coord_t merge_coord_r;
   logic merge_row_valid_r;
@@ -107,8 +126,9 @@ module eam_data_org_lane
   // WRITE STAGE
   // ==========================================================================
   logic write_valid_r;
-  token_e write_kind_r;
+  logic write_end_r;
   logic [SLOT_W-1:0] write_slot_r;
+  logic [SLOT_W-1:0] write_end_slot_r;
   logic [SS_W-1:0] write_ss_r;
   logic [STUB_IDX_W-1:0] write_index_r;
   logic write_stored_r;
@@ -196,7 +216,9 @@ module eam_data_org_lane
 
   always_ff @(posedge i_clk) begin
     merge_kind_r <= token_r.kind;
+    merge_end_r <= read_end;
     merge_slot_r <= token_r.slot;
+    merge_end_slot_r <= read_end_slot;
     merge_ss_r <= token_r.ss;
     merge_coord_r <= token_r.coord;
     merge_row_valid_r <= row_valid_r[token_r.slot][read_row];
@@ -261,8 +283,9 @@ module eam_data_org_lane
   end
 
   always_ff @(posedge i_clk) begin
-    write_kind_r <= merge_kind_r;
+    write_end_r <= merge_end_r;
     write_slot_r <= merge_slot_r;
+    write_end_slot_r <= merge_end_slot_r;
     write_ss_r <= merge_ss_r;
     write_index_r <= index_r[STUB_IDX_W-1:0];
     write_row_r <= merge_new;
@@ -340,21 +363,27 @@ module eam_data_org_lane
   // BROADCAST FIFO
   // ==========================================================================
   // Stubs stop at STUB_LIMIT entries, so the END of every event in flight
-  // still finds room and the broadcast of an overflowed event completes.
+  // still finds room and the broadcast of an overflowed event completes. The
+  // last stub of an event and its end share one entry.
   assign push_stub = write_stored_r && !overflow_r[write_slot_r]
       && stub_count_r < FIFO_COUNT_W'(STUB_LIMIT);
   assign overflow_new = write_stored_r && !overflow_r[write_slot_r]
       && stub_count_r >= FIFO_COUNT_W'(STUB_LIMIT);
-  assign push_end = write_valid_r && write_kind_r == TOKEN_END;
+  assign push_end = write_valid_r && write_end_r;
   assign push = push_stub || push_end;
-  assign push_data = {write_slot_r, push_end, push_end ? SS_W'(0) : write_ss_r};
+  assign push_data = {
+    push_end ? write_end_slot_r : write_slot_r,
+    push_end,
+    push_stub,
+    push_stub ? write_ss_r : SS_W'(0)
+  };
 
   always_comb begin
     stub_count_nxt = stub_count_r;
     if (push_stub) begin
       stub_count_nxt = stub_count_nxt + 1'b1;
     end
-    if (i_pop && !o_head_end) begin
+    if (i_pop && o_head_stub) begin
       stub_count_nxt = stub_count_nxt - 1'b1;
     end
   end
@@ -383,6 +412,7 @@ module eam_data_org_lane
 
   assign o_head_slot = head_data[ENTRY_SLOT+:SLOT_W];
   assign o_head_end = head_data[ENTRY_END];
+  assign o_head_stub = head_data[ENTRY_STUB];
   assign o_head_ss = head_data[SS_W-1:0];
   assign o_start = read_start;
   assign o_start_slot = token_r.slot;
@@ -441,9 +471,34 @@ module eam_data_org_lane
 
   a_start_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_start |-> !(merge_valid_r && merge_slot_r == token_r.slot && merge_kind_r != TOKEN_END)
+      read_start |-> !(merge_valid_r && merge_slot_r == token_r.slot
+      && (merge_kind_r == TOKEN_START || merge_kind_r == TOKEN_STUB && !merge_end_r))
       && !(write_stored_r && write_slot_r == token_r.slot))
   else $error("layer %0d starts slot %0d with its last event still in flight", LAYER, token_r.slot);
+
+  // Event state as the token stream implies it
+  logic open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= 1'b0;
+    end else if (token_r.valid) begin
+      open_r <= read_start || read_stub && !token_r.ends;
+    end
+  end
+
+  a_start_ends_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_start |-> token_r.ends == open_r)
+  else $error("layer %0d: START with ends %0b while open %0b", LAYER, token_r.ends, open_r);
+
+  a_token_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_r.valid && !read_start |-> open_r && token_r.slot == open_slot_r)
+  else $error("layer %0d: token of slot %0d outside its event", LAYER, token_r.slot);
+
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      token_r.valid && token_r.kind == TOKEN_END |-> !token_r.ends);
 
   a_capped_not_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_capped_r && write_stored_r));

@@ -18,8 +18,6 @@ module eam_link_rx
     output layer_strobes_t              o_strobe
 );
 
-  localparam int PUSH_W = $clog2(TOKEN_PUSHES + 1);
-
   // ==========================================================================
   // ARRIVAL
   // ==========================================================================
@@ -60,10 +58,14 @@ module eam_link_rx
   layer_strobes_t strobe_r;
   layer_strobes_t strobe_nxt;
 
-  logic [PUSH_W-1:0] push_count;
-  token_entry_t [TOKEN_PUSHES-1:0] push;
   logic header_beat;
   layer_mode_e mode_header;  // membership that the header decision applies to
+  logic end_before;  // the open event ends ahead of the beat
+  logic end_after;  // the open event ends behind the beat
+  logic start;
+  logic stub_kept;
+  logic push;
+  token_entry_t push_entry;
 
   assign header_beat = beat.valid && beat.kind == BEAT_HEADER;
   assign mode_header = header_beat && i_abort ? MODE_LATE : mode_r;
@@ -83,30 +85,29 @@ module eam_link_rx
     kept_nxt = kept_r;
     overlong_nxt = overlong_r;
     strobe_nxt = '0;
-    push_count = '0;
-    push = '0;
+    end_before = 1'b0;
+    end_after = 1'b0;
+    start = 1'b0;
+    stub_kept = 1'b0;
 
     // evt_mgr applies an abort before the header rules of its cycle, so the abort ends the
     // current event ahead of a header. Behind any other beat it comes after that beat, because
     // evt_mgr took the beat's close before the abort.
     if (i_abort && header_beat && mode_r == MODE_IN) begin
-      push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
-      push_count = push_count + 1'b1;
-      mode_nxt = MODE_LATE;
-      state_nxt = FRAME_OUTSIDE;
+      end_before = 1'b1;
+      mode_nxt   = MODE_LATE;
+      state_nxt  = FRAME_OUTSIDE;
     end
 
     // Beat at the decision point
     if (header_beat) begin
       if (action != HDR_DUPLICATE) begin
         if (mode_header == MODE_IN) begin
-          push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
-          push_count = push_count + 1'b1;
+          end_before = 1'b1;
           strobe_nxt[CLS_MISSING_TRAILER] = 1'b1;
         end
         if (action == HDR_ENTER) begin
-          push[push_count] = '{kind: TOKEN_START, slot: i_hdr_rsp.slot, stub: '0};
-          push_count = push_count + 1'b1;
+          start = 1'b1;
           mode_nxt = MODE_IN;
           slot_nxt = i_hdr_rsp.slot;
         end else begin
@@ -123,8 +124,7 @@ module eam_link_rx
         MODE_IN: begin
           if (beat.kind == BEAT_CRC) begin
             if (beat.close) begin
-              push[push_count] = '{kind: TOKEN_END, slot: slot_r, stub: '0};
-              push_count = push_count + 1'b1;
+              end_after = 1'b1;
               strobe_nxt[CLS_CRC] = !beat.crc_ok;
               strobe_nxt[CLS_COUNT] = !beat.count_ok;
               mode_nxt = MODE_IDLE;
@@ -137,9 +137,8 @@ module eam_link_rx
           end else if (beat.kind == BEAT_COUNT) begin
             state_nxt = FRAME_COUNTED;
           end else if (kept_r < KEPT_W'(MAX_STUBS)) begin
-            push[push_count] = '{kind: TOKEN_STUB, slot: slot_r, stub: beat.data};
-            push_count = push_count + 1'b1;
-            kept_nxt = kept_r + 1'b1;
+            stub_kept = 1'b1;
+            kept_nxt  = kept_r + 1'b1;
           end else if (!overlong_r) begin
             strobe_nxt[CLS_OVERLONG] = 1'b1;
             overlong_nxt = 1'b1;
@@ -150,10 +149,25 @@ module eam_link_rx
     end
 
     if (i_abort && !header_beat && mode_nxt == MODE_IN) begin
-      push[push_count] = '{kind: TOKEN_END, slot: slot_nxt, stub: '0};
-      push_count = push_count + 1'b1;
-      mode_nxt = MODE_LATE;
+      end_after = 1'b1;
+      mode_nxt  = MODE_LATE;
       state_nxt = FRAME_OUTSIDE;
+    end
+  end
+
+  // ==========================================================================
+  // TOKEN
+  // ==========================================================================
+  // A cycle has at most one start or kept stub, and an end ahead of a start or behind a stub
+  // rides on it. An end on its own leaves as END.
+  always_comb begin
+    push = start || stub_kept || end_before || end_after;
+    if (start) begin
+      push_entry = '{kind: TOKEN_START, ends: end_before, slot: i_hdr_rsp.slot, stub: '0};
+    end else if (stub_kept) begin
+      push_entry = '{kind: TOKEN_STUB, ends: end_after, slot: slot_r, stub: beat.data};
+    end else begin
+      push_entry = '{kind: TOKEN_END, ends: 1'b0, slot: slot_r, stub: '0};
     end
   end
 
@@ -180,8 +194,8 @@ module eam_link_rx
   eam_link_rx_fifo u_fifo (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push_count(push_count),
       .i_push(push),
+      .i_push_entry(push_entry),
       .o_token(o_token)
   );
 
@@ -189,18 +203,46 @@ module eam_link_rx
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Event state as the pushed and the sent token streams imply it
+  logic push_open_r;
+  logic [SLOT_W-1:0] push_slot_r;
   logic out_open_r;
   logic [SLOT_W-1:0] out_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_open_r <= 1'b0;
+      push_slot_r <= '0;
+    end else if (push) begin
+      push_open_r <= push_entry.kind == TOKEN_START || push_entry.kind == TOKEN_STUB
+          && !push_entry.ends;
+      push_slot_r <= push_entry.slot;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_open_r <= 1'b0;
       out_slot_r <= '0;
     end else if (o_token.valid) begin
-      out_open_r <= o_token.kind != TOKEN_END;
+      out_open_r <= o_token.kind == TOKEN_START || o_token.kind == TOKEN_STUB && !o_token.ends;
       out_slot_r <= o_token.slot;
     end
   end
+
+  a_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(start && stub_kept) && !(end_before && end_after) && !(start && end_after)
+      && !(stub_kept && end_before))
+  else $error("two tokens in one cycle");
+
+  a_push_tracks_mode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push_open_r == (mode_r == MODE_IN) && (!push_open_r || push_slot_r == slot_r));
+
+  a_push_ends_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && push_entry.kind == TOKEN_START |-> push_entry.ends == push_open_r);
 
   a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
@@ -228,9 +270,9 @@ module eam_link_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_abort && !header_beat |-> mode_nxt == MODE_LATE);
 
-  a_start_when_closed :
+  a_start_ends_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind == TOKEN_START |-> !out_open_r);
+      o_token.valid && o_token.kind == TOKEN_START |-> o_token.ends == out_open_r);
 
   a_stub_end_when_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -242,6 +284,10 @@ module eam_link_rx
   a_token_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_token.valid |-> o_token.kind inside {TOKEN_START, TOKEN_STUB, TOKEN_END});
+
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
 `endif
 
 endmodule

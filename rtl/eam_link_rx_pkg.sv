@@ -11,8 +11,7 @@ package eam_link_rx_pkg;
   localparam logic [CRC_W-1:0] CRC_XOR_OUT = '1;
   localparam int PENDING = HDR_LATENCY;  // headers waiting for their decision
   localparam int KEPT_W = STUB_IDX_W + 1;  // kept stubs, 0 to MAX_STUBS
-  localparam int TOKEN_FIFO_DEPTH = 16;
-  localparam int TOKEN_PUSHES = 3;  // END, START and END in one decision cycle
+  localparam int TOKEN_QUEUE_DEPTH = 1;  // one push and one pop a cycle
 
   // ==========================================================================
   // FRAMING
@@ -70,6 +69,7 @@ package eam_link_rx_pkg;
 
   typedef struct packed {
     token_e kind;
+    logic ends;
     logic [SLOT_W-1:0] slot;
     stub_word_t stub;
   } token_entry_t;

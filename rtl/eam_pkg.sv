@@ -443,9 +443,13 @@ package eam_pkg;
     TOKEN_END   = 2'd2
   } token_e;
 
+  // A layer sends one token a cycle. An end that falls in the cycle of a start or of a kept stub
+  // rides on that token as ends: a START with ends first ends the layer's open event, in the
+  // slot of its last START, and a STUB with ends is the last of its event. END carries it low.
   typedef struct packed {
     logic valid;
     token_e kind;
+    logic ends;
     logic [SLOT_W-1:0] slot;
     stub_word_t stub;
   } link_token_t;
@@ -455,9 +459,11 @@ package eam_pkg;
     logic [Z_COORD_W-1:0]   z;
   } coord_t;
 
+  // As link_token_t, with a dropped stub that had ends set turned into an END
   typedef struct packed {
     logic valid;
     token_e kind;
+    logic ends;
     logic [SLOT_W-1:0] slot;
     logic [SS_W-1:0] ss;
     coord_t coord;

@@ -261,19 +261,23 @@ module eam_ssid_map_lane
   // ==========================================================================
   ss_token_t token_r;
   layer_strobes_t strobe_r;
+  logic drop;
 
   assign accept = is_stub5 && !stage5_r.out_of_sector && !stage5_r.hot && !duplicate;
+  assign drop   = is_stub5 && !accept;
 
+  // A dropped stub that ends its event leaves as the END of that event
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       token_r  <= '0;
       strobe_r <= '0;
     end else begin
-      token_r.valid <= stage5_r.token.valid && (stage5_r.token.kind != TOKEN_STUB || accept);
-      token_r.kind <= stage5_r.token.kind;
+      token_r.valid <= stage5_r.token.valid && (!drop || stage5_r.token.ends);
+      token_r.kind <= drop ? TOKEN_END : stage5_r.token.kind;
+      token_r.ends <= stage5_r.token.ends && !drop;
       token_r.slot <= stage5_r.token.slot;
-      token_r.ss <= is_stub5 ? stage5_r.ss : '0;
-      token_r.coord <= is_stub5 ? stage5_r.coord : '0;
+      token_r.ss <= accept ? stage5_r.ss : '0;
+      token_r.coord <= accept ? stage5_r.coord : '0;
       strobe_r <= '0;
       strobe_r[CLS_DROP_SECTOR] <= is_stub5 && stage5_r.out_of_sector;
       strobe_r[CLS_DROP_HOT] <= is_stub5 && !stage5_r.out_of_sector && stage5_r.hot;
@@ -324,6 +328,14 @@ module eam_ssid_map_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_strobe[CLS_DROP_SECTOR], o_strobe[CLS_DROP_HOT], o_strobe[CLS_DROP_DUPLICATE]}
   ));
+
+  a_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
+
+  a_ends_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage5_r.token.valid && stage5_r.token.ends |=> o_token.valid);
 
   a_stub_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
