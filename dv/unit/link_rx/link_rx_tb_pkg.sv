@@ -34,8 +34,10 @@ package link_rx_tb_pkg;
 
   typedef struct {
     token_e kind;
+    bit ends;
     int slot;
     bit [31:0] stub;
+    int cycle;  // script cycle of the decision
   } exp_token_t;
 
   // Reflected CRC-32 as zlib computes it, one byte and one bit at a time
@@ -158,9 +160,13 @@ package link_rx_tb_pkg;
     bit close_count_ok[];
     bit aborted[];
     hdr_action_e decided[];
-    // In order
+    // In order: the tokens of the rules one by one, and as the link sends them
+    exp_token_t plain[$];
     exp_token_t tokens[$];
     layer_strobes_t strobes[$];
+    exp_token_t pending[$];  // tokens of the current cycle
+    int merged_starts;
+    int merged_stubs;
 
     mode_e mode;
     int slot;
@@ -178,10 +184,36 @@ package link_rx_tb_pkg;
 
     function void push_token(input token_e kind, input int token_slot, input bit [31:0] stub);
       exp_token_t token;
-      token.kind = kind;
-      token.slot = token_slot;
-      token.stub = stub;
+      token.kind  = kind;
+      token.ends  = 0;
+      token.slot  = token_slot;
+      token.stub  = stub;
+      token.cycle = 0;
+      pending.push_back(token);
+      plain.push_back(token);
+    endfunction
+
+    // One token a cycle: an END ahead of a START or behind a STUB rides on it as ends
+    function void send_cycle(input int cycle);
+      exp_token_t token;
+      if (pending.size() == 0) return;
+      if (pending.size() == 2 && pending[0].kind == TOKEN_END && pending[1].kind == TOKEN_START) begin
+        token = pending[1];
+        token.ends = 1;
+        merged_starts++;
+      end else if (pending.size() == 2 && pending[0].kind == TOKEN_STUB
+                   && pending[1].kind == TOKEN_END) begin
+        token = pending[0];
+        token.ends = 1;
+        merged_stubs++;
+      end else begin
+        if (pending.size() != 1)
+          $error("the rules give %0d tokens in cycle %0d", pending.size(), cycle);
+        token = pending[0];
+      end
+      token.cycle = cycle;
       tokens.push_back(token);
+      pending.delete();
     endfunction
 
     // Replays the frame begun by the header in cycle start over the beats up to cycle
@@ -327,6 +359,10 @@ package link_rx_tb_pkg;
       aborted = new[cycles];
       decided = new[cycles];
       tokens.delete();
+      plain.delete();
+      pending.delete();
+      merged_starts = 0;
+      merged_stubs  = 0;
       strobes.delete();
       mode = M_IDLE;
       slot = 0;
@@ -348,6 +384,7 @@ package link_rx_tb_pkg;
         if (!header_decision) begin
           abort_event(items, cycle);
         end
+        send_cycle(cycle);
         if (cycle < cycles && items[cycle].valid) begin
           arrive(items, cycle);
         end

@@ -356,4 +356,99 @@ package link_rx_tb_stim;
     script.idle(2);
   endfunction
 
+  // ==========================================================================
+  // TOKEN RATE
+  // ==========================================================================
+  // A header on every beat: entering headers first, then a mix with duplicates, drops and
+  // aborts in the decision cycles, then a closing event
+  function automatic void header_every_beat(script_builder script);
+    int slot = 0;
+    int choice;
+    hdr_action_e action;
+    int aborts[$];
+    for (int index = 0; index < 64; index++) begin
+      script.header(16'(200 + index), HDR_ENTER, slot);
+      slot = (slot + 1) % SLOTS;
+    end
+    for (int index = 64; index < 256; index++) begin
+      choice = $urandom_range(9);
+      action = choice < 6 ? HDR_ENTER : choice < 9 ? HDR_DUPLICATE : HDR_DROP;
+      script.header(16'(200 + index), action, slot);
+      if (action == HDR_ENTER) slot = (slot + 1) % SLOTS;
+      if ($urandom_range(7) == 0) aborts.push_back(script.now() - 1 + LATENCY);
+    end
+    script.event_beats(16'd500, 3, slot);
+    script.idle(4);
+    foreach (aborts[index]) script.abort_at(aborts[index]);
+  endfunction
+
+  // Frames of a header and a number of stubs with no count or CRC beat, each entering the
+  // next slot, then one whole event
+  function automatic void frames_no_trailer(script_builder script, input int frames,
+                                            input int stubs);
+    for (int frame = 0; frame < frames; frame++) begin
+      script.event_beats(16'(600 + frame), stubs, frame % SLOTS, HDR_ENTER, 0, 0, 0);
+    end
+    script.event_beats(16'(600 + frames), 2, frames % SLOTS);
+    script.idle(4);
+  endfunction
+
+  // Frames of a header and 0 to 8 stubs without trailers, in order and then shuffled, with
+  // aborts behind the last stub of some frames
+  function automatic void short_frames(script_builder script);
+    int slot = 0;
+    int stubs;
+    int id = 700;
+    int aborts[$];
+    for (int round = 0; round < 3; round++) begin
+      for (stubs = 0; stubs <= 8; stubs++) begin
+        script.event_beats(16'(id), stubs, slot, HDR_ENTER, 0, 0, 0);
+        id++;
+        slot = (slot + 1) % SLOTS;
+      end
+    end
+    for (int frame = 0; frame < 60; frame++) begin
+      stubs = $urandom_range(8);
+      script.event_beats(16'(id), stubs, slot, HDR_ENTER, 0, 0, 0);
+      if (stubs > 0 && $urandom_range(5) == 0) aborts.push_back(script.now() - 1 + LATENCY);
+      id++;
+      slot = (slot + 1) % SLOTS;
+    end
+    script.event_beats(16'(id), 1, slot);
+    script.idle(4);
+    foreach (aborts[index]) script.abort_at(aborts[index]);
+  endfunction
+
+  // A late layer joins several open events in a row, each with a header and up to two stubs,
+  // with aborts in the decision cycle of a header and behind a stub, then closes the last one
+  function automatic void late_joins(script_builder script);
+    int slot = 3;
+    int stubs;
+    int mark;
+    int id = 800;
+    int aborts[$];
+    for (int round = 0; round < 8; round++) begin
+      for (int join_index = 0; join_index < 6; join_index++) begin
+        mark  = script.now();
+        stubs = $urandom_range(2);
+        script.header(16'(id), HDR_ENTER, slot);
+        for (int stub = 0; stub < stubs; stub++) begin
+          script.beat(2'(BEAT_STUB), $urandom());
+        end
+        if (join_index == round % 6 && join_index > 0) aborts.push_back(mark + LATENCY);
+        if (join_index == (round + 3) % 6 && stubs > 0) begin
+          aborts.push_back(mark + stubs + LATENCY);
+        end
+        id++;
+        slot = (slot + 1) % SLOTS;
+      end
+      script.event_beats(16'(id), 2, slot);
+      id++;
+      slot = (slot + 1) % SLOTS;
+      if (round % 2 == 1) script.idle($urandom_range(1, 3));
+    end
+    script.idle(4);
+    foreach (aborts[index]) script.abort_at(aborts[index]);
+  endfunction
+
 endpackage

@@ -54,6 +54,9 @@ module tb_eam_link_rx;
   int errors;
   int checks;
   int tokens_checked;
+  int plain_checked;
+  int merged_checked;
+  int token_latency;
   int closes_checked;
   int strobes_checked;
   longint cycle_count;
@@ -141,6 +144,9 @@ module tb_eam_link_rx;
     int answered;
     int sent;
     exp_token_t expected_token;
+    exp_token_t unfolded[$];
+    int open_slot;
+    int sent_tokens;
     hdr_action_e action;
     bit header_due;
 
@@ -149,10 +155,12 @@ module tb_eam_link_rx;
     total  = reset_at >= 0 ? reset_at : cycles + DRAIN_CYCLES;
     model  = new();
     model.run(items);
-    seen_req   = new[total];
+    sent_tokens = model.tokens.size();
+    seen_req = new[total];
     seen_close = new[total];
-    restarted  = new[total];
-    in_event   = 1'b0;
+    restarted = new[total];
+    in_event = 1'b0;
+    open_slot = -1;
     apply_reset($urandom_range(1, 4));
 
     for (int cycle = 0; cycle < total; cycle++) begin
@@ -250,28 +258,80 @@ module tb_eam_link_rx;
         end
       end
 
-      // Tokens and strobes, in order
+      // Tokens in order, each at the same latency after its decision. Each token is also
+      // unfolded into the START, STUB and END tokens of the rules, in their order.
       if (token.valid) begin
         if (model.tokens.size() == 0) begin
           check(1'b0, $sformatf(
                 "%s: unexpected token %s at cycle %0d", name, token.kind.name(), cycle));
         end else begin
           expected_token = model.tokens.pop_front();
+          if (token_latency < 0) token_latency = cycle - expected_token.cycle;
           check(
-              token.kind == expected_token.kind && int'(token.slot) == expected_token.slot
+              token.kind == expected_token.kind && token.ends == expected_token.ends
+                && int'(token.slot) == expected_token.slot
                 && (token.kind != TOKEN_STUB || token.stub == expected_token.stub),
               $sformatf(
-              "%s: token %s/%0d/%h at cycle %0d, expected %s/%0d/%h",
+              "%s: token %s/%0d/%0d/%h at cycle %0d, expected %s/%0d/%0d/%h",
               name,
               token.kind.name(),
+              token.ends,
               token.slot,
               token.stub,
               cycle,
               expected_token.kind.name(),
+              expected_token.ends,
               expected_token.slot,
               expected_token.stub
               ));
+          check(cycle - expected_token.cycle == token_latency, $sformatf(
+                "%s: token at cycle %0d, %0d after its decision instead of %0d",
+                name,
+                cycle,
+                cycle - expected_token.cycle,
+                token_latency
+                ));
           tokens_checked++;
+          if (token.ends) merged_checked++;
+        end
+        unfolded.delete();
+        if (token.kind == TOKEN_START && token.ends) begin
+          unfolded.push_back('{kind: TOKEN_END, ends: 0, slot: open_slot, stub: 0, cycle: 0});
+        end
+        unfolded.push_back('{kind: token.kind, ends: 0, slot: int'(token.slot),
+                           stub: token.stub, cycle: 0});
+        if (token.kind == TOKEN_STUB && token.ends) begin
+          unfolded.push_back('{kind: TOKEN_END, ends: 0, slot: int'(token.slot), stub: 0,
+                             cycle: 0});
+        end
+        if (token.kind == TOKEN_START) open_slot = int'(token.slot);
+        foreach (unfolded[index]) begin
+          if (model.plain.size() == 0) begin
+            check(1'b0, $sformatf(
+                  "%s: %s of slot %0d at cycle %0d beyond the rules",
+                  name,
+                  unfolded[index].kind.name(),
+                  unfolded[index].slot,
+                  cycle
+                  ));
+          end else begin
+            expected_token = model.plain.pop_front();
+            check(
+                unfolded[index].kind == expected_token.kind
+                  && unfolded[index].slot == expected_token.slot
+                  && (expected_token.kind != TOKEN_STUB
+                      || unfolded[index].stub == expected_token.stub),
+                $sformatf(
+                "%s: %s of slot %0d at cycle %0d, the rules give %s of slot %0d",
+                name,
+                unfolded[index].kind.name(),
+                unfolded[index].slot,
+                cycle,
+                expected_token.kind.name(),
+                expected_token.slot
+                ));
+            plain_checked++;
+          end
         end
       end
       if (strobe != '0) begin
@@ -289,28 +349,21 @@ module tb_eam_link_rx;
     if (reset_at < 0) begin
       check(model.tokens.size() == 0, $sformatf("%s: %0d tokens missing", name, model.tokens.size()
             ));
+      check(model.plain.size() == 0, $sformatf(
+            "%s: %0d tokens of the rules not accounted for", name, model.plain.size()));
       check(model.strobes.size() == 0, $sformatf(
             "%s: %0d strobes missing", name, model.strobes.size()));
     end
-    $display("%s: %0d cycles, %0d errors so far", name, total, errors);
+    $display(
+        "%s: %0d cycles, %0d tokens with %0d starts and %0d stubs carrying ends, %0d errors so far",
+        name, total, sent_tokens, model.merged_starts, model.merged_stubs, errors);
   endtask
 
   // ==========================================================================
-  // TEST
+  // TESTS
   // ==========================================================================
-  initial begin
+  task automatic run_default();
     script_builder script;
-    errors = 0;
-    checks = 0;
-    cycle_count = 0;
-    rst_n = 1'b0;
-    tvalid = 1'b0;
-    tdata = '0;
-    tuser = '0;
-    tlast = 1'b0;
-    hdr_rsp = '0;
-    abort = 1'b0;
-
     script = new();
     good_events(script);
     run_phase("good events", script);
@@ -352,10 +405,59 @@ module tb_eam_link_rx;
     script = new();
     good_events(script);
     run_phase("after reset", script);
+  endtask
 
-    $display("checks %0d: closes %0d, tokens %0d, strobes %0d", checks, closes_checked,
-             tokens_checked, strobes_checked);
-    if (errors == 0 && checks > 0 && tokens_checked > 0 && closes_checked > 0) begin
+  // ==========================================================================
+  // TEST
+  // ==========================================================================
+  string test_name;
+
+  initial begin
+    script_builder script;
+    errors = 0;
+    checks = 0;
+    cycle_count = 0;
+    token_latency = -1;
+    rst_n = 1'b0;
+    tvalid = 1'b0;
+    tdata = '0;
+    tuser = '0;
+    tlast = 1'b0;
+    hdr_rsp = '0;
+    abort = 1'b0;
+
+    // The phases of the default test
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    case (test_name)
+      "": run_default();
+      "header_every_beat": begin
+        script = new();
+        header_every_beat(script);
+        run_phase(test_name, script);
+      end
+      "frames_no_trailer": begin
+        script = new();
+        frames_no_trailer(script, 40, 127);
+        run_phase(test_name, script);
+      end
+      "short_frames": begin
+        script = new();
+        short_frames(script);
+        run_phase(test_name, script);
+      end
+      "late_joins": begin
+        script = new();
+        late_joins(script);
+        run_phase(test_name, script);
+      end
+      default: check(1'b0, $sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("checks %0d: closes %0d, tokens %0d (%0d with ends, %0d of the rules), strobes %0d",
+             checks, closes_checked, tokens_checked, merged_checked, plain_checked,
+             strobes_checked);
+    if (errors == 0 && checks > 0 && tokens_checked > 0 && closes_checked > 0
+        && plain_checked >= tokens_checked && merged_checked > 0) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", errors);
