@@ -1,15 +1,14 @@
-# The link receiver with its token queue, and a header response for every header beat exactly
-# HDR_LATENCY cycles later. Slot entries are at least ENTRY_GAP (130) cycles apart, and beats,
-# aborts and the other responses are free. The proof is unbounded, by k-induction of depth 2.
+# The link receiver with its token queue, with beats, header responses and aborts all free
+# after the first cycle's reset. The proof is unbounded, by k-induction of depth 4.
 [tasks]
 proof
 cover
 
 [options]
 proof: mode prove
-proof: depth 2
+proof: depth 4
 cover: mode cover
-cover: depth 8
+cover: depth 10
 timeout 900
 
 [engines]

@@ -1,10 +1,8 @@
-// Formal harness of the link receiver: its token queue never holds more than its depth.
+// Formal harness of the link receiver: one token per cycle and a token queue of one entry.
 module eam_link_rx_formal
   import eam_pkg::*;
   import eam_link_rx_pkg::*;
-#(
-    parameter int ENTRY_GAP = MAX_STUBS + 2  // least cycles between two slot entries of the layer
-) (
+(
     input logic                  i_clk,
     input logic                  i_rst_n,
     input logic                  i_tvalid,
@@ -14,9 +12,6 @@ module eam_link_rx_formal
     input hdr_rsp_t              i_hdr_rsp,
     input logic                  i_abort
 );
-
-  localparam int GAP_W = $clog2(ENTRY_GAP + 1);
-  localparam int COUNT_W = $clog2(TOKEN_FIFO_DEPTH) + 1;
 
   // ==========================================================================
   // RESET
@@ -59,103 +54,119 @@ module eam_link_rx_formal
   );
 
   // ==========================================================================
-  // HEADER RESPONSES
+  // STREAM STATE
   // ==========================================================================
-  // The event manager answers every header exactly HDR_LATENCY cycles after its beat
-  logic [HDR_LATENCY-1:0] header_r;
-  logic header_taken;
+  // Beats, header responses and aborts are all free. The event state that the pushed tokens
+  // imply is kept here, and its copy two cycles late stands for the tokens sent.
+  logic push;
+  token_entry_t entry;
+  logic push_open_r;
+  logic [SLOT_W-1:0] push_slot_r;
+  logic [1:0] pushed_r;  // pushes of the last two cycles, newest in bit 0
+  token_entry_t [1:0] entry_r;
+  logic [1:0] open_r;
+  logic [1:0][SLOT_W-1:0] slot_r;
+  logic out_open_r;
+  logic [SLOT_W-1:0] out_slot_r;
+  token_entry_t sent;
 
-  assign header_taken = i_tvalid && tready && beat_type_e'(i_tuser) == BEAT_HEADER;
+  assign push  = u_dut.push;
+  assign entry = u_dut.push_entry;
+  assign sent  = '{kind: token.kind, ends: token.ends, slot: token.slot, stub: token.stub};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      header_r <= '0;
+      push_open_r <= 1'b0;
+      push_slot_r <= '0;
+      pushed_r <= '0;
+      entry_r <= '0;
+      open_r <= '0;
+      slot_r <= '0;
+      out_open_r <= 1'b0;
+      out_slot_r <= '0;
     end else begin
-      header_r <= {header_r[HDR_LATENCY-2:0], header_taken};
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      assume (i_hdr_rsp.valid == header_r[HDR_LATENCY-1]);
-    end
-  end
-
-  // ==========================================================================
-  // ENTRY SPACING
-  // ==========================================================================
-  // An event pushes at most its START, 128 kept stubs and its END, so entries ENTRY_GAP
-  // cycles apart leave the queue room to drain. Entries 129 cycles apart can add one token each.
-  logic [GAP_W-1:0] since_r;  // cycles since the last entry, up to ENTRY_GAP
-  logic entry;
-
-  assign entry = i_hdr_rsp.valid && i_hdr_rsp.action == HDR_ENTER;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      since_r <= GAP_W'(ENTRY_GAP);
-    end else if (entry) begin
-      since_r <= GAP_W'(1);
-    end else if (32'(since_r) < ENTRY_GAP) begin
-      since_r <= since_r + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (i_rst_n) begin
-      assume (!entry || 32'(since_r) == ENTRY_GAP);
+      if (push) begin
+        push_open_r <= entry.kind == TOKEN_START || entry.kind == TOKEN_STUB && !entry.ends;
+        push_slot_r <= entry.slot;
+      end
+      pushed_r <= {pushed_r[0], push};
+      entry_r  <= {entry_r[0], entry};
+      open_r   <= {open_r[0], push_open_r};
+      slot_r   <= {slot_r[0], push_slot_r};
+      if (token.valid) begin
+        out_open_r <= token.kind == TOKEN_START || token.kind == TOKEN_STUB && !token.ends;
+        out_slot_r <= token.slot;
+      end
     end
   end
 
   // ==========================================================================
   // PROPERTIES
   // ==========================================================================
-  // Only an END pushed beside a START or a stub raises the queue, once per event. Entries
-  // ENTRY_GAP apart leave a cycle without a push before the next one, so three tokens at most
-  // are queued. The four properties after the bound make it inductive.
-  logic [COUNT_W-1:0] count;
-  logic in_event;
-  logic [STUB_IDX_W:0] kept;
-  logic [GAP_W-1:0] wait_cycles;  // until the next entry is allowed
-
-  assign count = u_dut.u_fifo.count_r;
-  assign in_event = u_dut.mode_r == MODE_IN;
-  assign kept = u_dut.kept_r;
-  assign wait_cycles = GAP_W'(ENTRY_GAP) - since_r;
+  // The first two are the bound. The rest show that each token leaves two cycles after its
+  // decision, unchanged, and that the stream keeps every start and end of the layer's events.
+  p_one_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(u_dut.start && u_dut.stub_kept) && !(u_dut.end_before && u_dut.end_after)
+      && !(u_dut.start && u_dut.end_after) && !(u_dut.stub_kept && u_dut.end_before));
 
   p_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= TOKEN_FIFO_DEPTH);
-
-  p_queue_three :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= 3);
-
-  p_in_event_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !in_event || 32'(count) <= 2);
-
-  p_in_event_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(in_event && 32'(count) >= 2) || 32'(wait_cycles) + 32'(kept) > MAX_STUBS);
+      32'(u_dut.u_fifo.held_r) - 32'(u_dut.u_fifo.pop) + 32'(push) <= TOKEN_QUEUE_DEPTH);
 
-  p_outside_drain :
+  p_token_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      in_event || 32'(count) <= 32'(wait_cycles) + 2);
+      token.valid == pushed_r[1] && (!token.valid || sent == entry_r[1]));
 
-  p_kept_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(kept) <= MAX_STUBS);
-
-  p_since_range :
+  p_push_tracks_mode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      since_r != '0 && 32'(since_r) <= ENTRY_GAP);
+      push_open_r == (u_dut.mode_r == MODE_IN) && (!push_open_r || push_slot_r == u_dut.slot_r));
+
+  p_push_start_ends_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(push && entry.kind == TOKEN_START) || entry.ends == push_open_r);
+
+  p_push_stub_end_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(push && entry.kind != TOKEN_START) || push_open_r && entry.slot == push_slot_r);
+
+  p_start_ends_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(token.valid && token.kind == TOKEN_START) || token.ends == out_open_r);
+
+  p_stub_end_when_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(token.valid && token.kind != TOKEN_START) || out_open_r && token.slot == out_slot_r);
+
+  p_end_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(token.valid && token.kind == TOKEN_END) || !token.ends);
+
+  // Helpers for the induction: the queue and the sent state follow the pushes
+  h_queue_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.u_fifo.held_r == pushed_r[0]
+      && (!pushed_r[0] || u_dut.u_fifo.entry_r == entry_r[0]));
+
+  h_sent_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_open_r == open_r[1] && (!out_open_r || out_slot_r == slot_r[1]));
 
   // ==========================================================================
   // COVER
   // ==========================================================================
-  // A stub with an abort, the END of its event beside it, raises the queue to two. The bound of
-  // three needs a second entry 130 cycles on, past the depth of the cover task.
-  c_entry :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) entry);
+  c_start_ends :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      token.valid && token.kind == TOKEN_START && token.ends);
 
-  c_queue_two :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) == 2);
+  c_stub_ends :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      token.valid && token.kind == TOKEN_STUB && token.ends);
+
+  c_end :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) token.valid && token.kind == TOKEN_END);
+
+  c_push_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) push && u_dut.u_fifo.held_r);
 
 endmodule
