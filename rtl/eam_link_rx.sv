@@ -244,6 +244,10 @@ module eam_link_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       push && push_entry.kind == TOKEN_START |-> push_entry.ends == push_open_r);
 
+  a_push_stub_end_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      push && push_entry.kind != TOKEN_START |-> push_open_r && push_entry.slot == push_slot_r);
+
   a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
 

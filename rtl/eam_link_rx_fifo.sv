@@ -60,8 +60,17 @@ module eam_link_rx_fifo
       32'(held_r) - 32'(pop) + 32'(i_push) <= TOKEN_QUEUE_DEPTH)
   else $error("link token queue overflow");
 
-  a_token_follows_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |=> ##1 o_token.valid);
+  // Each token leaves two cycles after its push, unchanged, and no other token leaves
+  a_token_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_push |=> ##1 o_token.valid
+      && token_entry_t'({o_token.kind, o_token.ends, o_token.slot, o_token.stub})
+      == $past(
+      i_push_entry, 2
+  ));
+
+  a_token_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push |=> ##1 !o_token.valid);
 `endif
 
 endmodule
