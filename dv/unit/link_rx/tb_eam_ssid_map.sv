@@ -41,6 +41,7 @@ module tb_eam_ssid_map;
   // ==========================================================================
   typedef struct {
     token_e kind;
+    bit ends;
     int slot;
     bit [SS_W-1:0] ss;
     bit [PHI_COORD_W-1:0] phi;
@@ -60,6 +61,9 @@ module tb_eam_ssid_map;
   int checks;
   int stubs_checked;
   int drops_seen[3];
+  int ends_in;  // events ended by the tokens sent in
+  int ends_out;
+  int ends_dropped;  // last stubs dropped, their end kept as END
   int readbacks;
   longint cycle_count;
   int latency = -1;
@@ -82,6 +86,7 @@ module tb_eam_ssid_map;
     int z_bits;
     int ss;
     out.kind  = token.kind;
+    out.ends  = token.ends;
     out.slot  = int'(token.slot);
     out.ss    = 0;
     out.phi   = 0;
@@ -110,6 +115,12 @@ module tb_eam_ssid_map;
     end
     if (drop != '0) begin
       expected_strobe[layer].push_back(drop);
+      if (token.ends) begin
+        out.kind = TOKEN_END;
+        out.ends = 0;
+        expected[layer].push_back(out);
+        ends_dropped++;
+      end
       return;
     end
     accepted[layer].push_back(32'(token.stub));
@@ -139,6 +150,7 @@ module tb_eam_ssid_map;
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (token_in[layer].valid) begin
           model_token(layer, token_in[layer], cycle_count);
+          ends_in += int'(token_in[layer].kind == TOKEN_END || token_in[layer].ends);
         end
         if (token_out[layer].valid) begin
           if (expected[layer].size() == 0) begin
@@ -146,21 +158,25 @@ module tb_eam_ssid_map;
           end else begin
             want = expected[layer].pop_front();
             if (latency < 0) latency = int'(cycle_count - want.cycle);
+            ends_out += int'(token_out[layer].kind == TOKEN_END || token_out[layer].ends);
             check(
-                token_out[layer].kind == want.kind && int'(token_out[layer].slot) == want.slot
+                token_out[layer].kind == want.kind && token_out[layer].ends == want.ends
+                  && int'(token_out[layer].slot) == want.slot
                   && token_out[layer].ss == want.ss && token_out[layer].coord.phi == want.phi
                   && token_out[layer].coord.z == want.z
                   && cycle_count - want.cycle == longint'(latency),
                 $sformatf(
-                "layer %0d: token %s/%0d ss %0d phi %h z %h after %0d, expected %s/%0d ss %0d phi %h z %h after %0d",
+                "layer %0d: token %s/%0d/%0d ss %0d phi %h z %h after %0d, expected %s/%0d/%0d ss %0d phi %h z %h after %0d",
                 layer,
                 token_out[layer].kind.name(),
+                token_out[layer].ends,
                 token_out[layer].slot,
                 token_out[layer].ss,
                 token_out[layer].coord.phi,
                 token_out[layer].coord.z,
                 cycle_count - want.cycle,
                 want.kind.name(),
+                want.ends,
                 want.slot,
                 want.ss,
                 want.phi,
@@ -302,58 +318,119 @@ module tb_eam_ssid_map;
   // ==========================================================================
   // TOKEN TRAFFIC
   // ==========================================================================
+  // A random stub of the layer's pool, at times just outside its module's window
+  function automatic stub_word_t random_stub(input int layer);
+    stub_word_t stub;
+    map_entry_t entry;
+    stub = {
+      MODULE_W'(pool[layer][$urandom_range(POOL-1)]),
+      STRIP_W'($urandom()),
+      ZSTRIP_W'($urandom()),
+      BEND_W'($urandom())
+    };
+    entry = map_model[layer][stub.module_id];
+    case ($urandom_range(
+        7
+    ))
+      0: stub.strip = entry.phi_low - STRIP_W'($urandom_range(1));
+      1: stub.strip = entry.phi_high + STRIP_W'($urandom_range(1));
+      2: begin
+        stub.module_id = EDGE_MODULE;
+        stub.strip = STRIP_W'($urandom_range(20, 27));
+      end
+      default: ;
+    endcase
+    return stub;
+  endfunction
+
+  // Events of each layer. An event's end leaves as END, on its last stub or on the next
+  // START, and a last stub that carries it is at times a repeat, so that it is dropped.
   function automatic void build_events(input int events, input int first_slot);
     link_token_t token;
-    map_entry_t entry;
     stub_word_t sent[$];
     stub_word_t previous[$];
     int stubs;
+    int fold;
+    bit end_owed;
     for (int layer = 0; layer < LAYERS; layer++) begin
       sent.delete();
+      end_owed = 0;
       for (int event_index = 0; event_index < events; event_index++) begin
         token = '0;
         token.valid = 1'b1;
         token.slot = SLOT_W'(first_slot + event_index);
         token.kind = TOKEN_START;
+        token.ends = end_owed;
+        end_owed = 0;
         script[layer].push_back(token);
-        previous = sent;
+        token.ends = 0;
+        previous   = sent;
         sent.delete();
         stubs = $urandom_range(4) == 0 ? 128 : $urandom_range(40);
+        fold  = $urandom_range(3);
+        if (event_index == events - 1 && fold == 2) fold = 0;
+        if (stubs == 0 && fold == 1) fold = 0;
         for (int stub = 0; stub < stubs; stub++) begin
           token.kind = TOKEN_STUB;
-          if (stub > 0 && $urandom_range(5) == 0) begin
+          token.ends = fold == 1 && stub == stubs - 1;
+          if (stub > 0 && (token.ends ? $urandom_range(2) == 0 : $urandom_range(5) == 0)) begin
             token.stub = sent[$urandom_range(stub-1)];
           end else if (stub == 0 && previous.size() > 0 && $urandom_range(1) == 0) begin
             token.stub = previous[$urandom_range(previous.size()-1)];
           end else begin
-            token.stub = {
-              MODULE_W'(pool[layer][$urandom_range(POOL-1)]),
-              STRIP_W'($urandom()),
-              ZSTRIP_W'($urandom()),
-              BEND_W'($urandom())
-            };
-            entry = map_model[layer][token.stub.module_id];
-            case ($urandom_range(
-                7
-            ))
-              0: token.stub.strip = entry.phi_low - STRIP_W'($urandom_range(1));
-              1: token.stub.strip = entry.phi_high + STRIP_W'($urandom_range(1));
-              2: begin
-                token.stub.module_id = EDGE_MODULE;
-                token.stub.strip = STRIP_W'($urandom_range(20, 27));
-              end
-              default: ;
-            endcase
+            token.stub = random_stub(layer);
           end
           script[layer].push_back(token);
           sent.push_back(token.stub);
           if ($urandom_range(7) == 0) script[layer].push_back('0);
         end
-        token.kind = TOKEN_END;
+        token.ends = 0;
         token.stub = '0;
-        script[layer].push_back(token);
-        repeat ($urandom_range(3)) script[layer].push_back('0);
+        if (fold == 0) begin
+          token.kind = TOKEN_END;
+          script[layer].push_back(token);
+        end
+        end_owed = fold == 2;
+        if (fold != 2) repeat ($urandom_range(3)) script[layer].push_back('0);
       end
+    end
+  endfunction
+
+  // Tokens at the link's full rate: a START that ends the last event on every cycle, frames
+  // of a START and 127 stubs, short frames of 0 to 8 stubs, and a late layer that joins six
+  // open events in a row with up to two stubs each
+  function automatic void build_rate_events(input int first_slot);
+    link_token_t token;
+    int slot;
+    int stubs;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      slot  = first_slot;
+      token = '{valid: 1'b1, kind: TOKEN_START, ends: 1'b0, slot: SLOT_W'(slot), stub: '0};
+      script[layer].push_back(token);
+      for (int index = 0; index < 40; index++) begin
+        slot  = (slot + 1) % SLOTS;
+        token = '{valid: 1'b1, kind: TOKEN_START, ends: 1'b1, slot: SLOT_W'(slot), stub: '0};
+        script[layer].push_back(token);
+      end
+      for (int frame = 0; frame < 48; frame++) begin
+        stubs = frame < 8 ? 127 :
+            frame < 17 ? frame - 8 : frame < 42 ? $urandom_range(8) : $urandom_range(2);
+        slot = (slot + 1) % SLOTS;
+        token = '{valid: 1'b1, kind: TOKEN_START, ends: 1'b1, slot: SLOT_W'(slot), stub: '0};
+        script[layer].push_back(token);
+        for (int stub = 0; stub < stubs; stub++) begin
+          token = '{
+              valid: 1'b1,
+              kind: TOKEN_STUB,
+              ends: 1'b0,
+              slot: SLOT_W'(slot),
+              stub: random_stub(layer)
+          };
+          script[layer].push_back(token);
+        end
+      end
+      token = '{valid: 1'b1, kind: TOKEN_END, ends: 1'b0, slot: SLOT_W'(slot), stub: '0};
+      script[layer].push_back(token);
     end
   endfunction
 
@@ -413,6 +490,7 @@ module tb_eam_ssid_map;
     repeat (cycles) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    ends_out = ends_in;
     for (int layer = 0; layer < LAYERS; layer++) begin
       expected[layer].delete();
       expected_strobe[layer].delete();
@@ -456,6 +534,10 @@ module tb_eam_ssid_map;
     drain_and_check("new tables");
 
     // Reset in mid-traffic, the tables stay, traffic from the first cycle after reset
+    build_rate_events(5);
+    run_traffic();
+    drain_and_check("full rate");
+
     build_events(4, 2);
     run_traffic(60);
     apply_reset(2);
@@ -463,7 +545,7 @@ module tb_eam_ssid_map;
     for (int layer = 0; layer < LAYERS; layer++) void'(script[layer].pop_front());
     for (int layer = 0; layer < LAYERS; layer++) begin
       link_token_t start;
-      start = '{valid: 1'b1, kind: TOKEN_START, slot: 3'd3, stub: '0};
+      start = '{valid: 1'b1, kind: TOKEN_START, ends: 1'b0, slot: 3'd3, stub: '0};
       script[layer].push_front(start);
     end
     run_traffic();
@@ -471,8 +553,9 @@ module tb_eam_ssid_map;
 
     $display("checks %0d: stubs %0d, sector %0d, hot %0d, duplicate %0d, readbacks %0d", checks,
              stubs_checked, drops_seen[0], drops_seen[1], drops_seen[2], readbacks);
+    $display("ends: %0d sent in, %0d out, %0d on dropped stubs", ends_in, ends_out, ends_dropped);
     if (errors == 0 && stubs_checked > 0 && drops_seen[0] > 0 && drops_seen[1] > 0
-        && drops_seen[2] > 0 && readbacks > 0) begin
+        && drops_seen[2] > 0 && readbacks > 0 && ends_dropped > 0 && ends_out == ends_in) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", errors);
