@@ -10,17 +10,29 @@ module tb_eam_data_org;
   localparam int END_GAP = BANK_LATENCY + 1;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int COORD_W = $bits(coord_t);
-  localparam int RNG_STREAMS = LAYERS + 2;
+  localparam int RNG_STREAMS = LAYERS + 3;
   localparam int RNG_OPENER = LAYERS;
   localparam int RNG_MISC = LAYERS + 1;
+  localparam int RNG_PLACE = LAYERS + 2;  // where ends go, apart from the events' contents
 
   typedef enum int {
     GEN_HAZARD,
     GEN_RANDOM,
     GEN_OVERFLOW_LEAD,
     GEN_OVERFLOW_FILL,
-    GEN_ABORT_SLOW
+    GEN_ABORT_SLOW,
+    GEN_LATE_JOIN
   } gen_e;
+
+  // Where a layer's end of an event goes
+  typedef enum int {
+    END_ALONE,
+    END_ON_STUB,  // the last stub carries it
+    END_ON_START  // the layer's next START carries it
+  } end_place_e;
+
+  localparam int LATE_LAYER = 5;
+  localparam int LATE_AHEAD = 3;  // events the late layer lets open before it joins
 
   // ==========================================================================
   // DUT
@@ -137,6 +149,8 @@ module tb_eam_data_org;
   int join_lead[SLOTS][LAYERS];  // cycles from the join to the START token
   bit start_sent[SLOTS][LAYERS];
   int end_gap[SLOTS][LAYERS];
+  end_place_e end_place[SLOTS][LAYERS];
+  int late_ahead;  // events the late layer waits for, zero for none
   int overflow_after[SLOTS][LAYERS];  // stored stubs pushed before an overflow
 
   // Model
@@ -177,6 +191,8 @@ module tb_eam_data_org;
   bit [LAYERS-1:0] report_invalid[SLOTS];
   int hwm_peak;
   int match_ends;
+  int ends_on_stub;
+  int ends_on_start;
 
   function automatic bit same_list(int observed_list[$], int expected_list[$], bit prefix);
     if (prefix ? observed_list.size() > expected_list.size()
@@ -230,6 +246,7 @@ module tb_eam_data_org;
       join_lead[slot][layer] = pick(RNG_OPENER, 1, 6);
       start_sent[slot][layer] = 1'b0;
       end_gap[slot][layer] = pick(RNG_OPENER, 0, 3);
+      end_place[slot][layer] = END_ALONE;
       overflow_after[slot][layer] = -1;
     end
     ev_dead[slot] = '0;
@@ -271,6 +288,8 @@ module tb_eam_data_org;
         // Layer 5 never joins
         ev_join[slot][5] = 1'b0;
         ev_invalid[slot][5] = 1'b1;
+        // Every last stub ends its event, layer 3's past the cap of its superstrip
+        for (int layer = 0; layer < 5; layer++) end_place[slot][layer] = END_ON_STUB;
       end
 
       GEN_RANDOM: begin
@@ -301,6 +320,29 @@ module tb_eam_data_org;
           for (int k = 0; k < stubs; k++) begin
             add_stub(slot, layer, (base + pick(RNG_OPENER, 0, width - 1)) % SUPERSTRIPS, draw_gap(
                      RNG_OPENER));
+          end
+          if (stubs > 0) begin
+            end_place[slot][layer] = end_place_e'(pick(RNG_PLACE, 0, 2));
+          end else begin
+            end_place[slot][layer] = chance(RNG_PLACE, 50) ? END_ON_START : END_ALONE;
+          end
+        end
+      end
+
+      GEN_LATE_JOIN: begin
+        // The late layer joins open events back to back, each with up to two stubs and its
+        // end on the next START. The other layers send short events.
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int stubs = layer == LATE_LAYER ? pick(RNG_PLACE, 0, 2) : pick(RNG_PLACE, 0, 6);
+          for (int k = 0; k < stubs; k++) begin
+            add_stub(slot, layer, pick(RNG_PLACE, 0, SUPERSTRIPS - 1), 0);
+          end
+          if (layer == LATE_LAYER) begin
+            start_gap[slot][layer] = 0;
+            join_lead[slot][layer] = 1;
+            end_place[slot][layer] = END_ON_START;
+          end else begin
+            end_place[slot][layer] = stubs > 0 && chance(RNG_PLACE, 50) ? END_ON_STUB : END_ALONE;
           end
         end
       end
@@ -450,10 +492,11 @@ module tb_eam_data_org;
     end
   endtask
 
-  task automatic send_token(int layer, token_e kind, int slot, int ss, int coord);
+  task automatic send_token(int layer, token_e kind, int slot, int ss, int coord, bit ends = 0);
     token_drive[layer] <= '{
         valid: 1'b1,
         kind: kind,
+        ends: ends,
         slot: SLOT_W'(slot),
         ss: SS_W'(ss),
         coord: coord_t'(coord)
@@ -462,7 +505,14 @@ module tb_eam_data_org;
     token_drive[layer].valid <= 1'b0;
   endtask
 
+  // The input closes as the last end of the event enters, before it reaches the FIFO
+  function automatic void end_entered(int slot);
+    ends_sent[slot]++;
+    if (ends_sent[slot] == $countones(ev_join[slot])) closed_drive[slot] <= 1'b1;
+  endfunction
+
   task automatic drive_layer(int layer, int count);
+    int owed = -1;  // slot whose end waits for the layer's next START
     if (quick_start && layer == 0) begin
       // START in the first cycle after reset
       wait (events_opened > 0);
@@ -472,7 +522,12 @@ module tb_eam_data_org;
     end
     for (int number = 0; number < count; number++) begin
       int slot = (slot_base + number) % SLOTS;
+      int last;
       wait (events_opened > number || abandon);
+      if (layer == LATE_LAYER && late_ahead > 0) begin
+        wait (events_opened > (number + late_ahead < count ? number + late_ahead : count - 1)
+              || abandon);
+      end
       if (abandon) break;
       if (ev_join[slot][layer]) begin
         repeat (start_gap[slot][layer]) @(posedge clk);
@@ -480,19 +535,41 @@ module tb_eam_data_org;
         joined_drive[slot][layer] <= 1'b1;
         repeat (join_lead[slot][layer]) @(posedge clk);
         start_sent[slot][layer] = 1'b1;
-        send_token(layer, TOKEN_START, slot, 0, 0);
-        for (int k = 0; k < stub_ss[slot][layer].size() && !abandon; k++) begin
+        if (owed >= 0) begin
+          end_entered(owed);
+          ends_on_start++;
+        end
+        send_token(layer, TOKEN_START, slot, 0, 0, owed >= 0);
+        owed = -1;
+        last = stub_ss[slot][layer].size() - 1;
+        for (int k = 0; k <= last && !abandon; k++) begin
+          bit ends = k == last && end_place[slot][layer] == END_ON_STUB;
           repeat (stub_gap[slot][layer][k]) @(posedge clk);
-          send_token(layer, TOKEN_STUB, slot, stub_ss[slot][layer][k], stub_coord[slot][layer][k]);
+          if (ends) begin
+            end_entered(slot);
+            ends_on_stub++;
+          end
+          send_token(layer, TOKEN_STUB, slot, stub_ss[slot][layer][k], stub_coord[slot][layer][k],
+                     ends);
         end
         if (abandon) break;
-        repeat (end_gap[slot][layer]) @(posedge clk);
-        // The input closes as the last END enters, before it reaches the FIFO
-        ends_sent[slot]++;
-        if (ends_sent[slot] == $countones(ev_join[slot])) closed_drive[slot] <= 1'b1;
-        send_token(layer, TOKEN_END, slot, 0, 0);
+        if (end_place[slot][layer] == END_ON_START && number < count - 1) begin
+          owed = slot;
+        end else if (end_place[slot][layer] != END_ON_STUB || last < 0) begin
+          repeat (end_gap[slot][layer]) @(posedge clk);
+          end_entered(slot);
+          send_token(layer, TOKEN_END, slot, 0, 0);
+        end
+      end else if (owed >= 0) begin
+        end_entered(owed);
+        send_token(layer, TOKEN_END, owed, 0, 0);
+        owed = -1;
       end
       layer_progress[layer] = number + 1;
+    end
+    if (owed >= 0 && !abandon) begin
+      end_entered(owed);
+      send_token(layer, TOKEN_END, owed, 0, 0);
     end
   endtask
 
@@ -870,6 +947,13 @@ module tb_eam_data_org;
     finish_phase(20);
     $display("reset phase done, %0d checks", checks);
 
+    // A late layer joins open events back to back, with its ends on its next STARTs
+    late_ahead = LATE_AHEAD;
+    run_phase(GEN_LATE_JOIN, 24, 6);
+    finish_phase(24);
+    late_ahead = 0;
+    $display("late join phase done, %0d checks", checks);
+
     // Totals
     for (int layer = 0; layer < LAYERS; layer++) begin
       check(strobe_capped[layer] == exp_strobe_capped[layer], $sformatf(
@@ -886,12 +970,14 @@ module tb_eam_data_org;
             ));
     end
     check(match_order.size() == 0, "events left without a match end");
+    check(ends_on_stub > 0 && ends_on_start > 0, $sformatf(
+          "%0d ends on stubs and %0d on starts", ends_on_stub, ends_on_start));
     finish_test();
   end
 
   task automatic finish_test();
-    $display("%0d checks, %0d errors, %0d match ends, %0d cycles", checks, errors, match_ends,
-             cycle);
+    $display("%0d checks, %0d errors, %0d match ends, %0d ends on stubs, %0d on starts, %0d cycles",
+             checks, errors, match_ends, ends_on_stub, ends_on_start, cycle);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
