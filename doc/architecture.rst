@@ -122,7 +122,25 @@ cycles after the request leaves link_rx:
 link_rx delays its output tokens by ``HDR_LATENCY`` cycles plus its own
 pipeline, so every token already knows its slot. A layer emits
 ``TOKEN_START`` when it enters a slot, ``TOKEN_STUB`` per kept stub and
-``TOKEN_END`` when it leaves the slot by any means (trailer, header, abort).
+an end when it leaves the slot by any means (trailer, header, abort).
+
+A layer sends at most one token per cycle, whatever its link sends. A cycle
+holds at most one start or kept stub, and its end can only fall ahead of a
+start (a header that ends the open event and enters the next, with or without
+an abort in its decision cycle) or behind a stub (an abort after the beat).
+Such an end rides on that token in its ``ends`` bit:
+
+* ``TOKEN_START`` with ``ends`` set first ends the layer's open event, in the
+  slot of its last START, then enters ``slot``;
+* ``TOKEN_STUB`` with ``ends`` set is the last stub of its event, which ends
+  after it;
+* ``TOKEN_END`` is an end on its own (a trailer, a dropped header, or an abort
+  after a beat that is not kept), with ``ends`` low.
+
+The token queue (``eam_link_rx_fifo``) therefore holds one entry, which is
+written in the decision cycle and popped in the next, and every token leaves
+two cycles after its decision. Frames without trailers, headers on every beat
+and a late layer that joins several open events in a row all keep that delay.
 ``i_abort`` from evt_mgr (input deadline or soft flush) makes the layer leave
 its current event at once, and its later beats up to the next header are late
 beats. evt_mgr decides aborts before the header rules of the same cycle, so
@@ -253,22 +271,29 @@ Input path tokens
 -----------------
 
 ssid_map takes ``link_token_t`` per layer and produces ``ss_token_t`` per layer
-a fixed number of cycles later, keeping the token order. It drops stubs (not
-START or END) by class and clears the layer's duplicate CAM at START.
+a fixed number of cycles later, keeping the token order and the ``ends`` bit.
+It drops stubs (not START or END) by class and clears the layer's duplicate
+CAM at START. A dropped stub with ``ends`` set leaves as ``TOKEN_END`` of its
+slot, so the end is kept.
 
 data_org writes each STUB token into the slot's stub store at the next free
 index (0 to 127, in arrival order) and links it at the head of its
 superstrip's list. START clears the slot's row-valid bits of that layer, so
 nothing depends on the RAM contents before the event writes them. Each stored
-stub's superstrip, and each END, is pushed into the layer's broadcast FIFO with
-its slot.
+stub's superstrip, and each end, is pushed into the layer's broadcast FIFO with
+its slot. An entry holds a stub bit, an end bit, the slot and the superstrip,
+so the last stub of an event and its end share one entry. A START with
+``ends`` set pushes the end of the slot that the layer's previous START
+entered, which the lane keeps for this, ahead of any stub of the new event.
+The broadcast sends the superstrip of an entry with its stub bit set, and a
+layer is done with the slot once it pops an entry with its end bit set.
 
 Broadcast and match
 -------------------
 
 data_org broadcasts one event at a time, in slot order. For the current slot
 it pops each layer's FIFO while the head belongs to that slot and drives
-``o_bcast``. A layer is done with the event when its END has been popped, or
+``o_bcast``. A layer is done with the event when its end has been popped, or
 when the event's input has closed and the layer did not join, or when the
 layer is dead in the snapshot (its entries for the slot are then popped and
 discarded). When every layer is done and the banks' flag buffer is free,
