@@ -476,7 +476,8 @@ module tb_eam_data_org;
           comb_deadline: RESET_COMB_DEADLINE,
           dup_deadline: RESET_DUP_DEADLINE,
           count_freeze: 1'(next_random(RNG_OPENER)),
-          count_clear: 1'(next_random(RNG_OPENER))
+          count_clear: 1'(next_random(RNG_OPENER)),
+          filter_enable: 1'b0
       };
       slot_status[slot] <= '{
           event_id: 16'(phase_base + number),
