@@ -111,8 +111,10 @@ targets:
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
+- the link receiver once it sent one token per cycle from a token queue of one entry. Its flow
+  took 160 s on a machine loaded past 100, and its equivalence check 12 s.
 
-The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
+The bank at 64 and 256 patterns and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
 that they do not use. comb's layout and the data organizer's lane were made before the snapshot
 type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
@@ -125,7 +127,7 @@ eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  1
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
-eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
+eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
@@ -277,20 +279,22 @@ eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,397    77,406     +13       12      +10            19
 eam_cfg         24,583     5,103      +189      3       +653           5
-eam_data_org    118,264    24,990     +657      5       +662           45
-eam_ssid_map    142,959    34,413     +459      3       +1165          9
+eam_data_org    118,635    25,112     +641      22      +578           91
+eam_ssid_map    143,301    34,449     +316      2       +951           19
 eam_evt_mgr     25,922     3,251      +6        48      -27            14
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
 eam_dup         271,847    43,979     +28       47      +473           117
-eam_link_rx     4,214      959        +356      2       +603           1
+eam_link_rx     2,165      397        +378      2       +503           1
 eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
-of the large build were stopped when the machine ran out of memory.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of comb
+predates the snapshot's five-parameter cut, a field that comb does not read. link_rx, ssid_map
+and data_org were synthesized again once the link tokens carried their ``ends`` bit, which
+removed 562 registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org.
+Two earlier runs of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's

@@ -229,13 +229,13 @@ times.
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
 | cfg | +189 | +653 |
-| data_org | +657 | +662 |
-| ssid_map | +459 | +1,165 |
+| data_org | +641 | +578 |
+| ssid_map | +316 | +951 |
 | evt_mgr | +6 | -27 |
 | fit | +223 | +115 |
 | fit_const | +626 | +627 |
 | dup | +28 | +473 |
-| link_rx | +356 | +603 |
+| link_rx | +378 | +503 |
 | out | +666 | +676 |
 
 ### Layouts
@@ -254,7 +254,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | cfg | 29,605 | 89 x 89 | 679 | 53 | 807 | 13 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
-| link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
+| link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
