@@ -171,6 +171,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | trailer time after the opening, one event per 144 cycles at every cap, both builds | within 600 cycles of the last input trailer | exactly 576 after the opening, no late or deadline bit | `make test` (`top_caps_stream`, `top_caps_large`) |
 | roads, combinations, fit words, records and trailers against the reference model | bit-exact | bit-exact in every top-level test | `make test` |
 | one output record per accepted header, in order, under every link error | always | always, including `top_errors`, `top_errors_large` and `top_error_sweep` | `make test` |
+| link tokens at any input: a header on every beat, 40 frames of a header and 127 stubs without trailers, frames of 0 to 8 stubs without trailers, a late layer joining six open events in a row | every kept stub, start and end of each event reaches the data organizer exactly | exactly, at one token per layer and cycle, each two cycles after its decision, in both simulators. ssid_map keeps the end of a dropped last stub, and the data organizer broadcasts every event whole with ends on last stubs and on a late layer's next starts | `make test` (`link_rx_header_every_beat`, `link_rx_frames_no_trailer`, `link_rx_short_frames`, `link_rx_late_joins`, `ssid_map`, `data_org`) |
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
