@@ -94,12 +94,11 @@ Figures are from ``make pnr`` and ``make equiv``, or from their targets for one 
 made again on its own. Cells are the routed standard cells without taps and fill (synthesis gave
 fewer, before buffering, hold repair and the clock tree). Slack is worst and total, in ps, at the
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
-other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
-its eight cores, at times above 100.
+other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships, apart from comb and the data organizer's
-lane, whose snapshot port predates the five-parameter cut, and comb, whose passing layout also
-predates the change of its deadline bit (see below). The five-parameter sets
+The layouts below were made on the RTL that ships, apart from comb, whose snapshot port predates
+the five-parameter cut and whose passing layout also predates the change of its deadline bit
+(see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
@@ -111,14 +110,16 @@ targets:
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
-- the link receiver once it sent one token per cycle from a token queue of one entry. Its flow
-  took 160 s on a machine loaded past 100, and its equivalence check 12 s.
+- the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
+  their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
+  one entry. Each passed on its first attempt (PNR_THREADS=2), the lane and the stub mapper side
+  by side. Their equivalence checks took 12 s, 67 s and 20 s.
 
-The bank at 64 and 256 patterns and the stub mapper were laid out earlier,
-from sources equal in every file that their top reads apart from package types and constants
-that they do not use. comb's layout and the data organizer's lane were made before the snapshot
-type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
-unused input bits narrower than in the RTL that ships. Neither was laid out again.
+The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
+top reads apart from package types and constants that it does not use. comb's layout was made
+before the snapshot type gained the five-parameter cut. comb does not read that field, so its
+snapshot port is 144 unused input bits narrower than in the RTL that ships. It was not laid out
+again.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -128,8 +129,8 @@ eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   1
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
-eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
-eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
+eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         614    equal
+eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
@@ -171,6 +172,8 @@ missed:
   a loader write and a readback take one cycle more. The layout has 44,372 fewer cells, most of
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
+  Laid out again with the ``ends`` bit in every stage, it has 189,917 cells and +293 ps of setup
+  and +14 ps of hold slack at their corners.
 
 fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
 five-parameter sets were added, one after the other, each on its first attempt. fit ran while the

@@ -201,7 +201,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +13 ps, dup +28 ps), and every unit but the event manager in the netlist's own timing (least: comb +10 ps). The event manager misses by 27 ps there, from its flush through the header rules to a layer's last ID (50 levels, known issue) | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout predates the snapshot's five-parameter cut, a field that comb does not read. link_rx, ssid_map and the data organizer's lane were laid out again on the ends bit of the link tokens (`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
@@ -244,9 +244,9 @@ times.
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all but comb and the data organizer's lane
-were made on the RTL that ships. Those two predate the snapshot's five-parameter cut, which
-neither unit reads, and comb's layout also predates the change of its deadline bit. A layout of
+has every net routed and no router DRC violation, and all but comb were made on the RTL that
+ships. comb's layout predates the snapshot's five-parameter cut, which comb does not read, and
+the change of its deadline bit. A layout of
 comb on the RTL that ships did not route (187 violations). Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -256,8 +256,8 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
 | link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
-| data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
-| ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
+| data_org, one layer lane | 45,128 | 316 x 309 | 632 | 47 | 1,244 | 6 | 0 | equal |
+| ssid_map | 189,917 | 416 x 416 | 293 | 53 | 1,098 | 14 | 0 | equal |
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
