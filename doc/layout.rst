@@ -94,12 +94,11 @@ Figures are from ``make pnr`` and ``make equiv``, or from their targets for one 
 made again on its own. Cells are the routed standard cells without taps and fill (synthesis gave
 fewer, before buffering, hold repair and the clock tree). Slack is worst and total, in ps, at the
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
-other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
-its eight cores, at times above 100.
+other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships, apart from comb and the data organizer's
-lane, whose snapshot port predates the five-parameter cut, and comb, whose passing layout also
-predates the change of its deadline bit (see below). The five-parameter sets
+The layouts below were made on the RTL that ships, apart from comb, whose snapshot port predates
+the five-parameter cut and whose passing layout also predates the change of its deadline bit
+(see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
@@ -114,12 +113,16 @@ targets:
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
+- the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
+  their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
+  one entry. Each passed on its first attempt (PNR_THREADS=2), the lane and the stub mapper side
+  by side. Their equivalence checks took 12 s, 67 s and 20 s.
 
-The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
-from sources equal in every file that their top reads apart from package types and constants
-that they do not use. comb's layout and the data organizer's lane were made before the snapshot
-type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
-unused input bits narrower than in the RTL that ships. Neither was laid out again.
+The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
+top reads apart from package types and constants that it does not use. comb's layout was made
+before the snapshot type gained the five-parameter cut. comb does not read that field, so its
+snapshot port is 144 unused input bits narrower than in the RTL that ships. It was not laid out
+again.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -128,9 +131,9 @@ eam_evt_mgr        34,244   0       89 x 89    473 / 0     52 / 0    1191 / 0  1
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
-eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
-eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
-eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
+eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
+eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         614    equal
+eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
@@ -172,6 +175,8 @@ missed:
   a loader write and a readback take one cycle more. The layout has 44,372 fewer cells, most of
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
+  Laid out again with the ``ends`` bit in every stage, it has 189,917 cells and +293 ps of setup
+  and +14 ps of hold slack at their corners.
 
 fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
 five-parameter sets were added, one after the other, each on its first attempt. fit ran while the
@@ -280,21 +285,23 @@ eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,397    77,406     +13       12      +10            19
 eam_cfg         24,583     5,103      +189      3       +653           5
-eam_data_org    118,264    24,990     +657      5       +662           45
-eam_ssid_map    142,959    34,413     +459      3       +1165          9
 eam_evt_mgr     25,553     3,328      +4        50      +45            37
+eam_data_org    118,635    25,112     +641      22      +578           91
+eam_ssid_map    143,301    34,449     +316      2       +951           19
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
 eam_dup         271,847    43,979     +28       47      +473           117
-eam_link_rx     4,214      959        +356      2       +603           1
+eam_link_rx     2,165      397        +378      2       +503           1
 eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads, and the rows of
-the two whole builds predate the one-hot slots of the event manager's header rules. Two earlier
-runs of the large build were stopped when the machine ran out of memory.
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of comb
+predates the snapshot's five-parameter cut, a field that comb does not read, and the rows of the
+two whole builds predate the one-hot slots of the event manager's header rules. link_rx, ssid_map
+and data_org were synthesized again once the link tokens carried their ``ends`` bit, which
+removed 562 registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org.
+Two earlier runs of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's

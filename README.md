@@ -171,6 +171,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | trailer time after the opening, one event per 144 cycles at every cap, both builds | within 600 cycles of the last input trailer | exactly 576 after the opening, no late or deadline bit | `make test` (`top_caps_stream`, `top_caps_large`) |
 | roads, combinations, fit words, records and trailers against the reference model | bit-exact | bit-exact in every top-level test | `make test` |
 | one output record per accepted header, in order, under every link error | always | always, including `top_errors`, `top_errors_large` and `top_error_sweep` | `make test` |
+| link tokens at any input: a header on every beat, 40 frames of a header and 127 stubs without trailers, frames of 0 to 8 stubs without trailers, a late layer joining six open events in a row | every kept stub, start and end of each event reaches the data organizer exactly | exactly, at one token per layer and cycle, each two cycles after its decision, in both simulators. ssid_map keeps the end of a dropped last stub, and the data organizer broadcasts every event whole with ends on last stubs and on a late layer's next starts | `make test` (`link_rx_header_every_beat`, `link_rx_frames_no_trailer`, `link_rx_short_frames`, `link_rx_late_joins`, `ssid_map`, `data_org`) |
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
@@ -196,11 +197,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +4 ps, comb +13 ps, dup +28 ps) and in the netlist's own timing (least: comb +10 ps, evt_mgr +45 ps, from its one-hot jump slot through the header rules and the opening to a slot's due level, 49 levels, by `make build/synth/eam_evt_mgr/summary.json`) | `make synth` |
+| link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout predates the snapshot's five-parameter cut, a field that comb does not read. link_rx, ssid_map and the data organizer's lane were laid out again on the ends bit of the link tokens (`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
@@ -230,13 +231,13 @@ slots one-hot.
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
 | cfg | +189 | +653 |
-| data_org | +657 | +662 |
-| ssid_map | +459 | +1,165 |
 | evt_mgr | +4 | +45 |
+| data_org | +641 | +578 |
+| ssid_map | +316 | +951 |
 | fit | +223 | +115 |
 | fit_const | +626 | +627 |
 | dup | +28 | +473 |
-| link_rx | +356 | +603 |
+| link_rx | +378 | +503 |
 | out | +666 | +676 |
 
 ### Layouts
@@ -244,9 +245,9 @@ slots one-hot.
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all but comb and the data organizer's lane
-were made on the RTL that ships. Those two predate the snapshot's five-parameter cut, which
-neither unit reads, and comb's layout also predates the change of its deadline bit. A layout of
+has every net routed and no router DRC violation, and all but comb were made on the RTL that
+ships. comb's layout predates the snapshot's five-parameter cut, which comb does not read, and
+the change of its deadline bit. A layout of
 comb on the RTL that ships did not route (187 violations). Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -255,9 +256,9 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | cfg | 29,605 | 89 x 89 | 679 | 53 | 807 | 13 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
-| link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
-| data_org, one layer lane | 42,260 | 316 x 309 | 571 | 46 | 1,216 | 10 | 0 | equal |
-| ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
+| link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
+| data_org, one layer lane | 45,128 | 316 x 309 | 632 | 47 | 1,244 | 6 | 0 | equal |
+| ssid_map | 189,917 | 416 x 416 | 293 | 53 | 1,098 | 14 | 0 | equal |
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
