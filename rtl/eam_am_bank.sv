@@ -26,7 +26,7 @@ module eam_am_bank
     input logic [$clog2(PATTERNS)-1:0] i_count_addr,
     output logic o_count_valid,
     output logic [COUNT_W-1:0] o_count_data,
-    output logic o_scan_frozen
+    output logic o_not_scanned
 );
 
   localparam int INDEX_W = $clog2(PATTERNS);
@@ -277,7 +277,7 @@ module eam_am_bank
       .i_count_addr (i_count_addr),
       .o_count_valid(o_count_valid),
       .o_count_data (o_count_data),
-      .o_scan_frozen(o_scan_frozen)
+      .o_not_scanned(o_not_scanned)
   );
 
   assign o_flags = flag_r;

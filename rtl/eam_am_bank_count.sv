@@ -23,7 +23,7 @@ module eam_am_bank_count #(
     input logic [$clog2(PATTERNS)-1:0] i_count_addr,
     output logic o_count_valid,
     output logic [COUNT_W-1:0] o_count_data,
-    output logic o_scan_frozen
+    output logic o_not_scanned
 );
 
   localparam int ROW_COUNTS = 8;  // counts per RAM row
@@ -57,10 +57,12 @@ module eam_am_bank_count #(
   // ==========================================================================
   logic [PATTERNS-1:0] scan_flags_r;  // flags of the scan under way
   logic [ROWS-1:0][ROW_COUNTS-1:0] flag_rows;
-  logic scan_due_r;  // a copy waits for its scan to take the flags
+  logic scan_due_r;  // the flag buffer holds an event that its scan has not taken
   logic scan_due_nxt;
-  logic due_clear_r;
+  logic due_clear_r;  // clear for the next scan, also one carried from a skipped event
+  logic due_clear_nxt;
   logic scan_take;
+  logic skip;
   logic scan_r;  // reads one row of flags and counts
   logic scan_nxt;
   logic scan_clear_r;
@@ -76,20 +78,24 @@ module eam_am_bank_count #(
   logic sweep_busy_r;
   logic copy_hold_r;
   logic copy_hold_nxt;
-  logic frozen_r;
+  logic not_scanned_r;
+  logic skip_frozen_r;  // second pulse of a skip beside a frozen copy
   logic read_pending_r;
   logic read_issue;
 
   assign flag_rows = scan_flags_r;
 
   // A due scan takes the flags in the first cycle in which the scan before it neither reads nor
-  // writes. Reads must not move the take, because data_org follows the copy hold of one bank for
-  // all of them, and a pending read issues beside the take instead.
+  // writes. Reads must not move the take, because the take decides which events are skipped and
+  // every bank must skip the same ones, so a pending read issues beside the take instead.
   assign scan_take = scan_due_r && !scan_r && !write_r && sweep_r == SWEEP_IDLE;
 
-  // The flag buffer is free once road_enc has released it and its scan has taken it
-  assign copy_hold_nxt = i_copy || (i_flag_full && !i_release) || scan_due_nxt
-      || sweep_nxt != SWEEP_IDLE;
+  // A copy never waits for a scan. When it finds the event before it still due behind a busy scan,
+  // that event is skipped in every bank. A take in the copy cycle still reads the old flags, so
+  // the take wins and nothing is skipped.
+  assign skip = i_copy && scan_due_r && !scan_take;
+
+  assign copy_hold_nxt = i_copy || (i_flag_full && !i_release) || sweep_nxt != SWEEP_IDLE;
 
   // The sweep waits only for a copy in flight. It drops a due scan and stops the scan under way
   // with its pending row write, because the counts are zero after the sweep anyway.
@@ -101,6 +107,7 @@ module eam_am_bank_count #(
     write_nxt = scan_r;
     sweep_nxt = sweep_r;
     row_nxt = row_r;
+    due_clear_nxt = due_clear_r;
 
     if (scan_r || sweep_r == SWEEP_RUN) begin
       row_nxt = row_r + ROW_W'(1);
@@ -110,11 +117,15 @@ module eam_am_bank_count #(
     end
     if (scan_take) begin
       scan_due_nxt = 1'b0;
+      due_clear_nxt = 1'b0;
       scan_nxt = 1'b1;
       row_nxt = '0;
     end
-    if (i_copy && !i_copy_freeze) begin
-      scan_due_nxt = 1'b1;
+    if (i_copy) begin
+      scan_due_nxt = !i_copy_freeze;
+    end
+    if (i_copy && !i_copy_freeze && i_copy_clear) begin
+      due_clear_nxt = 1'b1;
     end
 
     unique case (sweep_r)
@@ -128,6 +139,7 @@ module eam_am_bank_count #(
           sweep_nxt = SWEEP_RUN;
           row_nxt = '0;
           scan_due_nxt = 1'b0;
+          due_clear_nxt = 1'b0;
           scan_nxt = 1'b0;
           write_nxt = 1'b0;
         end
@@ -143,30 +155,31 @@ module eam_am_bank_count #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_due_r   <= 1'b0;
-      scan_r       <= 1'b0;
-      write_r      <= 1'b0;
-      sweep_r      <= SWEEP_WAIT;
-      sweep_busy_r <= 1'b1;
-      copy_hold_r  <= 1'b1;
-      frozen_r     <= 1'b0;
-      row_r        <= '0;
+      scan_due_r    <= 1'b0;
+      due_clear_r   <= 1'b0;
+      scan_r        <= 1'b0;
+      write_r       <= 1'b0;
+      sweep_r       <= SWEEP_WAIT;
+      sweep_busy_r  <= 1'b1;
+      copy_hold_r   <= 1'b1;
+      not_scanned_r <= 1'b0;
+      skip_frozen_r <= 1'b0;
+      row_r         <= '0;
     end else begin
-      scan_due_r   <= scan_due_nxt;
-      scan_r       <= scan_nxt;
-      write_r      <= write_nxt;
-      sweep_r      <= sweep_nxt;
-      sweep_busy_r <= sweep_nxt != SWEEP_IDLE;
-      copy_hold_r  <= copy_hold_nxt;
-      frozen_r     <= i_copy && i_copy_freeze;
-      row_r        <= row_nxt;
+      scan_due_r    <= scan_due_nxt;
+      due_clear_r   <= due_clear_nxt;
+      scan_r        <= scan_nxt;
+      write_r       <= write_nxt;
+      sweep_r       <= sweep_nxt;
+      sweep_busy_r  <= sweep_nxt != SWEEP_IDLE;
+      copy_hold_r   <= copy_hold_nxt;
+      not_scanned_r <= (i_copy && i_copy_freeze) || skip || skip_frozen_r;
+      skip_frozen_r <= skip && i_copy_freeze;
+      row_r         <= row_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_copy) begin
-      due_clear_r <= i_copy_clear;
-    end
     if (scan_take) begin
       scan_flags_r <= i_flags;
       scan_clear_r <= due_clear_r;
@@ -261,7 +274,7 @@ module eam_am_bank_count #(
   assign o_copy_hold   = copy_hold_r;
   assign o_count_valid = count_valid_r;
   assign o_count_data  = count_data_r;
-  assign o_scan_frozen = frozen_r;
+  assign o_not_scanned = not_scanned_r;
 
   // ==========================================================================
   // ASSERTIONS
@@ -280,20 +293,45 @@ module eam_am_bank_count #(
   assign write_bit = ROWS'(1) << write_row_r;
   assign sweep_bit = ROWS'(1) << row_r;
 
-  // Unfrozen copies, scans taken and scans dropped by a sweep since reset
-  int copies_r;
+  // The flag buffer holds an event that is frozen, taken by its scan or dropped by a sweep
+  logic buffer_done_r;
+  logic give_up;
+
+  assign give_up = i_copy && !buffer_done_r && !scan_take;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      buffer_done_r <= 1'b1;
+    end else if (i_copy) begin
+      buffer_done_r <= i_copy_freeze;
+    end else if (scan_take || sweep_start) begin
+      buffer_done_r <= 1'b1;
+    end
+  end
+
+  // Event counts since reset
+  int copies_r;  // unfrozen copies
   int takes_r;
-  int drops_r;
+  int drops_r;  // due scans dropped by a sweep
+  int give_ups_r;  // events overwritten before their take
+  int freezes_r;
+  int pulses_r;  // not-scanned pulses
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       copies_r <= 0;
-      takes_r  <= 0;
-      drops_r  <= 0;
+      takes_r <= 0;
+      drops_r <= 0;
+      give_ups_r <= 0;
+      freezes_r <= 0;
+      pulses_r <= 0;
     end else begin
       copies_r <= copies_r + int'(i_copy && !i_copy_freeze);
-      takes_r  <= takes_r + int'(scan_take);
-      drops_r  <= drops_r + int'(sweep_start && scan_due_r);
+      takes_r <= takes_r + int'(scan_take);
+      drops_r <= drops_r + int'(sweep_start && scan_due_r);
+      give_ups_r <= give_ups_r + int'(give_up);
+      freezes_r <= freezes_r + int'(i_copy && i_copy_freeze);
+      pulses_r <= pulses_r + int'(o_not_scanned);
     end
   end
 
@@ -337,16 +375,41 @@ module eam_am_bank_count #(
   a_no_scan_frozen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_due_r);
 
-  // One scan per unfrozen copy, which takes its flags within a scan's time or is dropped by a
-  // sweep
+  // At most one scan per unfrozen copy, which takes its flags within a scan's time unless the
+  // next copy or a sweep comes first
   a_scan_per_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copies_r - takes_r - drops_r == int'(scan_due_r));
+      copies_r - takes_r - drops_r - give_ups_r == int'(scan_due_r));
 
   a_take_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      scan_due_r
-  ) |-> ##[0:ROWS] (scan_take || sweep_start));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_copy && !i_copy_freeze |=> ##[0:ROWS+1] (scan_take || sweep_start || i_copy));
+
+  a_due_when_not_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_due_r == !buffer_done_r);
+
+  // An event is skipped only behind a scan or sweep, and counted once, beside a frozen copy in
+  // the cycle after
+  a_skip_when_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      skip |-> scan_r || write_r || sweep_r != SWEEP_IDLE);
+
+  a_skip_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) give_up |=> o_not_scanned);
+
+  a_not_scanned_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pulses_r <= freezes_r + give_ups_r && pulses_r + 2 >= freezes_r + give_ups_r);
+
+  a_not_scanned_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_copy, 1
+  ) && !$past(
+      i_copy, 2
+  ) |-> pulses_r == freezes_r + give_ups_r);
+
+  a_copies_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_frozen_r |-> !i_copy);
 
   // The take depends on the copy, scan and sweep state alone, so every bank takes in the same
   // cycle whatever reads it was sent
@@ -382,18 +445,15 @@ module eam_am_bank_count #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write_r && write_row_r == ROW_W'(LAST_ROW) |-> (scan_written_r | write_bit) == '1);
 
-  // The flag buffer goes to the next copy only after road_enc has released it and the scan has
-  // taken it
-  a_release_after_both :
+  // The flag buffer is overwritten only once road_enc has released it and the scan has taken it
+  // or counts it as skipped
+  a_release_before_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_copy_hold |-> !i_flag_full && !scan_due_r && !sweep_busy_r);
+      !o_copy_hold |-> !i_flag_full && !sweep_busy_r);
 
-  a_copy_when_free :
+  a_copy_after_both :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_copy |-> !i_flag_full && !scan_due_r && sweep_r != SWEEP_RUN);
-
-  a_hold_with_due_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_due_r |-> o_copy_hold);
+      i_copy |-> !i_flag_full && sweep_r != SWEEP_RUN && (buffer_done_r || scan_take || skip));
 
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_r && sweep_r == SWEEP_RUN));

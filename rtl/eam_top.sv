@@ -108,7 +108,7 @@ module eam_top
   logic count_sweep;
   logic [BANKS-1:0] sweep_busy;
   logic [BANKS-1:0] copy_hold;
-  logic [BANKS-1:0] scan_frozen;
+  logic [BANKS-1:0] not_scanned;
   logic count_read;
   logic [ROAD_ID_W-1:0] count_addr;
   logic [BANKS-1:0] bank_read_r;
@@ -183,7 +183,7 @@ module eam_top
       .o_count_sweep(count_sweep),
       .i_sweep_busy(sweep_busy[0]),
       .i_copy_hold(copy_hold[0]),
-      .i_scan_frozen(scan_frozen[0]),
+      .i_scan_frozen(not_scanned[0]),
       .o_count_read(count_read),
       .o_count_addr(count_addr),
       .i_count_valid(count_valid_r),
@@ -312,7 +312,7 @@ module eam_top
         .i_count_addr(bank_addr_r),
         .o_count_valid(count_valid[bank]),
         .o_count_data(count_data[bank]),
-        .o_scan_frozen(scan_frozen[bank])
+        .o_not_scanned(not_scanned[bank])
     );
   end
 
@@ -453,5 +453,20 @@ module eam_top
       .o_tlast(o_trk_tlast),
       .o_event_strobe(out_event_strobe)
   );
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Banks take, skip and sweep in lockstep, so bank 0's hold and skips stand for all of them
+  for (genvar bank = 1; bank < BANKS; bank++) begin : g_bank_lockstep
+    a_banks_skip_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) not_scanned[bank] == not_scanned[0]);
+
+    a_banks_hold_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        copy_hold[bank] == copy_hold[0] && sweep_busy[bank] == sweep_busy[0]);
+  end
+`endif
 
 endmodule

@@ -30,7 +30,7 @@ module tb_eam_am_bank;
   logic [INDEX_W-1:0] count_addr = '0;
   logic count_valid;
   logic [COUNT_W-1:0] count_data;
-  logic scan_frozen;
+  logic not_scanned;
 
   always #5 clk = ~clk;
 
@@ -57,7 +57,7 @@ module tb_eam_am_bank;
       .i_count_addr (count_addr),
       .o_count_valid(count_valid),
       .o_count_data (count_data),
-      .o_scan_frozen(scan_frozen)
+      .o_not_scanned(not_scanned)
   );
 
   // ==========================================================================
@@ -75,6 +75,13 @@ module tb_eam_am_bank;
   bit scan_due = 1'b0;  // a copy whose scan has not taken its flags
   logic [PATTERNS-1:0] due_flags;
   bit due_clear = 1'b0;
+  bit carried_clear = 1'b0;  // clear of a skipped event, for the next event scanned
+  int take_cycle = -1;
+  int pulses_owed = 0;  // not-scanned pulses expected and not yet seen
+  int copy_seen_cycle = -1;
+  int copies_seen = 0;
+  int due_index = 0;  // copy number of the due scan
+  int take_of[int];  // take cycle by copy number
   bit read_waits = 1'b0;  // a request the bank holds, from the cycle after it
   bit scan_read_before = 1'b0;  // a scan read a row in the previous cycle
   int sweep_pulse = -1;  // cycle of the last sweep request
@@ -107,6 +114,13 @@ module tb_eam_am_bank;
   int reads_at_last_row = 0;
   int reads_with_due_flag = 0;  // issued beside a take, where the due flag changes the count
   int reads_with_due_clear = 0;
+  int skips = 0;
+  int skips_with_clear = 0;
+  int skips_beside_freeze = 0;
+  int skips_one_cycle_early = 0;  // the take would have come in the cycle after the copy
+  int takes_at_copy = 0;  // the take in the copy cycle wins
+  int clears_carried_past_freeze = 0;
+  int carried_clears_applied = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -230,7 +244,8 @@ module tb_eam_am_bank;
 
   // The bank's order of scans and reads. A copy makes a scan due, and the scan takes the flags in
   // the first cycle in which no scan reads or writes and no sweep is due or runs, whatever the
-  // requests. A request waits from the cycle after it until such a cycle, which can be the take
+  // requests. A copy that finds a scan still due skips that event, unless the take is in the copy
+  // cycle itself. A request waits from the cycle after it until such a cycle, which can be the take
   // cycle, or until a sweep answers it with zero. A read beside a take returns the count after
   // the event taken. A sweep drops a due scan and stops the scan under way.
   task automatic schedule_cycle();
@@ -239,6 +254,7 @@ module tb_eam_am_bank;
     take_now = scan_due && ram_free && !sweep_busy;
     if (sweep_busy) begin
       scan_due = 1'b0;
+      carried_clear = 1'b0;
       if (scan_last >= now) scan_last = now - 1;
     end
     if (take_now) begin
@@ -250,9 +266,13 @@ module tb_eam_am_bank;
       if (issue && !due_clear && due_flags[read_pattern] && counts[read_pattern] < COUNT_MAX) begin
         reads_with_due_flag++;
       end
-      scan_due   = 1'b0;
+      if (due_clear && carried_clear) carried_clears_applied++;
+      carried_clear = 1'b0;
+      scan_due = 1'b0;
+      take_cycle = now;
+      take_of[due_index] = now;
       scan_first = now + 1;
-      scan_last  = now + ROWS;
+      scan_last = now + ROWS;
 
       // The sweep requested in this cycle stops the scan
       if (now != sweep_pulse) model_count(due_flags, due_clear);
@@ -263,36 +283,65 @@ module tb_eam_am_bank;
     end
   endtask
 
-  // The copy hold is the union of road_enc's hold, a due scan and the sweep
+  // Copy of an event into the flag buffer, seen in the cycle after it. An event still due then is
+  // skipped, counted as not scanned and its clear goes to the next event scanned.
+  function automatic void model_copy();
+    bit skipped = scan_due;
+    if (in_scan(now)) copies_in_scan++;
+    last_copy = now - 1;
+    copy_seen_cycle = now;
+    copies_seen++;
+    if (take_cycle == now - 1) takes_at_copy++;
+    if (skipped) begin
+      skips++;
+      pulses_owed++;
+      if (due_clear) skips_with_clear++;
+      if (event_freeze) skips_beside_freeze++;
+      if (now == scan_last + 2) skips_one_cycle_early++;
+      carried_clear = due_clear;
+      scan_due = 1'b0;
+    end
+    if (event_freeze) begin
+      pulses_owed++;
+      if (carried_clear) clears_carried_past_freeze++;
+    end else begin
+      scan_due  = 1'b1;
+      due_index = copies_seen - 1;
+      due_flags = event_flags;
+      due_clear = event_clear || carried_clear;
+    end
+  endfunction
+
+  // One not-scanned pulse per skipped or frozen event, in the cycle after the copy, and the second
+  // of a skip beside a frozen copy one cycle later
+  function automatic void model_not_scanned();
+    if (not_scanned) begin
+      check(pulses_owed > 0, $sformatf("not-scanned pulse in cycle %0d without an event", now));
+      pulses_owed--;
+    end
+    check(pulses_owed == 0 || (pulses_owed == 1 && now == copy_seen_cycle), $sformatf(
+          "%0d not-scanned pulses missing in cycle %0d", pulses_owed, now));
+  endfunction
+
+  // The copy hold is the union of road_enc's hold and the sweep
   always @(negedge clk) begin
     if (!rst_n || now <= reset_end) begin
       count_read <= 1'b0;
       full_seen = 1'b0;
       scan_due = 1'b0;
+      carried_clear = 1'b0;
+      pulses_owed = 0;
       read_waits = 1'b0;
       scan_read_before = 1'b0;
     end else begin
-      if (flag_full && !full_seen) begin
-        check(scan_frozen == event_freeze, $sformatf(
-              "scan frozen %b at a copy with freeze %b", scan_frozen, event_freeze));
-        check(!scan_due, "copy while a scan is due");
-        if (in_scan(now)) copies_in_scan++;
-        last_copy = now - 1;
-        if (!event_freeze) begin
-          scan_due  = 1'b1;
-          due_flags = event_flags;
-          due_clear = event_clear;
-        end
-      end else begin
-        check(!scan_frozen, "scan frozen without a copy");
-      end
+      if (flag_full && !full_seen) model_copy();
+      model_not_scanned();
       full_seen = flag_full;
-      check(copy_hold == (flag_full || scan_due || sweep_busy), $sformatf(
-            "copy hold %b in cycle %0d, flag buffer full %b, scan due %b, sweep %b",
+      check(copy_hold == (flag_full || sweep_busy), $sformatf(
+            "copy hold %b in cycle %0d, flag buffer full %b, sweep %b",
             copy_hold,
             now,
             flag_full,
-            scan_due,
             sweep_busy
             ));
       if (now == sweep_pulse + 1) check(sweep_busy, "sweep not busy after its request");
@@ -422,6 +471,7 @@ module tb_eam_am_bank;
     bit bank_on;
     int sweep_at;  // cycle of the scan at which a sweep is requested, or -1
     int reset_at;  // cycle of the scan at which reset is applied, or -1
+    int end_at;  // earliest cycle of the end, or -1
   } event_t;
 
   // Ends an event once the flag buffer is free, checks the copy, flags and masks, releases it
@@ -436,6 +486,7 @@ module tb_eam_am_bank;
     int release_cycle;
 
     repeat (ev.gap) step();
+    while (now < ev.end_at) step();
     while (copy_hold) begin
       step();
     end
@@ -606,6 +657,7 @@ module tb_eam_am_bank;
     endcase
     ev.sweep_at = $urandom_range(99) < sweep_percent ? $urandom_range(1, ROWS) : -1;
     ev.reset_at = -1;
+    ev.end_at   = -1;
     if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
     return ev;
   endfunction
@@ -725,8 +777,8 @@ module tb_eam_am_bank;
       ev.release_delay = $urandom_range(3) == 0 ? $urandom_range(ROWS) : $urandom_range(2);
       if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
 
-      // A sweep while the copy waits for the scan before it, which runs because the two events
-      // ahead are released at once. Every count reads zero after the sweep.
+      // A sweep while a scan is due behind the one under way, because the two events ahead are
+      // released at once. Every count reads zero after the sweep.
       if (event_index % 10 == 3 || event_index % 10 == 4) begin
         ev.freeze = 1'b0;
         ev.release_delay = 0;
@@ -773,6 +825,118 @@ module tb_eam_am_bank;
           ));
   endtask
 
+  // Copies closer together than a scan, some aimed at the cycle the scan before them ends, with
+  // skipped events carrying clears over frozen ones
+  task automatic test_count_skip(input int events);
+    event_t ev;
+    read_percent = 10;
+    load_bank(90);
+    for (int event_index = 0; event_index < events; event_index++) begin
+      ev = random_event(event_index, 4, 20, 30, 0);
+      ev.gap = $urandom_range(1, 3);
+      ev.release_delay = $urandom_range(4) == 0 ? $urandom_range(ROWS) : $urandom_range(2);
+
+      // End in the cycle that puts the copy one cycle ahead of the take or on it
+      if (scan_due && in_scan(now) && now < scan_last - 2 && $urandom_range(2) == 0) begin
+        ev.gap = 0;
+        ev.end_at = scan_last - int'($urandom_range(1));
+      end
+
+      // A clear due behind a scan, then a frozen event that skips it, then one that is scanned
+      unique case (event_index % 12)
+        8: begin
+          ev.freeze = 1'b0;
+          ev.release_delay = 0;
+        end
+        9: begin
+          ev.freeze = 1'b0;
+          ev.clear = 1'b1;
+          ev.gap = 1;
+          ev.end_at = -1;
+          ev.release_delay = 0;
+        end
+        10: begin
+          ev.freeze = 1'b1;
+          ev.gap = 1;
+          ev.end_at = -1;
+        end
+        11: ev.freeze = 1'b0;
+        default: ;
+      endcase
+      end_event(ev);
+      if (event_index % 50 == 25) read_all_counts();
+    end
+    read_all_counts();
+
+    check(skips > 0 && skips_with_clear > 0 && skips_beside_freeze > 0, $sformatf(
+          "%0d skipped events, %0d with a clear, %0d beside a frozen copy",
+          skips,
+          skips_with_clear,
+          skips_beside_freeze
+          ));
+    check(skips_one_cycle_early > 0 && takes_at_copy > 0, $sformatf(
+          "%0d skips one cycle ahead of the take, %0d takes in the copy cycle",
+          skips_one_cycle_early,
+          takes_at_copy
+          ));
+    check(clears_carried_past_freeze > 0 && carried_clears_applied > 0, $sformatf(
+          "%0d carried clears past a frozen event, %0d applied",
+          clears_carried_past_freeze,
+          carried_clears_applied
+          ));
+  endtask
+
+  // One event per 144 cycles, each ending in the bank within 141 cycles of its opening (input
+  // closed within 137 cycles), so that no event is skipped. The first three are event A, closed
+  // at 130 cycles, event B, opened at 144 and copied at about 163, and an event opened at 288
+  // that ends at once.
+  localparam int EVENT_CYCLES = 144;
+  localparam int END_DELAY_MAX = 141;
+
+  task automatic test_count_rate(input int events);
+    event_t ev;
+    int opening;
+    int first_copy;
+    int first_opening;
+    read_percent = 5;
+    load_bank(90);
+    repeat (10) step();
+    opening = now;
+    first_opening = now;
+    first_copy = copies_seen;
+    for (int event_index = 0; event_index < events; event_index++) begin
+      ev = random_event(event_index, 4, 10, 10, 0);
+      ev.gap = 0;
+      ev.release_delay = $urandom_range(100);
+      unique case (event_index)
+        0: ev.end_at = opening + 133;
+        1: ev.end_at = opening + 17;
+        2: ev.end_at = opening + 4;
+        default: begin
+          if (event_index % 4 == 0) ev.end_at = opening + END_DELAY_MAX;
+          else if (event_index % 4 == 1) ev.end_at = opening + 4;
+          else ev.end_at = opening + int'($urandom_range(4, END_DELAY_MAX));
+        end
+      endcase
+      if (event_index < 2) ev.freeze = 1'b0;
+      end_event(ev);
+      opening += EVENT_CYCLES;
+    end
+    read_all_counts();
+
+    check(skips == 0, $sformatf(
+          "%0d events skipped at one event per %0d cycles", skips, EVENT_CYCLES));
+    if (take_of.exists(first_copy) && take_of.exists(first_copy + 1)) begin
+      $display("event A taken %0d cycles after its opening, event B %0d cycles after its own",
+               take_of[first_copy] - first_opening,
+               take_of[first_copy+1] - first_opening - EVENT_CYCLES);
+      check(take_of[first_copy+1] >= take_of[first_copy] + ROWS + 2,
+            "event B taken before the scan of event A ended");
+    end else begin
+      check(1'b0, "event A or event B not scanned");
+    end
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -800,6 +964,8 @@ module tb_eam_am_bank;
       end
       "count_reset": test_count_reset();
       "count_overlap": test_count_overlap(300);
+      "count_skip": test_count_skip(300);
+      "count_rate": test_count_rate(40);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
@@ -814,6 +980,9 @@ module tb_eam_am_bank;
         reads_at_take, reads_at_last_row, sweeps_with_scan_due, sweeps_with_scan_queued);
     $display("%0d reads beside a take with the due flag, %0d with the due clear",
              reads_with_due_flag, reads_with_due_clear);
+    $display("%0d skipped events, %0d with a clear, %0d beside a frozen copy, %0d takes at a copy",
+             skips, skips_with_clear, skips_beside_freeze, takes_at_copy);
+    check(pulses_owed == 0, $sformatf("%0d not-scanned pulses missing at the end", pulses_owed));
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
