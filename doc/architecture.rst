@@ -283,11 +283,11 @@ copies its latches into the flag buffer together with the road flag and clears
 the latches for the next event in the same cycle; a superstrip of the next
 event arriving in that cycle is kept. ``o_flag_full`` stays high until road_enc
 pulses ``i_release``. The bank's usage-count scan takes the whole buffer into
-a scan buffer of its own, and ``o_copy_hold`` stays high until road_enc has
-released the buffer and the scan has taken it. data_org issues no new end while
-bank 0's ``o_copy_hold`` is high or a previous end is still in the bank
-pipeline. Every bank takes its scan in the same cycle, so bank 0's hold stands
-for all of them.
+a scan buffer of its own. ``o_copy_hold`` stays high until road_enc has
+released the buffer and never waits for the scan. data_org issues no new end
+while bank 0's ``o_copy_hold`` is high or a previous end is still in the bank
+pipeline. Every bank holds, takes and skips in the same cycles, so bank 0's
+hold stands for all of them.
 
 Usage counts
 ~~~~~~~~~~~~
@@ -331,7 +331,7 @@ Each count saturates at its all-ones value. The match end carries two settings
 from the event's snapshot. With ``count_clear`` the scan writes each flag in
 place of the sum, so the counts restart with that event, counted once. With
 ``count_freeze`` there is no scan, the counts stay as they are and
-``o_scan_frozen`` pulses with the copy. The scan adds the scan buffer and its
+``o_not_scanned`` pulses in the cycle after the copy. The scan adds the scan buffer and its
 load mux, a 128:1 mux of 8-bit flag rows at 1,024 patterns and an increment to
 the most replicated unit. The readback adds a ``PATTERNS``:1 mux of single
 flags. We accept the area of the scan buffer.
@@ -342,20 +342,45 @@ scans follow each other, this is two cycles after the previous scan's last
 read, so a scan can start every ``PATTERNS``/8 + 2 cycles (130 at 1,024
 patterns), within the 144 cycles of an event. The take depends on the copies,
 the scans and the sweep only, never on readback requests. A request goes to
-one bank, and data_org follows bank 0's ``o_copy_hold`` for every bank. A take
-that waited for a read would let that bank fall behind the others, and a later
-copy could then overwrite flags that it had not yet taken.
+one bank, and a take that waited for a read would let that bank skip an event
+that the other banks scan.
 
-The flag buffer goes to the next copy once road_enc has released it and the
-scan has taken it. ``o_copy_hold`` is the register of that condition, high
-while road_enc holds the buffer, in the cycle after the copy, while a scan is
-due and has not taken the flags, and while a sweep is due or runs. A running
-scan does not hold the buffer. This matters after an event closed by the input
-deadline. Its copy comes about 262 cycles after its opening and its scan runs
-to about 392, so a scan that read the flag buffer itself would hold the copy of
-the event opened 144 cycles later until then, and comb's deadline would cut
-that event. With the scan buffer that event is copied once road_enc releases
-the buffer, and its scan waits at most one scan's time for the previous one.
+The flag buffer goes to the next copy once road_enc has released it. The copy
+never waits for a scan, at any input rate. ``o_copy_hold`` is high while
+road_enc holds the buffer, in the cycle after the copy and while a sweep is due
+or runs. When a copy (``i_copy``) finds the event in the buffer still due,
+because the scan before it is still running, that event is skipped:
+
+* it is scanned in no bank, and ``o_not_scanned`` pulses in the cycle after the
+  copy, so event counter 21 counts it once, as for a frozen event;
+* its ``count_clear`` passes to the next event that is scanned, whose scan
+  then writes its flags in place of the sums, also across frozen events;
+* beside a frozen copy, ``o_not_scanned`` pulses in the two cycles after the
+  copy, one for each event.
+
+The take and the copy are decided in the same cycle. A take in the cycle of
+``i_copy`` reads the flag buffer before the copy loads it, so the take wins and
+nothing is skipped. A copy one cycle earlier skips the event. The skip depends
+on the same state as the take, so every bank skips the same events, a bank
+outside the event's bank mask included, and cfg counts bank 0's pulses.
+
+An event is skipped only when the copy of the event after it comes less than
+``PATTERNS``/8 + 2 cycles after the take of the event before it. The take of an
+event comes 3 cycles after its end reaches the bank, or 130 cycles after the
+take before it, whichever is later. At one event per 144 cycles, with every end
+in the bank within 157 cycles of its event's opening, every take comes by 160
+cycles after the opening and every scan is done by 290. The copy of the event
+two behind comes 290 cycles after that opening at the earliest, so nothing is
+skipped. In the unit test an event A that ends 133 cycles after its opening
+is taken at 136 and scanned from 137 to 264. Event B, opened at 144 and copied
+at 163, is taken at 266, ahead of the copy of the event opened at 288. Above
+the rated rate, for example with frames that open events every 72 cycles, the
+banks skip nearly one event in two, and the match no longer falls behind.
+
+An event closed by the input deadline is copied about 262 cycles after its
+opening and scanned to about 392. The event opened 144 cycles after it is
+copied once road_enc releases the buffer, and it is scanned unless the event
+after it is copied before that scan ends.
 
 After reset the bank writes zeros to every row before its first copy, and
 ``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for
@@ -373,11 +398,12 @@ the RAM's read port. The read waits for the last write of a scan that has taken
 its flags, so it returns the count after an update that was under way. It can
 also issue in the cycle a due scan takes its flags, one cycle ahead of that
 scan's first read, and this is the only cycle in which a read meets a due scan.
+A read that waits while its due event is skipped returns the count without it.
 Such a read adds the pattern's flag from the flag buffer, which still holds the
 due flags in that cycle, to the count read, saturating, or returns the flag
 alone when the scan carries ``count_clear``. The flag and the clear are
 registered with the read. A read issued after an event's copy therefore
-returns the count after that event, which matters with a low output latency,
+returns the count after that event, unless the event is skipped, which matters with a low output latency,
 where the trailer can leave before the scan has taken the flags. A request sent
 while the match end is still in the two-cycle bank pipeline can read the count
 before that event.
@@ -404,16 +430,17 @@ avoids that order.
      - a sweep is due or runs (after reset, or after ``i_count_sweep``)
    * - ``o_copy_hold``
      - out, register
-     - the next copy must wait
+     - the next copy must wait (road_enc holds the buffer, or a sweep)
    * - ``i_count_read``, ``i_count_addr``
      - in
      - one cycle, a count read by pattern within the bank
    * - ``o_count_valid``, ``o_count_data``
      - out, register
      - one cycle, the count read
-   * - ``o_scan_frozen``
+   * - ``o_not_scanned``
      - out, register
-     - one cycle at each copy of an event with ``count_freeze`` set
+     - one cycle for each event that is frozen or skipped, after its copy or
+       the copy that skips it
 
 ``COUNT_W`` defaults to ``USAGE_COUNT_W`` (16). The unit test runs with 3 bits
 as well, so that counts saturate within a short test. The unit testbench
@@ -421,7 +448,12 @@ as well, so that counts saturate within a short test. The unit testbench
 read and the end of every sweep with its model. Its ``count_overlap`` case
 places reads beside takes, with the due flag and with the clear, and sweeps
 while a scan is due behind a running one, and reads every count as zero after
-such a sweep.
+such a sweep. ``count_skip`` sends copies closer than a scan, aims copies at
+the cycle of the take and the cycle before it, and skips clearing events
+beside frozen ones. ``count_rate`` runs 1,024 patterns at one event per 144
+cycles, with the A and B events above and ends up to 141 cycles after the
+opening, and requires that nothing is skipped. The top asserts that all banks
+pulse ``o_not_scanned`` and hold in the same cycles.
 
 Roads
 -----
@@ -1217,7 +1249,8 @@ A clear written while the run bit is clear starts cfg's sweep sequence:
 
 - wait until no slot is busy, no count read is in flight and bank 0 shows
   neither ``o_copy_hold`` nor ``o_sweep_busy``, so the sweep never meets a
-  scan or a read;
+  read, and a scan it meets is dropped or stopped, which leaves the same zero
+  counts;
 - pulse ``o_count_sweep`` to every bank from a register;
 - wait for bank 0's ``o_sweep_busy`` to rise and fall again.
 
@@ -1238,8 +1271,8 @@ sequence runs, because zero is the count after the sweep and a bank read could
 still see the counts before it.
 
 The not-scanned counter is event counter 21 in ``eam_cfg_counters``. It counts
-bank 0's ``o_scan_frozen`` through the same input register as the other
-strobes, so the counter clear drops an increment of its own cycle.
+bank 0's ``o_not_scanned`` (cfg's ``i_scan_frozen``), frozen and skipped
+events alike, through the same input register as the other strobes, so the counter clear drops an increment of its own cycle.
 
 Memories
 --------

@@ -24,20 +24,18 @@ Test                                   Reason
                                        late event keeps 50 tracks and leaves 5 cycles late with the
                                        late bit.
 ``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
-                                       back, with no count or CRC beat. From the tenth opened event
-                                       on, every trailer also carries the encoder, comb and dup
-                                       deadline bits, and from the twelfth on it leaves late (457
-                                       cycles at the last with seed 1), in the simulator with seeds 1
-                                       and 2. Headers open events every 72 cycles, twice the rated
-                                       event rate, and the specification promises trailers on time
-                                       only at one event per 144 cycles. Each bank's usage scan
-                                       takes 128 cycles per event, so the match of such a stream
-                                       falls 56 cycles further behind with each event, which fits
-                                       the tenth event's deadline bits (not confirmed). The token
-                                       queue's assertion did not fire. The test expects no deadline
-                                       bits and goes past the specification.
+                                       back, with no count or CRC beat, which open events every 72
+                                       cycles, twice the rated event rate. The 22 trailers leave on
+                                       time with no deadline bit, and the one mismatch is event
+                                       counter 21, which reads 7 where the model expects 0 (simulator,
+                                       seeds 1 and 2). A bank's copy no longer waits for its usage
+                                       scan, so above the rated rate an event whose scan is still
+                                       due behind the scan before it is skipped and counted there.
+                                       The model scans every event and does not know the skip. The
+                                       specification rules out skips only at one event per 144
+                                       cycles.
 ``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
-                                       (simulator, seed 1), with the same mismatches.
+                                       (simulator, seed 1), with the same mismatch.
 =====================================  ================================================================
 
 Missed targets

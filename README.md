@@ -125,11 +125,12 @@ least one seed in CI.
 | `top_random_small`, `top_comb_mix`, `top_count_settings` | seeds 3 and 4 | seeds 1 and 2 |
 | `top_errors` | seed 3 | seeds 1, 2 and 4 (seed 4 alone hits header rule 4 on layer 5, a cover point) |
 | `top_snapshot_edge` | seed 3 | seeds 1 and 2 |
-| `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
+| `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_skip`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
 | `comb_random_small` | seeds 7 and 8 | seeds 5 and 6 |
 | comb's directed unit tests from `comb_stream` to `comb_run_ahead` | seed 2 | seed 1 |
 | the same in the small build's configuration, from `comb_two_lists_small` to `comb_run_ahead_small` | seed 4 | seed 3 |
 | `am_bank_count_p256` | seed 2 | seed 1 |
+| `am_bank_count_rate` | seed 3 | seeds 1 and 2 |
 
 `comb` keeps both seeds in CI because the planted faults of comb run against it, and so do
 the other tests that `make mutants` uses.
