@@ -377,10 +377,15 @@ at 163, is taken at 266, ahead of the copy of the event opened at 288. Above
 the rated rate, for example with frames that open events every 72 cycles, the
 banks skip nearly one event in two, and the match no longer falls behind.
 
-An event closed by the input deadline is copied about 262 cycles after its
-opening and scanned to about 392. The event opened 144 cycles after it is
-copied once road_enc releases the buffer, and it is scanned unless the event
-after it is copied before that scan ends.
+An event closed by the input deadline falls outside that bound. It is copied
+270 to 285 cycles after its opening in ``top_late_close_stream`` and scanned
+for the next 130 cycles, and the event opened 144 cycles after it is copied
+meanwhile and waits in the flag buffer. The event opened 288 cycles after the
+late one then skips that waiting event if its own copy comes within about 113
+to 128 cycles of its opening. The stream and join tests do this twice each,
+where a late event is followed by two whole events and the second is copied
+about 92 cycles after its opening. Such an event still has its trailer and
+roads. Only its usage counts miss it, and event counter 21 counts it.
 
 After reset the bank writes zeros to every row before its first copy, and
 ``i_count_sweep`` starts the same sweep. A sweep writes one row per cycle for

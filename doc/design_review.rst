@@ -179,6 +179,10 @@ run that covers it. A test that has not landed yet is marked as such.
      - medium
      - A sweep drops a due scan and stops a running one, with its pending row write, since every count becomes zero.
      - bank unit test ``am_bank_count_overlap`` (sweeps requested with a scan due behind a running one, their end and zero counts checked).
+   * - Each bank's usage scan held the next copy while the event in the flag buffer waited for its scan. Frames that opened events every 72 cycles put the match 56 cycles further behind with each event, and from the twelfth event on trailers left late, up to 457 cycles.
+     - high
+     - A copy never waits for a scan. An event still due at the next copy is skipped in every bank, counted in event counter 21, and its clear passes to the next event scanned. A take in the copy cycle wins. At one event per 144 cycles with inputs closed within 137 cycles nothing is skipped.
+     - bank unit tests ``am_bank_count_skip`` (copies closer than a scan, aimed at the take cycle and the cycle before, skipped clears beside frozen events) and ``am_bank_count_rate`` (1,024 patterns at one event per 144 cycles, nothing skipped); top-level test ``top_fast_frames_no_trailer`` (trailers on time, event counter 21 not yet modelled, known issue).
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies

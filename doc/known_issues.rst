@@ -23,6 +23,18 @@ Test                                   Reason
                                        simulator and fails in Verilator (seed 1), where the second
                                        late event keeps 50 tracks and leaves 5 cycles late with the
                                        late bit.
+``top_late_close_stream``              Every other event is closed by the input deadline. Twice in the
+                                       stream a late event is followed by two whole events, the
+                                       second copied about 92 cycles after its opening, before the
+                                       late event's scan has ended, so the first is skipped by the
+                                       usage counts. Event counter 21 reads 2 where the model expects
+                                       0 (small build, simulator, seeds 1 and 2), the only mismatch.
+                                       The skip follows the bank's rule, and the specification rules
+                                       out skips only for events closed within 137 cycles. The model
+                                       does not know the skip. The large build passes (seed 1).
+                                       Verilator was not run.
+``top_late_close_join``                As ``top_late_close_stream``, with late layers that join, and the
+                                       same mismatch.
 ``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
                                        back, with no count or CRC beat, which open events every 72
                                        cycles, twice the rated event rate. The 22 trailers leave on

@@ -109,10 +109,14 @@ targets:
   checks took 918 s, 237 s, 442 s and 6 s.
 - the road encoder at two banks after it took a copy of the mask address for each group of four
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
-- the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
+- the bank at 64 and 256 patterns, and at its full 1,024 patterns (below), after its copy
+  stopped waiting for the usage scan and skips an event still due instead
+  (``make build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done``
+  and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). The check of the 256-pattern layout
+  took 144 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
 
-The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
+The link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
 that they do not use. comb's layout and the data organizer's lane were made before the snapshot
 type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
@@ -132,7 +136,7 @@ eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  1
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
-eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
+eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
 eam_am_bank        438,738  2       356 x 356  614 / 0     46 / 0    1289 / 0  9 / 0     0    0         632    equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
@@ -271,7 +275,7 @@ from the area, and is listed beside it. Figures are in ps.
 ==============  =========  =========  ========  ======  =============  ======
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
-eam_am_bank     389,432    89,777     +246      8       +1058          34
+eam_am_bank     389,242    89,778     +288      8       +932           33
 eam_top_small   1,745,815  373,860    +17       44      -910           481
 eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
@@ -289,7 +293,10 @@ eam_out         3,322      831        +666      4       +676           2
 
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
+data_org predate the snapshot's five-parameter cut, a field that neither reads. The rows of the
+two whole builds predate the bank's skip of an event still due at the next copy, which changed
+the usage scan's control and the not-scanned pulse. The bank's row is of the RTL with the skip
+(``make build/synth/eam_am_bank/summary.json SYNTH_THREADS=2``). Two earlier runs
 of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the

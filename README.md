@@ -226,7 +226,7 @@ times.
 |---|---|---|
 | whole large build (bank's timing model for its 16 instances) | +10 | -592 |
 | whole small build | +17 | -910 |
-| am_bank (1,024 patterns) | +246 | +1,058 |
+| am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
 | cfg | +189 | +653 |
@@ -263,7 +263,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
-| am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
+| am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
 
 comb passes, one change behind the RTL that ships, since it registers its abort on entry and its
