@@ -112,8 +112,8 @@ targets:
 - the bank at 64 and 256 patterns, and at its full 1,024 patterns (below), after its copy
   stopped waiting for the usage scan and skips an event still due instead
   (``make build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done``
-  and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). The check of the 256-pattern layout
-  took 144 s.
+  and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). The checks of the 64-pattern and
+  256-pattern layouts took 11 s and 144 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
 
 The link receiver and the stub mapper were laid out earlier,
@@ -135,7 +135,7 @@ eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  1
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
-eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
+eam_am_bank_p64    31,825   0       100 x 100  1348 / 0    41 / 0    1608 / 0  10 / 0    0    0         104    equal
 eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
 eam_am_bank        438,738  2       356 x 356  614 / 0     46 / 0    1289 / 0  9 / 0     0    0         632    equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========

@@ -262,7 +262,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
-| am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
+| am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
 | am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
 
