@@ -264,7 +264,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
 | am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
-| am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
+| am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
 
 comb passes, one change behind the RTL that ships, since it registers its abort on entry and its
 clock tree is held to 5% skew. Without them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
