@@ -109,6 +109,10 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
+- The top-level model scans every event, so no top-level test checks which events the banks
+  skip, or the counts after a skip. The skip, the clear it carries and its not-scanned pulses are
+  checked cycle by cycle only in the bank's unit test (``am_bank_count_skip``), and the banks'
+  lockstep only by the top's assertions.
 - Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with
   three-bit counts (``am_bank_count_saturate``). The specification gives no way to preset a
   count at the top, and 65,535 events take about 9.4 million cycles. The read covergroup of the
