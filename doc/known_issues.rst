@@ -23,21 +23,31 @@ Test                                   Reason
                                        simulator and fails in Verilator (seed 1), where the second
                                        late event keeps 50 tracks and leaves 5 cycles late with the
                                        late bit.
+``top_late_close_stream``              Every other event is closed by the input deadline. Twice in the
+                                       stream a late event is followed by two whole events, the
+                                       second copied about 92 cycles after its opening, before the
+                                       late event's scan has ended, so the first is skipped by the
+                                       usage counts. Event counter 21 reads 2 where the model expects
+                                       0 (small build, simulator, seeds 1 and 2), the only mismatch.
+                                       The skip follows the bank's rule, and the specification rules
+                                       out skips only for events closed within 137 cycles. The model
+                                       does not know the skip. The large build passes (seed 1).
+                                       Verilator was not run.
+``top_late_close_join``                As ``top_late_close_stream``, with late layers that join, and the
+                                       same mismatch.
 ``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
-                                       back, with no count or CRC beat. From the tenth opened event
-                                       on, every trailer also carries the encoder, comb and dup
-                                       deadline bits, and from the twelfth on it leaves late (457
-                                       cycles at the last with seed 1), in the simulator with seeds 1
-                                       and 2. Headers open events every 72 cycles, twice the rated
-                                       event rate, and the specification promises trailers on time
-                                       only at one event per 144 cycles. Each bank's usage scan
-                                       takes 128 cycles per event, so the match of such a stream
-                                       falls 56 cycles further behind with each event, which fits
-                                       the tenth event's deadline bits (not confirmed). The link
-                                       receiver's assertions did not fire. The test expects no
-                                       deadline bits and goes past the specification.
+                                       back, with no count or CRC beat, which open events every 72
+                                       cycles, twice the rated event rate. The 22 trailers leave on
+                                       time with no deadline bit, and the one mismatch is event
+                                       counter 21, which reads 7 where the model expects 0 (simulator,
+                                       seeds 1 and 2). A bank's copy no longer waits for its usage
+                                       scan, so above the rated rate an event whose scan is still
+                                       due behind the scan before it is skipped and counted there.
+                                       The model scans every event and does not know the skip. The
+                                       specification rules out skips only at one event per 144
+                                       cycles.
 ``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
-                                       (simulator, seed 1), with the same mismatches.
+                                       (simulator, seed 1), with the same mismatch.
 =====================================  ================================================================
 
 Missed targets
@@ -97,6 +107,10 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
+- The top-level model scans every event, so no top-level test checks which events the banks
+  skip, or the counts after a skip. The skip, the clear it carries and its not-scanned pulses are
+  checked cycle by cycle only in the bank's unit test (``am_bank_count_skip``), and the banks'
+  lockstep only by the top's assertions.
 - Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with
   three-bit counts (``am_bank_count_saturate``). The specification gives no way to preset a
   count at the top, and 65,535 events take about 9.4 million cycles. The read covergroup of the

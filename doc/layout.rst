@@ -111,7 +111,12 @@ targets:
   checks took 918 s, 237 s, 442 s and 6 s.
 - the road encoder at two banks after it took a copy of the mask address for each group of four
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
-- the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
+- the bank at 64 and 256 patterns, and at its full 1,024 patterns (below), after its copy
+  stopped waiting for the usage scan and skips an event still due instead
+  (``make build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done``
+  and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). Each passed at its first attempt
+  on two threads, the full bank in 992 s of flow. The checks of the three layouts took 11 s,
+  144 s and 236 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
 - the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
   their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
@@ -137,26 +142,23 @@ eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  1
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
-eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
-eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
-eam_am_bank        438,738  2       356 x 356  614 / 0     46 / 0    1289 / 0  9 / 0     0    0         632    equal
+eam_am_bank_p64    31,825   0       100 x 100  1348 / 0    41 / 0    1608 / 0  10 / 0    0    0         104    equal
+eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
+eam_am_bank        434,877  2       356 x 356  771 / 0     46 / 0    1332 / 0  10 / 0    0    0         992    equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
 routed netlist proved equal to its RTL. The bank's three layouts carry the usage counts (two
-register-file tiles of the count RAM at 1,024 patterns, flops at the smaller sizes). The first run of
-the 256-pattern layout was stopped by the kernel at clock-tree synthesis when the machine ran
-out of memory, and the figures are of a second, complete run of the same flow.
+register-file tiles of the count RAM at 1,024 patterns, flops at the smaller sizes).
 
-The bank at its full 1,024 patterns was laid out again with its scan buffer
-(``make build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done``,
-389,432 cells by synthesis). The first attempt, on two threads, routed with three violations left
-on M4 at a pin of one of the count RAM's register files (an end-of-line rule, a spacing and a short
-to the supply), which the router could not open. The config now keeps M5 off the pin edges of the
-bank's two macros, as for comb and the data organizer's lane, and the second attempt, on three
-threads, passes with no violation in 632 s of flow. Its equivalence check took 171 s. An earlier
-layout of the bank without the scan buffer had passed in 7,455 s on a machine whose memory test
-builds had filled.
+The bank at its full 1,024 patterns was laid out with its scan buffer and the skip of an event
+still due at the next copy
+(``make build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done PNR_THREADS=2``,
+389,242 cells by synthesis). It passes with no violation in 992 s of flow on two threads, while
+other layouts shared the machine, and its equivalence check took 236 s. The config keeps M5 off
+the pin edges of the bank's two macros, as for comb and the data organizer's lane, because an
+earlier layout without that keep-out routed with three violations left on M4 at a pin of one of
+the count RAM's register files (an end-of-line rule, a spacing and a short to the supply).
 
 The stub mapper passes with the usual hold margin, after two layouts of the RTL before it had
 missed:
@@ -279,7 +281,7 @@ from the area, and is listed beside it. Figures are in ps.
 ==============  =========  =========  ========  ======  =============  ======
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
-eam_am_bank     389,432    89,777     +246      8       +1058          34
+eam_am_bank     389,242    89,778     +288      8       +932           33
 eam_top_small   1,745,815  373,860    +17       44      -910           481
 eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
@@ -298,7 +300,9 @@ eam_out         3,322      831        +666      4       +676           2
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of comb
 predates the snapshot's five-parameter cut, a field that comb does not read, and the rows of the
-two whole builds predate the one-hot slots of the event manager's header rules. link_rx, ssid_map
+two whole builds predate the one-hot slots of the event manager's header rules and the bank's
+skip of an event still due at the next copy. The bank's row is of the RTL with the skip
+(``make build/synth/eam_am_bank/summary.json SYNTH_THREADS=2``). link_rx, ssid_map
 and data_org were synthesized again once the link tokens carried their ``ends`` bit, which
 removed 562 registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org.
 Two earlier runs of the large build were stopped when the machine ran out of memory.

@@ -125,11 +125,12 @@ least one seed in CI.
 | `top_random_small`, `top_comb_mix`, `top_count_settings` | seeds 3 and 4 | seeds 1 and 2 |
 | `top_errors` | seed 3 | seeds 1, 2 and 4 (seed 4 alone hits header rule 4 on layer 5, a cover point) |
 | `top_snapshot_edge` | seed 3 | seeds 1 and 2 |
-| `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
+| `comb_random`, `comb_lane_abort`, `am_bank_count`, `am_bank_count_reset`, `am_bank_count_overlap`, `am_bank_count_skip`, `am_bank_count_saturate` | seeds 3 and 4 | seeds 1 and 2 |
 | `comb_random_small` | seeds 7 and 8 | seeds 5 and 6 |
 | comb's directed unit tests from `comb_stream` to `comb_run_ahead` | seed 2 | seed 1 |
 | the same in the small build's configuration, from `comb_two_lists_small` to `comb_run_ahead_small` | seed 4 | seed 3 |
 | `am_bank_count_p256` | seed 2 | seed 1 |
+| `am_bank_count_rate` | seed 3 | seeds 1 and 2 |
 
 `comb` keeps both seeds in CI because the planted faults of comb run against it, and so do
 the other tests that `make mutants` uses.
@@ -227,7 +228,7 @@ slots one-hot.
 |---|---|---|
 | whole large build (bank's timing model for its 16 instances) | +10 | -592 |
 | whole small build | +17 | -910 |
-| am_bank (1,024 patterns) | +246 | +1,058 |
+| am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
 | cfg | +189 | +653 |
@@ -263,9 +264,9 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
-| am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
-| am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
-| am_bank, 1,024 patterns | 438,738 | 356 x 356 | 614 | 46 | 1,289 | 9 | 0 | equal |
+| am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
+| am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
+| am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
 
 comb passes, one change behind the RTL that ships, since it registers its abort on entry and its
 clock tree is held to 5% skew. Without them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
