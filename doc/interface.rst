@@ -864,8 +864,9 @@ like the threshold registers, and apply to that event alone:
 Freeze takes precedence, so an event with both bits set leaves the counts
 unchanged. The clear of a skipped event passes to the next event whose counts
 are updated (neither frozen nor skipped), which then restarts the counts as if
-its own clear bit were set. Event counter 21 counts an event once its match is copied
-or it is skipped, which is before its trailer leaves.
+its own clear bit were set. Event counter 21 counts a frozen event once its match is
+copied, and a skipped event at the next event's copy. With the default
+registers both come before the event's trailer leaves.
 
 A write of USAGE_CTRL with the clear bit set while the run bit is clear sweeps
 zeros into every count instead. The sweep waits until no slot is busy, the
