@@ -13,6 +13,8 @@ module eam_dup
     input  logic          [     SLOTS-1:0] i_abort,
     output track_beat_t                    o_track,
     input  logic                           i_track_ready,
+    input  logic                           i_discard_valid,
+    input  logic          [    SLOT_W-1:0] i_discard_slot,
     output stage_report_t                  o_report,
     output logic          [EV_STROBES-1:0] o_event_strobe
 );
@@ -331,21 +333,23 @@ module eam_dup
       .LANES  (LANES),
       .ENTRIES(ENTRIES)
   ) u_list (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_write      (res_write),
-      .i_cand       (res_cand),
-      .i_keep       (res_keep),
-      .i_removed    (res_removed),
-      .i_close      (res_close),
-      .i_close_slot (res_slot),
-      .i_skip       (res_skip),
-      .o_fill_entry (fill_entry),
-      .o_fill_valid (fill_valid),
-      .o_free       (free),
-      .o_drain_busy (drain_busy),
-      .o_track      (o_track),
-      .i_track_ready(i_track_ready)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_write        (res_write),
+      .i_cand         (res_cand),
+      .i_keep         (res_keep),
+      .i_removed      (res_removed),
+      .i_close        (res_close),
+      .i_close_slot   (res_slot),
+      .i_skip         (res_skip),
+      .o_fill_entry   (fill_entry),
+      .o_fill_valid   (fill_valid),
+      .o_free         (free),
+      .o_drain_busy   (drain_busy),
+      .o_track        (o_track),
+      .i_track_ready  (i_track_ready),
+      .i_discard_valid(i_discard_valid),
+      .i_discard_slot (i_discard_slot)
   );
 
   // ==========================================================================

@@ -15,6 +15,8 @@ module eam_dup_list
     input  logic                                   i_close,
     input  logic        [ SLOT_W-1:0]              i_close_slot,
     input  logic        [  SLOTS-1:0]              i_skip,
+    input  logic                                   i_discard_valid,
+    input  logic        [ SLOT_W-1:0]              i_discard_slot,
     output cand_t       [ENTRIES-1:0]              o_fill_entry,
     output logic        [ENTRIES-1:0]              o_fill_valid,
     output logic        [  LANES-1:0][ENTRIES-1:0] o_free,
@@ -124,11 +126,15 @@ module eam_dup_list
   logic [ENTRIES-1:0] drain_head;
   logic drain_take;
   logic drain_end;
+  logic drain_discard;
 
   // The valid bits are held by role rather than by bank and swap at the close,
   // so that the cap decision starts at a register and not at the bank select.
   assign fill_valid_nxt  = (fill_valid_r & ~i_removed) | appended;
-  assign drain_valid_nxt = drain_valid_r & ~(drain_take ? drain_head : '0);
+  assign drain_valid_nxt = drain_discard ? '0 : drain_valid_r & ~(drain_take ? drain_head : '0);
+
+  // out discards the rest of an event that it cut at its due cycle
+  assign drain_discard   = i_discard_valid && drain_busy_r && i_discard_slot == drain_slot_r;
 
   // A close keeps and removes nothing, so the drain role takes the fill bits as
   // registered. The keep decision then drives only the fill bits, which halves

@@ -224,10 +224,9 @@ module eam_evt_mgr_table
         event_strobe[EV_COMB_DEADLINE] = i_report[REP_COMB].status[ST_COMB_DEADLINE]
             && !flushed_pre[slot];
       end
+      // out counts the dup deadline bit at the trailer, where its own cut sets it too
       if (report_hit[REP_DUP]) begin
         dup_done_pre[slot] = 1'b1;
-        event_strobe[EV_DUP_DEADLINE] = i_report[REP_DUP].status[ST_DUP_DEADLINE]
-            && !flushed_pre[slot];
       end
     end
   end

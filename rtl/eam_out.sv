@@ -1,4 +1,4 @@
-// Output formatter: record buffer, track records and the event trailer at its due time.
+// Output formatter: record buffer, track records cut at the due cycle and the event trailer.
 module eam_out
   import eam_pkg::*;
 (
@@ -14,6 +14,8 @@ module eam_out
     output logic         [    SLOT_W-1:0] o_release_slot,
     output logic                          o_start_valid,
     output logic         [    SLOT_W-1:0] o_start_slot,
+    output logic                          o_discard_valid,
+    output logic         [    SLOT_W-1:0] o_discard_slot,
     output logic                          o_tvalid,
     input  logic                          i_tready,
     output logic         [          63:0] o_tdata,
@@ -170,6 +172,33 @@ module eam_out
   assign recent_flush = i_flush || |flush_history_r;
 
   // ==========================================================================
+  // DUE LEVELS
+  // ==========================================================================
+  // The due level rises OUT_DUE_DELAY cycles ahead of the due cycle. From its rise no record may
+  // start, and the trailer is due once the level has been high for OUT_DUE_DELAY more cycles.
+  logic [SLOTS-1:0][OUT_DUE_DELAY-1:0] due_history_r;
+  logic [SLOTS-1:0] due_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      due_history_r <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        due_history_r[slot][0] <= i_due[slot];
+        for (int step = 1; step < OUT_DUE_DELAY; step++) begin
+          due_history_r[slot][step] <= due_history_r[slot][step-1];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      due_now[slot] = i_due[slot] && &due_history_r[slot];
+    end
+  end
+
+  // ==========================================================================
   // EVENT SEQUENCE
   // ==========================================================================
   out_state_e state_r;
@@ -189,6 +218,8 @@ module eam_out
   logic [TRACKS_W-1:0] unread;
   logic start_event;
   logic discard;
+  logic flush_stop;
+  logic stop_first;
   logic drop;
   logic record_read;
   logic beat_load;
@@ -199,8 +230,9 @@ module eam_out
   logic [STAGE_COUNT_W-1:0] stage_count_r;
 
   // An event starts with its first record while dup still drains the rest, so
-  // that the drain overlaps the two beats of every record. A flushed event
-  // waits for its end instead and is discarded.
+  // that the drain overlaps the two beats of every record. A flushed event, or
+  // one whose due level is already high, waits for its end instead and is
+  // discarded.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_slot_r <= '0;
@@ -215,8 +247,9 @@ module eam_out
   assign unread = written - read_r;
 
   assign start_event = state_r == SEQ_IDLE && (event_ready || open_ready);
-  assign discard = start_event && event_ready && (i_flushed[event_head.slot] || recent_flush);
-  assign record_read = state_r == SEQ_RECORDS && unread != '0 && !drop
+  assign discard = start_event && event_ready
+      && (i_flushed[event_head.slot] || recent_flush || i_due[event_head.slot]);
+  assign record_read = state_r == SEQ_RECORDS && unread != '0 && !stop_first
       && 32'(stage_count_r) + 32'(read_inflight_r) < STAGE_DEPTH;
   assign event_pop = trailer_taken;
 
@@ -238,7 +271,7 @@ module eam_out
           slot_nxt = event_ready ? event_head.slot : open_slot_r;
           read_nxt = '0;
           sent_nxt = '0;
-          // A flushed event frees its records at once and sends only its trailer
+          // A flushed or overdue event frees its records at once and sends only its trailer
           if (discard) begin
             read_ptr_nxt = read_ptr_r + PTR_W'(event_head.count);
             used_nxt = used_nxt - USED_W'(event_head.count);
@@ -249,13 +282,14 @@ module eam_out
         end
       end
       SEQ_RECORDS: begin
-        // A flush before the first beat frees the records written so far, and
-        // those that still arrive, and empties the stage
+        // A flush before the first beat, or the due level once no record is
+        // under way, frees the records written so far and those that still
+        // arrive, and empties the stage
         if (drop) begin
           read_nxt = written;
           read_ptr_nxt = read_ptr_r + PTR_W'(unread);
           used_nxt = used_nxt - USED_W'(unread);
-          if (ended && unread == '0 && stage_count_r == '0 && !read_inflight_r) begin
+          if (ended) begin
             state_nxt = SEQ_TRAILER;
           end
         end
@@ -336,10 +370,17 @@ module eam_out
       if (read_inflight_r) begin
         stage_write_r <= stage_write_r + 1'b1;
       end
-      if (stage_pop) begin
-        stage_read_r <= stage_read_r + 1'b1;
+      // A drop also clears the read in flight, whose record lands behind the read pointer
+      if (drop) begin
+        stage_read_r  <= stage_write_r + STAGE_PTR_W'(read_inflight_r);
+        stage_count_r <= '0;
+      end else begin
+        if (stage_pop) begin
+          stage_read_r <= stage_read_r + 1'b1;
+        end
+        stage_count_r <= stage_count_r + STAGE_COUNT_W'(read_inflight_r)
+            - STAGE_COUNT_W'(stage_pop);
       end
-      stage_count_r <= stage_count_r + STAGE_COUNT_W'(read_inflight_r) - STAGE_COUNT_W'(stage_pop);
     end
   end
 
@@ -354,20 +395,25 @@ module eam_out
   logic late_r;
   logic out_free;
   logic trailer_due;
-  logic first_pending;
+  logic cut_tracks;
   logic presented_r;
   logic [RECORD_W-1:0] stage_head;
   trailer_word_t trailer_word;
 
   assign stage_head = stage_q[stage_read_r];
   assign out_free = !beat_valid_r || i_tready;
-  assign first_pending = sent_r == '0 && !second_half_r;
-  assign drop = state_r == SEQ_RECORDS && first_pending && (i_flushed[slot_r] || recent_flush);
-  assign beat_load = state_r == SEQ_RECORDS && stage_count_r != '0 && out_free && !drop;
+  // A record whose first beat has been presented is always completed, so the
+  // drop at the due level waits for its second beat
+  assign flush_stop = sent_r == '0 && !second_half_r && (i_flushed[slot_r] || recent_flush);
+  assign stop_first = state_r == SEQ_RECORDS && (i_due[slot_r] || flush_stop);
+  assign beat_load = state_r == SEQ_RECORDS && stage_count_r != '0 && out_free
+      && (second_half_r || !stop_first);
   assign record_done = beat_load && second_half_r;
-  assign stage_pop = record_done || (drop && stage_count_r != '0);
+  assign drop = stop_first && (!second_half_r || record_done);
+  assign stage_pop = record_done;
   assign trailer_load = state_r == SEQ_TRAILER && !trailer_r && out_free;
-  assign trailer_due = trailer_r && i_due[slot_r];
+  assign trailer_due = trailer_r && due_now[slot_r];
+  assign cut_tracks = event_head.count != sent_r;
   assign trailer_taken = trailer_due && i_tready;
 
   always_ff @(posedge i_clk) begin
@@ -400,12 +446,12 @@ module eam_out
 
   // The trailer follows the slot status until it is first presented, so that
   // status bits set while it waits for its due time are still sent. It is
-  // late when its due level was already high in the cycle it was loaded.
+  // late when its due cycle had already come in the cycle it was loaded.
   logic trailer_refresh;
   logic late_nxt;
 
   assign trailer_refresh = trailer_load || (trailer_r && !trailer_due);
-  assign late_nxt = trailer_load && i_due[slot_r];
+  assign late_nxt = trailer_load && due_now[slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -419,6 +465,7 @@ module eam_out
     trailer_word = '0;
     trailer_word.status = i_slot_status[slot_r].status;
     trailer_word.status[ST_LATE] = late_nxt;
+    trailer_word.status[ST_DUP_DEADLINE] = trailer_word.status[ST_DUP_DEADLINE] || cut_tracks;
     if (sent_r == '0 && (i_flushed[slot_r] || recent_flush)) begin
       trailer_word.status = trailer_word.status & ~DEADLINE_BITS;
       trailer_word.status[ST_FLUSHED] = 1'b1;
@@ -430,16 +477,16 @@ module eam_out
     trailer_word.event_id = i_slot_status[slot_r].event_id;
   end
 
-  logic [WORD_W-1:0] trailer_data_r;
+  trailer_word_t trailer_data_r;
 
   always_ff @(posedge i_clk) begin
     if (trailer_refresh) begin
-      trailer_data_r <= WORD_W'(trailer_word);
+      trailer_data_r <= trailer_word;
     end
   end
 
   assign o_tvalid = beat_valid_r || trailer_due;
-  assign o_tdata  = trailer_r ? trailer_data_r : beat_data_r;
+  assign o_tdata  = trailer_r ? WORD_W'(trailer_data_r) : beat_data_r;
   assign o_tuser  = trailer_r ? OUT_TRAILER : beat_user_r;
   assign o_tlast  = trailer_r;
 
@@ -478,6 +525,28 @@ module eam_out
   assign o_start_slot  = start_slot_r;
 
   // ==========================================================================
+  // DISCARD
+  // ==========================================================================
+  // While an event that has not ended is dropped, dup is told to discard the
+  // rest of its keep list at once, so that the next event's tracks do not
+  // queue behind it
+  logic discard_valid_r;
+  logic [SLOT_W-1:0] discard_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_valid_r <= 1'b0;
+      discard_slot_r  <= '0;
+    end else begin
+      discard_valid_r <= drop && !ended;
+      discard_slot_r  <= slot_r;
+    end
+  end
+
+  assign o_discard_valid = discard_valid_r;
+  assign o_discard_slot  = discard_slot_r;
+
+  // ==========================================================================
   // RELEASE AND STROBES
   // ==========================================================================
   always_ff @(posedge i_clk) begin
@@ -491,6 +560,7 @@ module eam_out
       o_event_strobe <= '0;
       o_event_strobe[EV_OUTPUT] <= trailer_taken;
       o_event_strobe[EV_LATE] <= trailer_taken && late_r;
+      o_event_strobe[EV_DUP_DEADLINE] <= trailer_taken && trailer_data_r.status[ST_DUP_DEADLINE];
     end
   end
 
@@ -582,6 +652,66 @@ module eam_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == SEQ_RECORDS |-> read_r <= written)
   else $error("record read before it was written");
+
+  // Record beats, records started by the due cycle and the cut's status bit
+  logic after_trailer_r;  // trailer taken and no event started since
+  logic first_shown_r;  // a record's first beat newly presented
+  logic [TRACKS_W-1:0] first_taken_r;  // first beats of the event taken on the stream
+  logic stream_cut;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_trailer_r <= 1'b0;
+      first_shown_r   <= 1'b0;
+      first_taken_r   <= '0;
+    end else begin
+      if (start_event) begin
+        after_trailer_r <= 1'b0;
+      end else if (trailer_taken) begin
+        after_trailer_r <= 1'b1;
+      end
+      first_shown_r <= beat_load && !second_half_r;
+      if (trailer_taken) begin
+        first_taken_r <= '0;
+      end else if (o_tvalid && i_tready && o_tuser == OUT_TRACK_0) begin
+        first_taken_r <= first_taken_r + TRACKS_W'(1);
+      end
+    end
+  end
+
+  assign stream_cut = first_taken_r != event_head.count && !trailer_data_r.status[ST_FLUSHED];
+
+  a_no_record_after_trailer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> !after_trailer_r)
+  else $error("record beat of slot %0d after its trailer", slot_r);
+
+  // The level and its first delay are both high from the cycle before the due cycle on
+  a_record_start_by_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_shown_r |-> !(i_due[slot_r] && due_history_r[slot_r][0]))
+  else $error("record of slot %0d started after two cycles before its due cycle", slot_r);
+
+  a_cut_flagged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trailer_taken && stream_cut |-> trailer_data_r.status[ST_DUP_DEADLINE])
+  else $error("records of slot %0d dropped without the deadline bit", slot_r);
+
+  a_trailer_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      trailer_taken |-> TRACKS_W'(trailer_data_r.tracks) == first_taken_r)
+  else
+    $error(
+        "trailer of slot %0d counts %0d records, %0d sent",
+        slot_r,
+        trailer_data_r.tracks,
+        first_taken_r
+    );
+
+  a_discard_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_discard_valid |-> $past(
+      state_r
+  ) == SEQ_RECORDS)
+  else $error("discard outside an event's records");
 
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)

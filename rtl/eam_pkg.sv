@@ -391,9 +391,12 @@ package eam_pkg;
   // Header decisions return a fixed number of cycles after the request
   localparam int HDR_LATENCY = 3;
 
-  // The opening is decided two cycles after the header reaches the port, so the due level
-  // rises that much earlier for the trailer to reach the port at the opening plus the latency
-  localparam int DUE_LEAD = 2;
+  // The opening is decided two cycles after the header reaches the port, and out must know two
+  // cycles ahead of the due cycle that it may start no more records. The due level therefore
+  // rises four cycles ahead of the opening plus the latency, and out presents the trailer once
+  // the level has been high for OUT_DUE_DELAY more cycles.
+  localparam int OUT_DUE_DELAY = 2;
+  localparam int DUE_LEAD = 2 + OUT_DUE_DELAY;
 
   // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
   // late-closed event's work in a stage ends once the next event is this close to the earlier

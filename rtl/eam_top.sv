@@ -130,6 +130,8 @@ module eam_top
   track_beat_t [LANES-1:0] fitted;
   track_beat_t kept;
   logic kept_ready;
+  logic discard_valid;
+  logic [SLOT_W-1:0] discard_slot;
 
   layer_strobes_t [LAYERS-1:0] link_strobe;
   layer_strobes_t [LAYERS-1:0] map_strobe;
@@ -429,6 +431,8 @@ module eam_top
       .i_abort(abort_dup),
       .o_track(kept),
       .i_track_ready(kept_ready),
+      .i_discard_valid(discard_valid),
+      .i_discard_slot(discard_slot),
       .o_report(report[REP_DUP]),
       .o_event_strobe(dup_event_strobe)
   );
@@ -446,6 +450,8 @@ module eam_top
       .o_release_slot(release_slot),
       .o_start_valid(out_start_valid),
       .o_start_slot(out_start_slot),
+      .o_discard_valid(discard_valid),
+      .o_discard_slot(discard_slot),
       .o_tvalid(o_trk_tvalid),
       .i_tready(i_trk_tready),
       .o_tdata(o_trk_tdata),

@@ -41,6 +41,8 @@ module tb_eam_dup;
       .i_abort(abort),
       .o_track(kept),
       .i_track_ready(kept_ready),
+      .i_discard_valid(1'b0),
+      .i_discard_slot('0),
       .o_report(report),
       .o_event_strobe(event_strobe)
   );

@@ -417,8 +417,8 @@ class evt_model;
       if (rep.status[ST_COMB_DEADLINE] && !flushed[s]) event_strobe[EV_COMB_DEADLINE] = 1;
     end
     if (r == LAYERS + 2) begin
+      // out counts dup deadlines at the trailer
       dup_done[s] = 1;
-      if (rep.status[ST_DUP_DEADLINE] && !flushed[s]) event_strobe[EV_DUP_DEADLINE] = 1;
     end
   endfunction
 
