@@ -980,17 +980,49 @@ gives out the event's record count, and out loads the trailer once that many
 records have been sent. An event that is flushed before it starts waits in the
 buffer for its ``last`` and is discarded.
 
+The trailer's due cycle D is out's deadline. out loads a record's first beat
+only up to D - 3, so that the beat is presented by D - 2, the second beat by
+D - 1 and the trailer at D. A record whose first beat has been presented is
+always completed, and under backpressure its second beat and the trailer leave
+late. From D - 2 on, once no record is under way, out frees the event's records
+in the buffer, clears the read stage (the read in flight included) and frees
+the records that still arrive, as it does for a flushed event. The trailer
+counts the records sent and sets bit 13 when fewer were sent than dup kept. An
+event whose due level is already high when out reaches it sends no record, so
+a trailer held by the stream makes only its own event late.
+
+The rest of a cut event can still be in dup's drain list when the output
+latency is low or the stream was held. Dropping it at dup's rate of one track
+per cycle would hold the next event's tracks behind it, so out pulses
+``o_discard_valid`` with the slot, from a register, in every cycle in which it
+drops an event that has not ended. dup clears its drain list at once when the
+slot is the one it drains, and sends the event's ``last`` when the drain is
+free again (after the event's marker for an event closed at dup's deadline).
+The trailer waits for that ``last``, so an event that has not left dup by
+D - 2 can leave its trailer a few cycles late. A flushed event that has not
+ended is discarded in dup the same way.
+
+out counts event counter 9 (``EV_DUP_DEADLINE``) when a trailer with bit 13
+is taken. The counter then counts once every event cut by dup, by out or by
+both, and never a flushed event, whose trailer carries no deadline bit. The
+event manager no longer counts it at dup's report.
+
 out formats each record by the track's kind before the record buffer. A
 four-parameter track gives the four-parameter record and a five-parameter
 track the five-parameter record, whose first beat has bit 63 set. The buffer
 keeps its two 64-bit words per record, so nothing behind it depends on the
 kind.
 
-out sends the trailer when the slot's due level is high. evt_mgr decides an
-opening two cycles after the header reaches the port, so it raises the due
-level ``DUE_LEAD`` (2) cycles before the slot's age reaches the output latency. The trailer then reaches the port exactly at the
-opening plus the latency. A trailer that could not be presented in the first due cycle is late.
-When the trailer has been taken, out pulses the release.
+evt_mgr decides an opening two cycles after the header reaches the port, and
+out must know two cycles ahead of the due cycle that it may start no more
+records. evt_mgr therefore raises the slot's due level ``DUE_LEAD`` (4) cycles
+before the slot's age reaches the output latency, which is ``OUT_DUE_DELAY``
+(2) cycles ahead of the due cycle. out stops loading first beats from the rise
+and keeps a two-cycle history of each slot's level. It presents the trailer
+once the level has been high for two more cycles, so the trailer reaches the
+port exactly at the opening plus the latency. A trailer that could not be
+presented in its due cycle is late. When the trailer has been taken, out
+pulses the release.
 
 Five-parameter sets
 ~~~~~~~~~~~~~~~~~~~
@@ -1062,8 +1094,9 @@ from a register in dup, so it comes 3 cycles after the deadline.
 
 The default deadlines are set from an event closed by the input deadline with
 its heavy roads last and 64 kept tracks, working back from its trailer. Its
-first record beat must leave by the opening plus 448. The times between the
-stages were measured in ``top_comb_late_close_large`` (``make test``):
+first record beat must leave by the opening plus 448, because the 64th record
+must start by 574 (D - 2), and a later start costs records at out's cut. The
+times between the stages were measured in ``top_comb_late_close_large`` (``make test``):
 
 .. list-table::
    :header-rows: 1
