@@ -77,8 +77,8 @@ run that covers it. A test that has not landed yet is marked as such.
      - dup unit test, left-out rule; top-level test ``top_full_over_left_out``.
    * - Lowering the output latency between events made the next trailers fall due before the previous record could leave.
      - medium
-     - The trailers are flagged late until the spacing recovers, as specified.
-     - top-level test ``top_latency_change``.
+     - out cuts each event's records at its due cycle, so only the event that falls due before its predecessor's trailer is late. It sends no records and sets bit 13, and the events after it are on time.
+     - top-level test ``top_latency_change`` (its expectation predates the cut, ``known_issues.rst``).
    * - Near the 64-track cap a group of four stopped after its first track that removed kept entries, so a road flood in which every track replaces kept ones took up to 593 cycles for 512 tracks in dup (3.3 cycles per group), and comb's backpressure passed the excess on to the next events.
      - high
      - A resolve stage works out the outcome for every set of kept earlier tracks of the group, and the lane chain only selects among them, so four tracks resolve per cycle at every fill with an exact cap. Tracks are written to their preallocated entries before the decision.

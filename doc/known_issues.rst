@@ -10,19 +10,27 @@ between double backquotes, and covers every simulator and seed of that test.
 Test                                   Reason
 =====================================  ================================================================
 ``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
-                                       tracks, need 258 output beats. With the encoder and comb
-                                       reserves the first is cut by the encoder after one road and
-                                       the second keeps 48 tracks, which leave 2 and 1 cycles late
-                                       with the late bit (small build, simulator seeds 1 and 2,
-                                       Verilator seed 1, which passes with seed 2). The whole
-                                       event after them is on time. The test expects all on time.
-                                       The specification promises the fixed output time only at one
-                                       event per 144 cycles, so this expectation goes past it. The
-                                       flushed event and the events after the flush are as required.
+                                       tracks, need 258 output beats. Since out cuts an event's
+                                       records at its due cycle, the second of the pair keeps 48
+                                       tracks in the small build, sends 47 and leaves on time with
+                                       bit 13, and the test passes in the simulator with seeds 1 and
+                                       2. It has not been run in Verilator since, where seed 1
+                                       failed before with the trailer 2 cycles late.
 ``top_late_close_pair_large``          As ``top_late_close_pair``, in the large build. It passes in the
-                                       simulator and fails in Verilator (seed 1), where the second
-                                       late event keeps 50 tracks and leaves 5 cycles late with the
-                                       late bit.
+                                       simulator, where the second late event sends all 46 of its
+                                       tracks by 571, and has not been run in Verilator since the
+                                       cut, where it failed before with the trailer 5 cycles late.
+``top_latency_change``                 The output latency is lowered to 400 for the fifth event,
+                                       whose due cycle then comes before its predecessor's trailer.
+                                       out reaches the event after its due cycle, so it drops all
+                                       3 of its records, sets bit 13 and sends the trailer late
+                                       (simulator, seeds 1 and 2). The test expects the records.
+``top_backpressure``                   Track ready is held low until the trailers of all eight busy
+                                       events are past due. When it rises, out completes the record
+                                       whose first beat was presented, drops the rest of the first
+                                       event and all records of the seven after it with bit 13, and
+                                       sends their trailers late, and event counter 9 counts 8
+                                       (simulator, seeds 1 and 2). The test expects every record.
 ``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
                                        back, with no count or CRC beat. From the tenth opened event
                                        on, every trailer also carries the encoder, comb and dup

@@ -111,6 +111,8 @@ targets:
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
+- out after it took the trailer's due cycle as its deadline, and dup after its drain list took
+  out's discard (PNR_THREADS=2, on a machine loaded past 100). out's equivalence check took 16 s.
 
 The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
@@ -124,7 +126,7 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  15 / 0    0    0         163    equal
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
-eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
+eam_out            5,625    4       64 x 64    652 / 0     47 / 0    796 / 0   6 / 0     0    0         253    equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
