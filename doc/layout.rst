@@ -104,15 +104,15 @@ and the registered abort changed most units, so most layouts were made again by 
 targets:
 
 - evt_mgr and cfg after the header rules' prefix form and the second chi-square cut. Their equivalence checks took 12 s and 25 s.
-- fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
-  machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
-  checks took 918 s, 237 s, 442 s and 6 s.
+- fit and fit_const once they carried the five-parameter sets. Their equivalence checks took
+  918 s and 237 s.
 - the road encoder at two banks after it took a copy of the mask address for each group of four
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
 - out after it took the trailer's due cycle as its deadline, and dup after its drain list took
-  out's discard (PNR_THREADS=2, on a machine loaded past 100). out's equivalence check took 16 s.
+  out's discard (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took 16 s
+  and 382 s.
 
 The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
@@ -132,7 +132,7 @@ eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  1
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
-eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
+eam_dup            321,947  16      295 x 295  797 / 0     45 / 0    1378 / 0  10 / 0    0    0         2072   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
 eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
 eam_am_bank        438,738  2       356 x 356  614 / 0     46 / 0    1289 / 0  9 / 0     0    0         632    equal

@@ -260,7 +260,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
-| dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
+| dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
 | am_bank, 256 patterns | 125,146 | 193 x 193 | 1,022 | 42 | 1,456 | 10 | 0 | equal |
