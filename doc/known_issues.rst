@@ -53,15 +53,16 @@ Missed targets
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
-  +17 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
+  +17 ps small). In the large build it misses by 592 ps inside
   the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
   (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 910 ps
   inside comb, from the merge's group register to a lane's window valid bits (20 levels), over
   two nets of fanout 31 and 34 that take about 800 ps each without buffer trees. The event
-  manager alone gives +6 ps by the estimate and -27 ps in its own netlist, from its flush
-  register through the header rules to a layer's last ID
-  (``make build/synth/eam_evt_mgr/summary.json``), where it gave +21 ps before the snapshot
-  gained the five-parameter cut. Two attempts were made at the header rules: the prefix form
+  manager alone gives +18 ps by the estimate and +24 ps in its own netlist
+  (``make build/synth/eam_evt_mgr/summary.json``), after -27 ps on the RTL before out's cut at
+  the due cycle and +21 ps before the snapshot gained the five-parameter cut, so its header
+  rules stay within a few tens of ps of the clock. The whole builds were not synthesized again
+  after out's cut. Two attempts were made at the header rules: the prefix form
   now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
   address for each group of four banks took that address, which missed by 362 ps, out of the
   worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of

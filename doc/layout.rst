@@ -110,9 +110,10 @@ targets:
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
 - comb with its registered abort, and again after its deadline bit changed (below).
-- out after it took the trailer's due cycle as its deadline, and dup after its drain list took
-  out's discard (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took 16 s
-  and 382 s.
+- out after it took the trailer's due cycle as its deadline, dup after its drain list took
+  out's discard, and evt_mgr after its due level's lead and its strobe of event counter 9
+  changed with them (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took
+  16 s, 382 s and 22 s.
 
 The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
@@ -123,7 +124,7 @@ unused input bits narrower than in the RTL that ships. Neither was laid out agai
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  15 / 0    0    0         163    equal
+eam_evt_mgr        34,482   0       89 x 89    439 / 0     54 / 0    1183 / 0  13 / 0    0    0         319    equal
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,625    4       64 x 64    652 / 0     47 / 0    796 / 0   6 / 0     0    0         253    equal
@@ -281,26 +282,28 @@ eam_comb        354,397    77,406     +13       12      +10            19
 eam_cfg         24,583     5,103      +189      3       +653           5
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,922     3,251      +6        48      -27            14
+eam_evt_mgr     25,662     3,261      +18       42      +24            65
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
-eam_dup         271,847    43,979     +28       47      +473           117
+eam_dup         272,747    43,979     +17       30      +447           153
 eam_link_rx     4,214      959        +356      2       +603           1
-eam_out         3,322      831        +666      4       +676           2
+eam_out         3,419      849        +640      5       +731           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
+data_org predate the snapshot's five-parameter cut, a field that neither reads. The rows of
+evt_mgr, dup and out were taken again after out's cut at the due cycle, and the whole builds
+were not. Two earlier runs
 of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
 +17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +6 ps, comb +13 ps) says that the unit met the clock, not
+a unit's estimate near zero (comb +13 ps, dup +17 ps, evt_mgr +18 ps) says that the unit met the clock, not
 how deep its logic is.
 
-The netlist's own timing misses in both whole builds and in the event manager alone. In the
+The netlist's own timing misses in both whole builds. In the
 large build it misses by 592 ps inside the event manager's header rules, from the jump slot
 (``jump_slot_r``) to a layer's last ID (50 levels), and its 20 worst endpoints all lie there.
 In the small build it misses by 910 ps inside comb, from the merge's group register
@@ -308,9 +311,10 @@ In the small build it misses by 910 ps inside comb, from the merge's group regis
 the area wire loads take as slow without the buffer trees that the estimate adds. On comb's RTL
 before its registered abort, this path led one run of the small build (-1,043 ps) and was not
 among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
-as much as on the RTL. The event manager alone misses by 27 ps, from its flush register
-through the header rules to a layer's last ID (50 levels), where it had +21 ps before its
-snapshot gained the five-parameter cut. The road encoder's mask address, copied for each group
+as much as on the RTL. The event manager alone meets the clock in its own netlist (+24 ps,
+from the jump slot to a layer's last ID, 52 levels). It missed by 27 ps on the RTL before out's
+cut and had +21 ps before its snapshot gained the five-parameter cut, so its header rules stay
+within a few tens of ps of the clock. The road encoder's mask address, copied for each group
 of four banks, no longer appears among the large build's worst endpoints.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
