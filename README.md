@@ -198,7 +198,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +13 ps, dup +17 ps, evt_mgr +18 ps) and in the netlist's own timing (least: comb +10 ps, evt_mgr +24 ps). The event manager missed by 27 ps in its own netlist before out's cut at the due cycle, and the whole builds were not synthesized again since (known issue) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +13 ps, dup +17 ps, evt_mgr +18 ps) and in the netlist's own timing (least: comb +10 ps, evt_mgr +24 ps). The event manager missed by 27 ps in its own netlist before out's cut at the due cycle, and the whole builds were not synthesized again since | `make synth` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
