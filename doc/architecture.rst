@@ -988,8 +988,10 @@ late. From D - 2 on, once no record is under way, out frees the event's records
 in the buffer, clears the read stage (the read in flight included) and frees
 the records that still arrive, as it does for a flushed event. The trailer
 counts the records sent and sets bit 13 when fewer were sent than dup kept. An
-event whose due level is already high when out reaches it sends no record, so
-a trailer held by the stream makes only its own event late.
+event whose due level is already high when out reaches it sends no record.
+Lateness therefore does not build up from event to event. A trailer is late
+only while the stream holds it, or when a trailer that the stream held kept its
+event from starting in time.
 
 The rest of a cut event can still be in dup's drain list when the output
 latency is low or the stream was held. Dropping it at dup's rate of one track
@@ -1096,7 +1098,8 @@ The default deadlines are set from an event closed by the input deadline with
 its heavy roads last and 64 kept tracks, working back from its trailer. Its
 first record beat must leave by the opening plus 448, because the 64th record
 must start by 574 (D - 2), and a later start costs records at out's cut. The
-times between the stages were measured in ``top_comb_late_close_large`` (``make test``):
+times between the stages were measured in ``top_comb_late_close_large``
+(``make test``):
 
 .. list-table::
    :header-rows: 1
