@@ -9,17 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
-                                       tracks, need 258 output beats. Since out cuts an event's
-                                       records at its due cycle, the second of the pair keeps 48
-                                       tracks in the small build, sends 47 and leaves on time with
-                                       bit 13, and the test passes in the simulator with seeds 1 and
-                                       2. It has not been run in Verilator since, where seed 1
-                                       failed before with the trailer 2 cycles late.
-``top_late_close_pair_large``          As ``top_late_close_pair``, in the large build. It passes in the
-                                       simulator, where the second late event sends all 46 of its
-                                       tracks by 571, and has not been run in Verilator since the
-                                       cut, where it failed before with the trailer 5 cycles late.
 ``top_latency_change``                 The output latency is lowered to 400 for the fifth event,
                                        whose due cycle then comes before its predecessor's trailer.
                                        out reaches the event after its due cycle, so it drops all
