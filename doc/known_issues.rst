@@ -31,8 +31,11 @@ Test                                   Reason
                                        takes 128 cycles per event, so the match of such a stream
                                        falls 56 cycles further behind with each event, which fits
                                        the tenth event's deadline bits (not confirmed). The token
-                                       queue's assertion did not fire. The test expects no deadline
-                                       bits and goes past the specification.
+                                       queue's assertion did not fire. out's cut at the due cycle
+                                       does not change this, because these events have no tracks
+                                       and reach dup only after their due cycles, and each trailer
+                                       waits for its event's end from dup. The test expects no
+                                       deadline bits and goes past the specification.
 ``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
                                        (simulator, seed 1), with the same mismatches.
 =====================================  ================================================================

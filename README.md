@@ -179,7 +179,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | as required at every count and mix in both builds (simulator) | `make test` (`top_late_close_tracks`) |
 | the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | every trailer at 576 without the late bit. With the encoder and comb reserves (240 and 212 cycles) and comb's deadline at 416 the whole event after each late-closed one ends in comb by 375 in the small build and by 408 in the large build, uncut (both simulators) | `make test` (`top_late_close_stream`, `top_late_close_join`, `top_late_close_stream_large`, `top_late_close_join_large`) |
 | a late-closed event at the caps followed by a whole event 144, 152, 168, 184 and 216 cycles later; the same with the heaviest mix next; a stream with every other event late-closed and the usage counts read back | the whole events uncut, bit-exact and on time, every late-closed event's stages ended no earlier than its reserves allow, counts equal to the model | as required in both builds and both simulators | `make test` (`top_late_close_gaps`, `top_late_close_heavy_next`, `top_late_close_counts`) |
-| two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | both on time in both builds and both simulators. The second of the pair keeps 48 tracks in the small build and sends 47 by its due cycle with bit 13 (out's cut). In the large build it sends all 46 that it keeps by 571 in the simulator, and 47 of 48 in Verilator, with bit 13. The flushed event and the events after the flush as required | `make test` (`top_late_close_pair`) |
+| two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | both on time in both builds and both simulators. The second of the pair keeps 48 tracks in the small build and sends 47 by its due cycle with bit 13 (out's cut). In the large build it sends all 46 that it keeps by 571 in the simulator, and 47 by 574 with bit 13 in Verilator. The flushed event and the events after the flush as required | `make test` (`top_late_close_pair`) |
 | track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records started and trailers held and none of them lost, the records not started by the due cycle less 2 dropped with bit 13, the late bit exactly when the trailer is first presented after its due cycle | as required in both builds (simulator). With ready low from the first record to past the due cycle the held record is completed, the other 63 are dropped and the trailer leaves 18 cycles late, and the events after it are on time | `make test` (`top_late_close_backpressure`) |
 | out's deadline: records started by the trailer's due cycle D less 2, the rest of the event dropped with bit 13, the trailer at D unless the stream or dup holds it, the next event's records after the trailer | always | out's assertions (no record beat after its event's trailer, no first beat presented after D - 2 that the stream did not hold, bit 13 and the track count at every trailer) hold in every top-level test run with the cut (simulator): `top_caps_*`, `top_late_close_*`, `top_deadline*`, `top_dup_flood*`, `top_five_*`, `top_comb_flush*`, `top_fast_frames_no_trailer*`, `top_latency_change`, `top_backpressure`, `top_random_small`, `top_random_large`, `top_errors`, `top_load_in_flight`, `top_fifo_overflow`, `top_snapshot_edge`, `top_count_rate`, `top_count_flush`, `top_comb_deadline`, `top_comb_gaps`, `top_comb_reset`, `top_one_track`. No test yet runs a stream faster than one event per 144 cycles against the reference model | `make test` |
 | comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds (simulator) | `make test` (`top_deadline_cut`) |
