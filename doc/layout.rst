@@ -122,6 +122,10 @@ targets:
   their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
   one entry. Each passed on its first attempt (PNR_THREADS=2), the lane and the stub mapper side
   by side. Their equivalence checks took 12 s, 67 s and 20 s.
+- out after it took the trailer's due cycle as its deadline, dup after its drain list took
+  out's discard, and evt_mgr after its due level's lead and its strobe of event counter 9
+  changed with them (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took
+  16 s, 382 s and 22 s.
 
 The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
 top reads apart from package types and constants that it does not use. comb's layout was made
@@ -135,16 +139,16 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 eam_evt_mgr        34,244   0       89 x 89    473 / 0     52 / 0    1191 / 0  12 / 0    0    0         609    equal
 eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
-eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
 eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         614    equal
 eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
-eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,825   0       100 x 100  1348 / 0    41 / 0    1608 / 0  10 / 0    0    0         104    equal
 eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
 eam_am_bank        434,877  2       356 x 356  771 / 0     46 / 0    1332 / 0  10 / 0    0    0         992    equal
+eam_out            5,625    4       64 x 64    652 / 0     47 / 0    796 / 0   6 / 0     0    0         253    equal
+eam_dup            321,947  16      295 x 295  797 / 0     45 / 0    1378 / 0  10 / 0    0    0         2072   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
@@ -292,19 +296,19 @@ eam_data_org    118,635    25,112     +641      22      +578           91
 eam_ssid_map    143,301    34,449     +316      2       +951           19
 eam_fit         122,867    13,934     +223      45      +115           29
 eam_fit_const   79,204     21,248     +626      16      +627           11
-eam_dup         271,847    43,979     +28       47      +473           117
 eam_link_rx     2,165      397        +378      2       +503           1
-eam_out         3,322      831        +666      4       +676           2
+eam_dup         272,747    43,979     +17       30      +447           153
+eam_out         3,419      849        +640      5       +731           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of comb
 predates the snapshot's five-parameter cut, a field that comb does not read, and the rows of the
-two whole builds predate the one-hot slots of the event manager's header rules and the bank's
-skip of an event still due at the next copy. The bank's row is of the RTL with the skip
-(``make build/synth/eam_am_bank/summary.json SYNTH_THREADS=2``). link_rx, ssid_map
-and data_org were synthesized again once the link tokens carried their ``ends`` bit, which
-removed 562 registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org.
+two whole builds predate the one-hot slots of the event manager's header rules, the bank's
+skip of an event still due at the next copy and out's cut at the due cycle. The bank's row is
+of the RTL with the skip. link_rx, ssid_map and data_org were synthesized again once the link
+tokens carried their ``ends`` bit, which removed 562 registers of link_rx's token queue and
+added 36 to ssid_map and 122 to data_org. dup and out were synthesized again after out's cut.
 Two earlier runs of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
