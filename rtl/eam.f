@@ -45,6 +45,8 @@ eam_comb_window.sv
 eam_comb.sv
 eam_fit_const.sv
 eam_fit.sv
+eam_filter_const.sv
+eam_filter.sv
 eam_dup_resolve.sv
 eam_dup_list.sv
 eam_dup.sv

@@ -6,7 +6,7 @@ module eam_cfg
     parameter int PATTERNS_PER_BANK = 1024,
     parameter int LANES = 4,
     parameter int COMB_CAP = 512,
-    parameter int TABLE_OWNERS = 3,
+    parameter int TABLE_OWNERS = 4,
     parameter int LAYER_SOURCES = 4,
     parameter int EVENT_SOURCES = 5
 ) (
@@ -59,7 +59,8 @@ module eam_cfg
     input  slot_status_t   [        SLOTS-1:0]                 i_slot_status,
     input  layer_strobes_t [LAYER_SOURCES-1:0][    LAYERS-1:0] i_layer_strobe,
     input  logic           [EVENT_SOURCES-1:0][EV_STROBES-1:0] i_event_strobe,
-    input  logic           [    HWM_COUNT-1:0][          15:0] i_hwm
+    input  logic           [    HWM_COUNT-1:0][          15:0] i_hwm,
+    input  logic           [        LANES-1:0]                 i_veto
 );
 
   localparam int PATTERNS = BANKS * PATTERNS_PER_BANK;
@@ -173,6 +174,7 @@ module eam_cfg
   logic flush_r;
   logic clear_r;
   logic [USAGE_CTRL_W-1:0] usage_ctrl_r;
+  logic filter_enable_r;
   logic run_nxt;
 
   always_comb begin
@@ -199,6 +201,7 @@ module eam_cfg
       flush_r <= 1'b0;
       clear_r <= 1'b0;
       usage_ctrl_r <= '0;
+      filter_enable_r <= 1'b0;
     end else begin
       flush_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_FLUSH];
       clear_r <= wr_valid && hit(wr_word, REG_CTRL) && wr_ones[CTRL_COUNTER_CLEAR];
@@ -240,6 +243,9 @@ module eam_cfg
         if (hit(wr_word, REG_USAGE_CTRL)) begin
           usage_ctrl_r <= USAGE_CTRL_W'(merge(DATA_W'(usage_ctrl_r), wr_data, wr_mask));
         end
+        if (hit(wr_word, REG_FILTER_CTRL) && wr_strb[0]) begin
+          filter_enable_r <= wr_data[FILTER_ENABLE];
+        end
       end
     end
   end
@@ -267,7 +273,7 @@ module eam_cfg
           dup_deadline: dup_deadline_r,
           count_freeze: usage_ctrl_r[USAGE_FREEZE],
           count_clear: usage_ctrl_r[USAGE_CLEAR],
-          filter_enable: 1'b0
+          filter_enable: filter_enable_r
       };
 
   // ==========================================================================
@@ -542,13 +548,16 @@ module eam_cfg
     event_strobe[EV_LOADER_DISCARD] = event_strobe[EV_LOADER_DISCARD] | loader_discard;
   end
 
-  eam_cfg_counters u_counters (
+  eam_cfg_counters #(
+      .LANES(LANES)
+  ) u_counters (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_layer_strobe(layer_strobe),
       .i_event_strobe(event_strobe),
       .i_hwm(i_hwm),
       .i_not_scanned(i_scan_frozen),
+      .i_veto(i_veto),
       .i_clear(clear_r),
       .i_rd_valid(rd_valid),
       .i_rd_addr(rd_addr),
@@ -588,6 +597,7 @@ module eam_cfg
       REG_BANK_ENABLE[AXIL_ADDR_W-1:2]: reg_word[BANKS-1:0] = bank_enable_r;
       REG_CHI2_CUT[AXIL_ADDR_W-1:2]: reg_word[FIT_W-1:0] = chi2_cut_r;
       REG_CHI2_CUT_5P[AXIL_ADDR_W-1:2]: reg_word[FIT_W-1:0] = chi2_cut_5p_r;
+      REG_FILTER_CTRL[AXIL_ADDR_W-1:2]: reg_word[FILTER_ENABLE] = filter_enable_r;
       REG_DUP_THRESHOLD[AXIL_ADDR_W-1:2]: reg_word[2:0] = dup_threshold_r;
       REG_OUT_LATENCY[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = out_latency_r;
       REG_INPUT_DEADLINE[AXIL_ADDR_W-1:2]: reg_word[DEADLINE_W-1:0] = input_deadline_r;

@@ -1,13 +1,16 @@
 // Error, event and high-water counters with the first stage of their read mux.
 module eam_cfg_counters
   import eam_pkg::*;
-(
+#(
+    parameter int LANES = 4
+) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     input  layer_strobes_t [     LAYERS-1:0]       i_layer_strobe,
     input  logic           [ EV_STROBES-1:0]       i_event_strobe,
     input  logic           [  HWM_COUNT-1:0][15:0] i_hwm,
     input  logic                                   i_not_scanned,
+    input  logic           [      LANES-1:0]       i_veto,
     input  logic                                   i_clear,
     input  logic                                   i_rd_valid,
     input  logic           [AXIL_ADDR_W-1:0]       i_rd_addr,
@@ -19,6 +22,7 @@ module eam_cfg_counters
   localparam int GROUP_LSB = 7;  // 0x80 bytes per layer block
   localparam int GROUP_W = AXIL_ADDR_W - GROUP_LSB;
   localparam int INDEX_W = GROUP_LSB - 2;
+  localparam int VETO_COUNT_W = $clog2(LANES + 1);
   localparam logic [GROUP_W-1:0] FIRST_LAYER_GROUP = REG_LAYER_COUNTERS[AXIL_ADDR_W-1:GROUP_LSB];
   localparam logic [GROUP_W-1:0] EVENT_GROUP = REG_EVENT_COUNTERS[AXIL_ADDR_W-1:GROUP_LSB];
 
@@ -33,6 +37,7 @@ module eam_cfg_counters
   logic [EV_STROBES-1:0] event_strobe_r;
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_r;
   logic not_scanned_r;
+  logic [LANES-1:0] veto_r;
   logic clear_r;
 
   always_ff @(posedge i_clk) begin
@@ -41,12 +46,14 @@ module eam_cfg_counters
       event_strobe_r <= '0;
       hwm_r <= '0;
       not_scanned_r <= 1'b0;
+      veto_r <= '0;
       clear_r <= 1'b0;
     end else begin
       layer_strobe_r <= i_layer_strobe;
       event_strobe_r <= i_event_strobe;
       hwm_r <= i_hwm;
       not_scanned_r <= i_not_scanned;
+      veto_r <= i_veto;
       clear_r <= i_clear;
     end
   end
@@ -62,6 +69,10 @@ module eam_cfg_counters
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_count_nxt;
   count_t not_scanned_count_r;
   count_t not_scanned_count_nxt;
+  count_t veto_count_r;
+  count_t veto_count_nxt;
+  logic [VETO_COUNT_W-1:0] vetoes;
+  logic [COUNT_W:0] veto_sum;
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
@@ -99,6 +110,17 @@ module eam_cfg_counters
     end else if (not_scanned_r && !(&not_scanned_count_r)) begin
       not_scanned_count_nxt = not_scanned_count_r + 1'b1;
     end
+
+    // Up to one veto per lane and cycle, so the count saturates on the carry of the sum
+    vetoes = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      vetoes = vetoes + VETO_COUNT_W'(veto_r[lane]);
+    end
+    veto_sum = {1'b0, veto_count_r} + (COUNT_W + 1)'(vetoes);
+    veto_count_nxt = veto_sum[COUNT_W] ? '1 : veto_sum[COUNT_W-1:0];
+    if (clear_r) begin
+      veto_count_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -107,11 +129,13 @@ module eam_cfg_counters
       event_count_r <= '0;
       hwm_count_r <= '0;
       not_scanned_count_r <= '0;
+      veto_count_r <= '0;
     end else begin
       layer_count_r <= layer_count_nxt;
       event_count_r <= event_count_nxt;
       hwm_count_r <= hwm_count_nxt;
       not_scanned_count_r <= not_scanned_count_nxt;
+      veto_count_r <= veto_count_nxt;
     end
   end
 
@@ -154,6 +178,9 @@ module eam_cfg_counters
     if (read_index == INDEX_W'(EV_NOT_SCANNED)) begin
       event_word = not_scanned_count_r;
     end
+    if (read_index == INDEX_W'(EV_VETOED)) begin
+      event_word = veto_count_r;
+    end
   end
 
   logic [LAYERS-1:0][COUNT_W-1:0] layer_word_r;
@@ -192,7 +219,13 @@ module eam_cfg_counters
   a_clear_zeroes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
       clear_r |=> layer_count_r == '0 && event_count_r == '0 && hwm_count_r == '0
-      && not_scanned_count_r == '0);
+      && not_scanned_count_r == '0 && veto_count_r == '0);
+
+  a_veto_count_grows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      !clear_r |=> veto_count_r >= $past(
+      veto_count_r
+  ));
 
   for (genvar entry = 0; entry < EV_STROBES; entry++) begin : g_event_checks
     a_no_decrease :

@@ -9,6 +9,7 @@ module eam_fit
     input  logic        [FIT_SETS-1:0][FIT_ROWS-1:0][  OFFSET_W-1:0]             i_offset,
     input  logic        [FIT_SETS-1:0]                                           i_kind,
     input  snapshot_t   [   SLOTS-1:0]                                           i_snapshot,
+    input  logic                                                                 i_veto,
     output track_beat_t                                                          o_track
 );
 
@@ -391,10 +392,11 @@ module eam_fit
   logic [FIT_W-1:0] chi2_r;
   logic pass_r;
 
+  // The filter's verdict on this combination arrives in this stage
   always_ff @(posedge i_clk) begin
     if (ctrl_r[ST_SQUARE_SUM].valid) begin
       chi2_r <= chi2_nxt;
-      pass_r <= pass_nxt;
+      pass_r <= pass_nxt && !i_veto;
     end
   end
 
@@ -440,8 +442,14 @@ module eam_fit
 
   a_chi2_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2]))
-  else $error("pass bit disagrees with the saturated chi-square");
+      o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2] && !$past(
+      i_veto
+  )))
+  else $error("pass bit disagrees with the saturated chi-square and the veto");
+
+  a_veto_at_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_veto |-> ctrl_r[ST_SQUARE_SUM].valid)
+  else $error("veto without a combination at the cut");
 
   a_param4_zero_in_four_param :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -451,6 +459,14 @@ module eam_fit
 
   if (STAGES != FIT_LATENCY) begin : g_latency_check
     $error("fitter pipeline has %0d stages, FIT_LATENCY is %0d", STAGES, FIT_LATENCY);
+  end
+
+  if (ST_SQUARE_SUM != FILTER_LATENCY) begin : g_veto_stage_check
+    $error(
+        "pass bit is registered in stage %0d, the veto arrives in %0d",
+        ST_SQUARE_SUM,
+        FILTER_LATENCY
+    );
   end
 
 endmodule

@@ -360,7 +360,8 @@ package eam_pkg;
   localparam int HWM_COMBS = 19;
   localparam int HWM_LATENCY = 20;
   localparam int EV_NOT_SCANNED = 21;  // usage counts frozen, counted apart from the strobes
-  localparam int EV_COUNTERS = 22;
+  localparam int EV_VETOED = 22;  // combinations vetoed by the fine filters, up to LANES a cycle
+  localparam int EV_COUNTERS = 23;
   localparam int HWM_COUNT = EV_NOT_SCANNED - EV_STROBES;
 
   typedef logic [CLS_COUNT_USED-1:0] layer_strobes_t;

@@ -67,6 +67,7 @@ module eam_top
   table_rdata_t map_rdata;
   table_rdata_t pattern_rdata;
   table_rdata_t const_rdata;
+  table_rdata_t filter_rdata;
 
   hdr_req_t [LAYERS-1:0] hdr_req;
   hdr_rsp_t [LAYERS-1:0] hdr_rsp;
@@ -127,6 +128,8 @@ module eam_top
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][FIT_COORDS-1:0][COEF_W-1:0] coef;
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][OFFSET_W-1:0] offset;
   logic [FIT_SETS-1:0] fit_kind;
+  filter_set_t [FIT_SETS-1:0] filter_set;
+  logic [LANES-1:0] veto;
   track_beat_t [LANES-1:0] fitted;
   track_beat_t kept;
   logic kept_ready;
@@ -190,14 +193,15 @@ module eam_top
       .i_count_data(count_data_r),
       .o_table_write(table_write),
       .o_table_read(table_read),
-      .i_table_rdata({const_rdata, pattern_rdata, map_rdata}),
+      .i_table_rdata({filter_rdata, const_rdata, pattern_rdata, map_rdata}),
       .i_slot_busy(slot_busy),
       .i_slot_status(slot_status),
       .i_layer_strobe({mgr_strobe, org_strobe, map_strobe, link_strobe}),
       .i_event_strobe({
         out_event_strobe, dup_event_strobe, comb_event_strobe, enc_event_strobe, mgr_event_strobe
       }),
-      .i_hwm(hwm)
+      .i_hwm(hwm),
+      .i_veto(veto)
   );
 
   eam_evt_mgr u_evt_mgr (
@@ -405,7 +409,26 @@ module eam_top
       .o_kind(fit_kind)
   );
 
+  eam_filter_const u_filter_const (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_table_write(table_write),
+      .i_table_read(table_read),
+      .o_table_rdata(filter_rdata),
+      .o_set(filter_set)
+  );
+
+  // Each filter takes its fitter's combination and vetoes at the fitter's cut
   for (genvar lane = 0; lane < LANES; lane++) begin : g_fit
+    eam_filter u_filter (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_comb(comb[lane]),
+        .i_set(filter_set),
+        .i_snapshot(snapshot),
+        .o_veto(veto[lane])
+    );
+
     eam_fit u_fit (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
@@ -414,6 +437,7 @@ module eam_top
         .i_offset(offset),
         .i_kind(fit_kind),
         .i_snapshot(snapshot),
+        .i_veto(veto[lane]),
         .o_track(fitted[lane])
     );
   end

@@ -51,6 +51,7 @@ module tb_eam_fit;
       .i_offset(offset),
       .i_kind(set_kind),
       .i_snapshot(snapshot),
+      .i_veto(1'b0),
       .o_track(track_out)
   );
 
