@@ -182,7 +182,8 @@ SYNTH_THREADS ?= $(call AT_MOST,2)
 # bank comes first because the large top waits for its model, and the rest go largest first, so
 # that the parallel jobs end together.
 SYNTH_UNITS := eam_am_bank eam_top_small eam_top_large eam_road_enc eam_comb eam_cfg eam_data_org \
-  eam_ssid_map eam_evt_mgr eam_fit eam_fit_const eam_dup eam_link_rx eam_out
+  eam_ssid_map eam_evt_mgr eam_fit eam_filter eam_fit_const eam_filter_const eam_dup eam_link_rx \
+  eam_out
 
 SYNTH_TOP_eam_top_small := eam_top
 SYNTH_LIST_eam_top_small := $(RTL)/build_small.f
@@ -235,7 +236,8 @@ EQUIV_WALL_S ?= 3600
 # whole, so one of its six layer lanes is laid out, at the large build's four comb lanes. All layouts are synthesized at their own size and laid out from
 # the one config and SDC. A layout's name is its top unless PNR_TOP_<layout> says otherwise.
 PNR_LAYOUTS := eam_evt_mgr eam_cfg eam_am_bank_p64 eam_am_bank_p256 eam_am_bank eam_road_enc_b2 eam_out \
-  eam_link_rx eam_fit eam_fit_const eam_ssid_map eam_dup eam_data_org_lane eam_comb
+  eam_link_rx eam_fit eam_fit_const eam_filter eam_filter_const eam_ssid_map eam_dup \
+  eam_data_org_lane eam_comb
 
 PNR_PARAMS_eam_cfg := $(SYNTH_PARAMS_eam_cfg)
 PNR_TOP_eam_am_bank_p64 := eam_am_bank

@@ -14,7 +14,7 @@ module tb_eam_cfg;
   localparam int HANDSHAKE_LIMIT = 200;
   localparam realtime DRIVE_SKEW = 0.2ns;  // inputs change this long after the rising edge
   localparam int COUNT_MAX = 32'hFFFF_FFFF;
-  localparam int TABLE_OWNERS = 3;
+  localparam int TABLE_OWNERS = 4;
   localparam int LAYER_SOURCES = 4;
   localparam int EVENT_SOURCES = 5;
   localparam int COUNT_LATENCY_MAX = PATTERNS_PER_BANK / 8 + 10;  // bank and the top's registers
@@ -70,6 +70,7 @@ module tb_eam_cfg;
   layer_strobes_t [LAYER_SOURCES-1:0][LAYERS-1:0] layer_source_strobe = '0;
   logic [EVENT_SOURCES-1:0][EV_STROBES-1:0] event_source_strobe = '0;
   logic [HWM_COUNT-1:0][15:0] hwm = '0;
+  logic [LANES-1:0] veto = '0;
 
   logic count_sweep;
   logic sweep_busy = 1'b0;
@@ -129,7 +130,8 @@ module tb_eam_cfg;
       .i_slot_status(slot_status),
       .i_layer_strobe(layer_source_strobe),
       .i_event_strobe(event_source_strobe),
-      .i_hwm(hwm)
+      .i_hwm(hwm),
+      .i_veto(veto)
   );
 
   // The model counts the OR of the sources. Each strobe goes to one source at random, and at
@@ -188,6 +190,7 @@ module tb_eam_cfg;
   logic [15:0] model_last_id;
   logic [95:0] model_table[longint];
   logic [31:0] model_not_scanned;
+  logic [31:0] model_vetoed;
   logic [ROAD_ID_W-1:0] model_usage_addr;
   logic model_usage_done;
   logic [USAGE_COUNT_W-1:0] model_usage_count;
@@ -214,6 +217,7 @@ module tb_eam_cfg;
       int'(REG_READBACK_ADDR): return 32'h0FFF_FFFF;
       int'(REG_USAGE_CTRL): return 32'h3;
       int'(REG_USAGE_ADDR): return 32'h3FFF;
+      int'(REG_FILTER_CTRL): return 32'h1;
       default: return 32'h0;
     endcase
   endfunction
@@ -233,6 +237,7 @@ module tb_eam_cfg;
     model_rw[int'(REG_COMB_DEADLINE)] = 32'd416;
     model_rw[int'(REG_DUP_DEADLINE)] = 32'd432;
     model_rw[int'(REG_USAGE_CTRL)] = 32'd0;
+    model_rw[int'(REG_FILTER_CTRL)] = 32'd0;
     model_discard_flag = 1'b0;
     model_written = '0;
     model_readback_addr = '0;
@@ -245,6 +250,7 @@ module tb_eam_cfg;
     model_any_opened = 1'b0;
     model_last_id = '0;
     model_not_scanned = '0;
+    model_vetoed = '0;
     model_usage_addr = '0;
     model_usage_done = 1'b0;
     model_usage_count = '0;
@@ -257,6 +263,7 @@ module tb_eam_cfg;
       4'd0: return int'(addr[13:0]) < PATTERNS;
       4'd1, 4'd2: return addr[14:12] <= 3'd5;
       4'd3: return (addr[8:6] <= 3'd6) && (addr[5:2] <= 4'd11);
+      4'd4: return (addr[6:4] <= 3'd6) && (addr[3:0] <= 4'd12);
       default: return 1'b0;
     endcase
   endfunction
@@ -267,6 +274,7 @@ module tb_eam_cfg;
       4'd0: return (longint'(target) << 24) | longint'(addr[13:0]);
       4'd1: return (longint'(target) << 24) | longint'(addr[14:0]);
       4'd2: return (longint'(target) << 24) | longint'({addr[14:12], addr[3:0]});
+      4'd4: return (longint'(target) << 24) | longint'(addr[6:0]);
       default: return (longint'(target) << 24) | longint'(addr[8:0]);
     endcase
   endfunction
@@ -278,6 +286,7 @@ module tb_eam_cfg;
       4'd0: width = 73;
       4'd1: width = 48;
       4'd2: width = 64;
+      4'd4: width = (addr[3:0] == 4'd12) ? 7 : 90;
       default: width = (addr[1:0] == 2'd3) ? 36 : 72;
     endcase
     return data & ((96'd1 << width) - 96'd1);
@@ -327,6 +336,7 @@ module tb_eam_cfg;
     if (word_addr >= 'h400 && word_addr < 'h400 + 4 * EV_COUNTERS) begin
       int index = (word_addr - 'h400) / 4;
       if (index == EV_NOT_SCANNED) return model_not_scanned;
+      if (index == EV_VETOED) return model_vetoed;
       return (index < EV_STROBES) ? model_event_count[index] : 32'(model_hwm[index-EV_STROBES]);
     end
     return 32'h0;
@@ -546,7 +556,8 @@ module tb_eam_cfg;
                 active.comb_deadline == 10'(model_rw[int'(REG_COMB_DEADLINE)]) &&
                 active.dup_deadline == 10'(model_rw[int'(REG_DUP_DEADLINE)]) &&
                 active.count_freeze == model_rw[int'(REG_USAGE_CTRL)][0] &&
-                active.count_clear == model_rw[int'(REG_USAGE_CTRL)][1],
+                active.count_clear == model_rw[int'(REG_USAGE_CTRL)][1] &&
+                active.filter_enable == model_rw[int'(REG_FILTER_CTRL)][0],
           "o_active differs from the threshold registers");
 
       // Read sampling: the value of the cycle after the address is taken
@@ -674,7 +685,10 @@ module tb_eam_cfg;
         foreach (model_event_count[index]) model_event_count[index] = '0;
         foreach (model_hwm[mark]) model_hwm[mark] = '0;
         model_not_scanned = '0;
+        model_vetoed = '0;
       end else begin
+        longint vetoed = longint'(model_vetoed) + longint'($countones(veto));
+        model_vetoed = (vetoed > longint'(32'hFFFF_FFFF)) ? COUNT_MAX : 32'(vetoed);
         if (scan_frozen && model_not_scanned != COUNT_MAX) model_not_scanned++;
         foreach (model_layer_count[layer, cls]) begin
           if (layer_strobe[layer][cls] && model_layer_count[layer][cls] != COUNT_MAX)
@@ -917,7 +931,8 @@ module tb_eam_cfg;
   task automatic quiet(input int cycles = 4);
     layer_strobe = '0;
     event_strobe = '0;
-    scan_frozen  = 1'b0;
+    veto = '0;
+    scan_frozen = 1'b0;
     wait_cycles(cycles);
   endtask
 
@@ -932,6 +947,7 @@ module tb_eam_cfg;
     layer_strobe = '0;
     event_strobe = '0;
     hwm = '0;
+    veto = '0;
     slot_busy = '0;
     slot_status = '0;
     scan_frozen = 1'b0;
@@ -945,10 +961,14 @@ module tb_eam_cfg;
     logic [23:0] addr = 24'($urandom);
     logic [95:0] data = {$urandom, $urandom, $urandom};
     if (in_range) begin
-      target = 4'($urandom_range(3, 0));
+      target = 4'($urandom_range(4, 0));
       case (target)
         4'd0: addr[13:0] = 14'($urandom_range(PATTERNS - 1, 0));
         4'd1, 4'd2: addr[14:12] = 3'($urandom_range(5, 0));
+        4'd4: begin
+          addr[6:4] = 3'($urandom_range(6, 0));
+          addr[3:0] = 4'($urandom_range(12, 0));
+        end
         default: begin
           addr[8:6] = 3'($urandom_range(6, 0));
           addr[5:2] = 4'($urandom_range(11, 0));
@@ -956,9 +976,18 @@ module tb_eam_cfg;
       endcase
     end else begin
       case ($urandom_range(
-          3, 0
+          5, 0
       ))
-        0: target = 4'($urandom_range(15, 4));
+        0: target = 4'($urandom_range(15, 5));
+        4: begin
+          target = 4'd4;
+          addr[6:4] = 3'd7;
+        end
+        5: begin
+          target = 4'd4;
+          addr[6:4] = 3'($urandom_range(6, 0));
+          addr[3:0] = 4'($urandom_range(15, 13));
+        end
         1: begin
           target = 4'($urandom_range(2, 1));
           addr[14:12] = 3'($urandom_range(7, 6));
@@ -1000,7 +1029,7 @@ module tb_eam_cfg;
   // ==========================================================================
   // TESTS
   // ==========================================================================
-  localparam logic [AXIL_ADDR_W-1:0] RW_REGS[12] = '{
+  localparam logic [AXIL_ADDR_W-1:0] RW_REGS[13] = '{
       REG_CTRL,
       REG_MAJORITY,
       REG_DEAD_LAYERS,
@@ -1012,7 +1041,8 @@ module tb_eam_cfg;
       REG_ENC_DEADLINE,
       REG_COMB_DEADLINE,
       REG_DUP_DEADLINE,
-      REG_CHI2_CUT_5P
+      REG_CHI2_CUT_5P,
+      REG_FILTER_CTRL
   };
 
   function automatic void phase(input string name);
@@ -1105,7 +1135,7 @@ module tb_eam_cfg;
     phase("concurrent");
     for (int round = 0; round < 40; round++) begin
       fork
-        axi_write(RW_REGS[$urandom_range($size(RW_REGS) - 1, 1)], $urandom);
+        axi_write(RW_REGS[$urandom_range($size(RW_REGS)-1, 1)], $urandom);
         axi_read(AXIL_ADDR_W'(4 * $urandom_range(20, 0)), data, READ_FREE);
       join
     end
@@ -1132,7 +1162,8 @@ module tb_eam_cfg;
     end
     layer_strobe = '0;
     event_strobe = '0;
-    scan_frozen  = 1'b0;
+    veto = '0;
+    scan_frozen = 1'b0;
   endtask
 
   task automatic fill_strobes(input int percent);
@@ -1145,6 +1176,7 @@ module tb_eam_cfg;
     layer_strobe = layers;
     event_strobe = events;
     hwm = marks;
+    foreach (veto[lane]) veto[lane] = ($urandom_range(99, 0) < percent);
     scan_frozen = ($urandom_range(99, 0) < percent);
   endtask
 
@@ -1188,14 +1220,17 @@ module tb_eam_cfg;
     force dut.u_counters.event_count_r[EV_ACCEPTED] = 32'hFFFF_FFFD;
     force dut.u_counters.layer_count_r[3][CLS_CRC] = 32'hFFFF_FFFE;
     force dut.u_counters.not_scanned_count_r = 32'hFFFF_FFFC;
+    force dut.u_counters.veto_count_r = 32'hFFFF_FFFA;
     model_event_count[EV_ACCEPTED] = 32'hFFFF_FFFD;
     model_not_scanned = 32'hFFFF_FFFC;
+    model_vetoed = 32'hFFFF_FFFA;
     model_layer_count[3][CLS_CRC] = 32'hFFFF_FFFE;
     @(posedge clk);
     #DRIVE_SKEW;
     release dut.u_counters.event_count_r[EV_ACCEPTED];
     release dut.u_counters.layer_count_r[3][CLS_CRC];
     release dut.u_counters.not_scanned_count_r;
+    release dut.u_counters.veto_count_r;
     for (int count = 0; count < 6; count++) begin
       logic [EV_STROBES-1:0] events = '0;
       layer_strobes_t [LAYERS-1:0] layers = '0;
@@ -1204,12 +1239,14 @@ module tb_eam_cfg;
       event_strobe = events;
       layer_strobe = layers;
       scan_frozen = 1'b1;
+      veto = LANES'($urandom_range((1 << LANES) - 1, 1));
       @(posedge clk);
       #DRIVE_SKEW;
     end
     read_all_counters();
     check(model_event_count[EV_ACCEPTED] == 32'hFFFF_FFFF, "model did not saturate");
     check(model_not_scanned == 32'hFFFF_FFFF, "model did not saturate the not-scanned counter");
+    check(model_vetoed == 32'hFFFF_FFFF, "model did not saturate the veto counter");
   endtask
 
   task automatic test_loader();
@@ -1317,6 +1354,7 @@ module tb_eam_cfg;
       // Put the ignored address bits back at random
       if (target == 4'd0) addr[23:14] = 10'($urandom);
       if (target == 4'd3) addr[23:9] = 15'($urandom);
+      if (target == 4'd4) addr[23:7] = 17'($urandom);
       if (target == 4'd1) addr[23:15] = 9'($urandom);
       if (target == 4'd2) begin
         addr = {9'($urandom), addr[6:4], 8'($urandom), addr[3:0]};
@@ -1434,7 +1472,7 @@ module tb_eam_cfg;
   endtask
 
   task automatic test_reset_values_quick();
-    for (int addr = 0; addr < 'h60; addr += 4) read_check(AXIL_ADDR_W'(addr));
+    for (int addr = 0; addr < 'h68; addr += 4) read_check(AXIL_ADDR_W'(addr));
     read_all_counters();
   endtask
 
