@@ -317,7 +317,8 @@ module eam_filter
   for (genvar entry = 0; entry < FILTER_ENTRIES; entry++) begin : g_entry_checks
     a_magnitude_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[ST_RESIDUAL] |-> magnitude_r[entry] <= MAGNITUDE_W'(-RESIDUAL_MIN))
+        valid_r[ST_RESIDUAL] && check_r[ST_RESIDUAL][entry]
+        |-> magnitude_r[entry] <= MAGNITUDE_W'(-RESIDUAL_MIN))
     else $error("residual magnitude of entry %0d past the saturated range", entry);
   end
 `endif

@@ -29,6 +29,7 @@
 #define EAM_REG_USAGE_ADDR        0x058u
 #define EAM_REG_USAGE_DATA        0x05Cu
 #define EAM_REG_CHI2_CUT_5P       0x060u /* five-parameter sets */
+#define EAM_REG_FILTER_CTRL       0x064u /* snapshotted at each opening */
 
 /* Layer counter of class c on layer l, and event counter i */
 #define EAM_REG_LAYER_COUNTER(l, c) (0x100u + 0x80u * (uint32_t)(l) + 4u * (uint32_t)(c))
@@ -53,6 +54,9 @@
 #define EAM_CHI2_CUT_MASK         0x0003FFFFu
 #define EAM_DUP_THRESHOLD_MASK    0x00000007u
 #define EAM_CYCLES_MASK           0x000003FFu /* latency and deadlines */
+
+/* FILTER_CTRL */
+#define EAM_FILTER_ENABLE         (1u << 0) /* sets with their own enable bit are filtered */
 
 /* LOADER_STATUS */
 #define EAM_LOADER_DISCARDED      (1u << 0) /* sticky, write 1 to clear */
@@ -105,6 +109,7 @@
 #define EAM_RESET_COMB_DEADLINE   416u
 #define EAM_RESET_DUP_DEADLINE    432u
 #define EAM_RESET_USAGE_CTRL      0u
+#define EAM_RESET_FILTER_CTRL     0u
 
 /* LOADER BEAT (128 bits) */
 #define EAM_LOADER_TARGET_SHIFT   124 /* bits 127:124 */
@@ -115,7 +120,8 @@ enum eam_target {
   EAM_TGT_PATTERN    = 0, /* address: road ID; data [71:0] words, [72] loaded */
   EAM_TGT_MODULE_MAP = 1, /* address [14:12] layer, [11:0] module; data [47:0] */
   EAM_TGT_HOT_MASK   = 2, /* address [14:12] layer, [3:0] word; data [63:0] */
-  EAM_TGT_FIT_CONST  = 3  /* address [8:6] set, [5:2] row, [1:0] group */
+  EAM_TGT_FIT_CONST  = 3, /* address [8:6] set, [5:2] row, [1:0] group */
+  EAM_TGT_FILTER     = 4  /* address [6:4] set, [3:0] entry */
 };
 
 #define EAM_MAP_ADDR(layer, module) ((((uint32_t)(layer) & 7u) << 12) | ((uint32_t)(module) & 0xFFFu))
@@ -128,6 +134,26 @@ enum eam_target {
 #define EAM_CONST_KIND_ROW        0u
 #define EAM_CONST_KIND_BIT        36
 #define EAM_CONST_KIND_FIVE_PARAM 1u
+
+/* Filter sets: entries 0 to 11 are layer L coordinate c at 2L + c (c = 0 phi, 1 z), entry 12
+   holds the seeds and the enable */
+#define EAM_FILTER_ADDR(set, entry) ((((uint32_t)(set) & 7u) << 4) | ((uint32_t)(entry) & 0xFu))
+#define EAM_FILTER_ENTRIES        12u
+#define EAM_FILTER_SEED_ENTRY     12u
+/* coordinate entry: data [17:0] alpha, [35:18] beta (signed, 12 fraction bits), [71:36] gamma
+   (signed, product scale), [89:72] window (unsigned) */
+#define EAM_FILTER_ALPHA_SHIFT    0
+#define EAM_FILTER_BETA_SHIFT     18
+#define EAM_FILTER_GAMMA_SHIFT    36
+#define EAM_FILTER_WINDOW_SHIFT   72
+#define EAM_FILTER_COEF_MASK      0x3FFFFull
+#define EAM_FILTER_GAMMA_MASK     0xFFFFFFFFFull
+#define EAM_FILTER_WINDOW_MASK    0x3FFFFu
+/* seed entry: data [2:0] seed layer a, [5:3] seed layer b, [6] enable */
+#define EAM_FILTER_SEED_A_SHIFT   0
+#define EAM_FILTER_SEED_B_SHIFT   3
+#define EAM_FILTER_SEED_MASK      0x7u
+#define EAM_FILTER_SET_ENABLE     (1u << 6)
 
 /* TRACK RECORDS: first beat bit 63 marks a five-parameter record */
 #define EAM_RECORD_FIVE_PARAM     (1ull << 63)
@@ -194,7 +220,8 @@ enum eam_event_counter {
   EAM_HWM_COMBS           = 19,
   EAM_HWM_LATENCY         = 20,
   EAM_EV_NOT_SCANNED      = 21,
-  EAM_EVENT_COUNTERS      = 22
+  EAM_EV_VETOED           = 22, /* combinations vetoed by the fine filters */
+  EAM_EVENT_COUNTERS      = 23
 };
 
 #define EAM_LAYERS 6u
