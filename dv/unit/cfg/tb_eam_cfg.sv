@@ -687,7 +687,7 @@ module tb_eam_cfg;
         model_not_scanned = '0;
         model_vetoed = '0;
       end else begin
-        longint vetoed = longint'(model_vetoed) + longint'($countones(veto));
+        automatic longint vetoed = longint'(model_vetoed) + longint'($countones(veto));
         model_vetoed = (vetoed > longint'(32'hFFFF_FFFF)) ? COUNT_MAX : 32'(vetoed);
         if (scan_frozen && model_not_scanned != COUNT_MAX) model_not_scanned++;
         foreach (model_layer_count[layer, cls]) begin
@@ -1508,7 +1508,7 @@ module tb_eam_cfg;
     logic [31:0] data;
     int answers_before;
     phase("usage count readback");
-    for (int round = 0; round < 40; round++) begin
+    for (int round = 0; round < 60; round++) begin
       logic [31:0] word = $urandom;
       // Mostly addresses of the build, the rest beyond it where the build has room
       if ($urandom_range(3, 0) != 0 || PATTERNS == MAX_PATTERNS) begin
