@@ -28,6 +28,7 @@ Pipeline
                                 +---- head and stub reads ---> comb (lanes)
                                                                   |
                                                 fit x4 -> dup -> out -> tracks
+                                              filter x4 (veto)
     evt_mgr: slots, snapshots, deadlines, status
 
 .. list-table::
@@ -57,6 +58,9 @@ Pipeline
    * - eam_fit_const, eam_fit
      - 1, 4 or 2
      - constant store with a kind bit per set, 12-coordinate linear fit, four or five parameters, chi-square, cut
+   * - eam_filter_const, eam_filter
+     - 1, 4 or 2
+     - line sets and windows, residual of every stub against the line through two seed stubs, veto at the cut
    * - eam_dup
      - 1
      - duplicate removal, 64-track cap, four tracks per cycle
@@ -1025,6 +1029,74 @@ dup carries parameter 4 and the mark with each track, 19 bits more per keep
 list entry, and applies its rules unchanged. The lower chi-square wins whatever
 the kinds, and software that mixes kinds sets the two cuts to a common scale.
 out formats each record by its mark.
+
+Fine hit filter
+~~~~~~~~~~~~~~~
+
+A filter stands beside each fitter and takes the same combination beat in the
+same cycle. It predicts every coordinate of the combination from the two seed
+layers of its set, and vetoes the combination when a coordinate of a used layer
+lies outside its window. The verdict reaches the fitter in the stage that
+registers the pass bit, which is then cleared for a vetoed combination. The
+fitter's latency, its other outputs and everything behind it stay as they are,
+so dup drops a vetoed track like any failing one, and with ``FILTER_CTRL``
+clear the track stream does not change. The rules and the formats are in
+``interface.rst``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - set select, seed coordinates for each entry, own coordinates, check bits
+   * - 2
+     - products of alpha and beta, each in two 8-bit halves, and gamma plus the rounding half
+   * - 3
+     - carry-save reduction of the five terms of each entry to two words
+   * - 4
+     - entry sums, shifted to the prediction
+   * - 5
+     - residual, saturation and magnitude
+   * - 6
+     - compare with the window
+   * - 7
+     - veto, the OR over the entries
+
+The veto register is stage 7, so ``o_veto`` is presented ``FILTER_LATENCY`` (7)
+cycles after the combination, in the cycle in which the fitter's stage 7
+computes the pass bit. The fitter checks at elaboration that the two stage
+numbers agree and asserts that a veto only arrives with a combination in that
+stage.
+
+Stage 1 keeps two seed coordinates for each of the 12 entries, as the fitter
+keeps its coordinates for each row, and clears a copy where the entry's alpha or
+beta is zero. A seed field that names no layer, or a seed layer the combination
+does not use, selects no coordinate, so that seed enters as zero. A check bit is
+set for the entries of a used layer only when the slot's ``filter_enable`` and
+the set's enable are both set, so stage 7 only has to OR the failures. The
+rounding half is added to gamma in stage 2, beside the multipliers, so the shift
+of stage 4 rounds halves up as the fit does. Stage 5 forms the residual and its negation side by
+side, and the sign of one only selects and clamps, which keeps the saturation
+off a second carry chain. The windows, own coordinates and check bits travel
+with the entry to the stage that reads them.
+
+A filter takes every input in the combination's cycle, like the fitter, so a
+verdict depends on nothing that changes later. The 24 products are each taken as
+two half products, 48 multipliers of 18 by 9 bits, and the z coordinates are
+held zero-extended to 16 bits, whose constant upper bits synthesis removes.
+
+The constant store (``eam_filter_const``) keeps the seven sets in flops without
+reset, like the fit constants, and the four filters of the large build share
+it. Loader target 4 writes one entry, or the seeds and enable, of one set, and
+the readback answers one cycle after the request with zero for an address
+outside the table. ``eam_cfg_table_range`` refuses set 7 and entries 13 to 15,
+so those beats are discarded and counted like other out-of-range beats.
+
+``FILTER_CTRL`` is a control register of cfg and is taken into the snapshot at
+the opening like the thresholds. cfg counts the vetoes (event counter
+``EV_VETOED``) from the lanes' ``o_veto`` bits, which it registers on entry with
+the other strobes, so the counter adds up to one per lane and cycle.
 
 Stage deadlines and flush
 -------------------------

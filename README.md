@@ -23,6 +23,7 @@ in the large build and inside comb in the small build (see the results). This is
                                +--- head and stub reads ---> comb (lanes)
                                                                |
                                              fit x4 -> dup -> out -> tracks (AXI4-Stream, 64 bit)
+                                          filter x4 (veto)
   evt_mgr: eight event slots, header rules, snapshots, deadlines, status
 ```
 
@@ -52,6 +53,11 @@ in the large build and inside comb in the small build (see the results). This is
   set, loaded and read back with the set, a chi-square cut of their own
   (`CHI2_CUT_5P`) and a two-beat record with parameter 4 (d0), marked by bit
   63 of its first beat.
+- A fine hit filter beside each fitter: every stub of a combination is checked
+  at full resolution against the line through two seed stubs of its set, and
+  a stub outside its window clears the track's pass bit. Seven filter sets
+  (loader target 4), an enable in the snapshot (`FILTER_CTRL`) and a counter
+  of vetoed combinations, with no change to the latency.
 
 The small build for outer sectors has 2 banks, two lanes and fitters, and a
 cap of 256 combinations, with the same ports and latency.
