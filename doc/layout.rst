@@ -30,6 +30,8 @@ Layout                 Top                    Parameters
 ``eam_link_rx``        ``eam_link_rx``        large-build size
 ``eam_fit``            ``eam_fit``            large-build size (one of the four fitters)
 ``eam_fit_const``      ``eam_fit_const``      large-build size (seven constant sets)
+``eam_filter``         ``eam_filter``         large-build size (one of the four filters)
+``eam_filter_const``   ``eam_filter_const``   large-build size (seven filter sets)
 ``eam_ssid_map``       ``eam_ssid_map``       large-build size, 24 ``fakeram7_2048x39``
 ``eam_dup``            ``eam_dup``            large-build size (4 lanes), 16 ``fakeregfile_32x46``
 ``eam_data_org_lane``  ``eam_data_org_lane``  one layer lane (``LAYER=0``, 4 comb lanes), 84 ``fakeregfile_128x64``
@@ -103,7 +105,10 @@ predates the change of its deadline bit (see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
-- evt_mgr and cfg after the header rules' prefix form and the second chi-square cut. Their equivalence checks took 12 s and 25 s.
+- evt_mgr after the header rules' prefix form and the second chi-square cut. Its equivalence
+  check took 12 s.
+- fit and cfg again once the fine filter's veto reached the fitter and its register and
+  counter reached cfg, and the filter and its constant store when they were added (below).
 - fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
   machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
   checks took 918 s, 237 s, 442 s and 6 s.
@@ -122,7 +127,7 @@ unused input bits narrower than in the RTL that ships. Neither was laid out agai
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 eam_evt_mgr        33,577   0       90 x 90    511 / 0     49 / 0    1214 / 0  15 / 0    0    0         163    equal
-eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
+eam_cfg            30,113   0       90 x 90    530 / 0     71 / 0    744 / 0   23 / 0    0    0         230    equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
@@ -130,6 +135,8 @@ eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  1
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
+eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         895    equal
+eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  25 / 0    0    0         798    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
 eam_am_bank_p256   125,146  0       193 x 193  1022 / 0    42 / 0    1456 / 0  10 / 0    0    0         252    equal
@@ -169,6 +176,13 @@ missed:
   a loader write and a readback take one cycle more. The layout has 44,372 fewer cells, most of
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
+
+The fine filter and its constant store were laid out by their own targets (``make
+build/pnr/eam_filter/layout.json build/pnr/eam_filter/equivalence.done``, and the same for
+``eam_filter_const``, PNR_THREADS=2), side by side on their first attempt, while the machine was
+loaded to about 100. Both take the fitter's pin-bound die. Their equivalence checks took 58 s and
+87 s. cfg was laid out again by its target with the filter's register and counter, on its first
+attempt, and its check took 13 s.
 
 fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
 five-parameter sets were added, one after the other, each on its first attempt. fit ran while the
@@ -250,7 +264,8 @@ Notes
   the pin sites of a die sized by their cells. The flow stopped at pin placement (21,421 pins
   for 6,768 sites on ``eam_fit_const``), so the config sizes their die at 15% utilization and
   puts a pin on every track of the edge. In the block the two sit side by side and these nets
-  never reach a pin.
+  never reach a pin. The filter and its constant store share the seven filter sets as 7,609
+  ports in the same way and are laid out by the same rule.
 - The stub mapper's 24 map macros spread it over a die of 480 um at the usual 45%
   utilization. Its clock tree was so deep there (about 380 ps at the fast corner) that hold
   repair ran out of buffers on paths from its inputs and left one endpoint 5 ps short at the
@@ -268,29 +283,33 @@ build, and the whole large build with the bank's timing model for its 16 instanc
 buffers wide nets, and decides. The netlist's own timing takes the clock as ideal and wire loads
 from the area, and is listed beside it. Figures are in ps.
 
-==============  =========  =========  ========  ======  =============  ======
-Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
-==============  =========  =========  ========  ======  =============  ======
-eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,745,815  373,860    +17       44      -910           481
-eam_top_large   1,643,550  295,988    +10       4       -592           581
-eam_road_enc    134,728    24,378     +133      1       +493           18
-eam_comb        354,397    77,406     +13       12      +10            19
-eam_cfg         24,583     5,103      +189      3       +653           5
-eam_data_org    118,264    24,990     +657      5       +662           45
-eam_ssid_map    142,959    34,413     +459      3       +1165          9
-eam_evt_mgr     25,922     3,251      +6        48      -27            14
-eam_fit         122,867    13,934     +223      45      +115           29
-eam_fit_const   79,204     21,248     +626      16      +627           11
-eam_dup         271,847    43,979     +28       47      +473           117
-eam_link_rx     4,214      959        +356      2       +603           1
-eam_out         3,322      831        +666      4       +676           2
-==============  =========  =========  ========  ======  =============  ======
+================  =========  =========  ========  ======  =============  ======
+Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
+================  =========  =========  ========  ======  =============  ======
+eam_am_bank       389,432    89,777     +246      8       +1058          34
+eam_top_small     1,745,815  373,860    +17       44      -910           481
+eam_top_large     1,643,550  295,988    +10       4       -592           581
+eam_road_enc      134,728    24,378     +133      1       +493           18
+eam_comb          354,397    77,406     +13       12      +10            19
+eam_cfg           24,060     5,140      +60       3       +600           12
+eam_data_org      118,264    24,990     +657      5       +662           45
+eam_ssid_map      142,959    34,413     +459      3       +1165          9
+eam_evt_mgr       25,922     3,251      +6        48      -27            14
+eam_fit           122,849    13,934     +174      45      +115           62
+eam_filter        35,686     5,983      +285      44      +191           11
+eam_fit_const     79,204     21,248     +626      16      +627           11
+eam_filter_const  26,840     7,700      +1027     9       +981           7
+eam_dup           271,847    43,979     +28       47      +473           117
+eam_link_rx       4,214      959        +356      2       +603           1
+eam_out           3,322      831        +666      4       +676           2
+================  =========  =========  ========  ======  =============  ======
 
-Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
-of the large build were stopped when the machine ran out of memory.
+The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
+whole builds by theirs. The rows of comb and data_org predate the snapshot's five-parameter cut,
+a field that neither reads. The two whole builds predate the fine filter, whose four (large) or
+two (small) filters and constant store they do not hold, and were not synthesized again. fit,
+cfg, filter and filter_const were taken on the RTL that ships. Two earlier runs of the large
+build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
@@ -317,6 +336,14 @@ the cut ahead of its compare with the open value, the estimate's least slack was
 from the combination input to ``cut_open_r`` (+154 ps, 16 levels), so both cuts are now compared
 first and the kind selects the result. The constant store's least slack is on the readback, from
 the read address to ``rdata_r``.
+
+The filter's least slack lies in the half products of stage 2 in both timings, as the
+fitter's, from a seed coordinate copy (``seed_a_r``) to a half product (44 levels by the
+estimate). Its constant store's lies on a loader write into the coefficient flops by the
+estimate and on the readback in the netlist's own timing. With the filter's register and veto
+counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the reset input
+through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
+input and output delays leave 977 ps of the cycle.
 
 comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +10 ps in the
 netlist's own timing (inside its count stage, 40 levels), with its abort registered on entry.
