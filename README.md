@@ -222,7 +222,8 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 ### Synthesis
 
-`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships. The estimate
+`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships apart from the
+two whole builds, which predate the fine filter. The estimate
 places the cells, adds the clock tree and buffers wide nets, and decides. The netlist's own
 timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, levels and run
 times.
@@ -234,12 +235,14 @@ times.
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
-| cfg | +189 | +653 |
+| cfg | +60 | +600 |
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
 | evt_mgr | +6 | -27 |
-| fit | +223 | +115 |
+| fit | +174 | +115 |
 | fit_const | +626 | +627 |
+| filter | +285 | +191 |
+| filter_const | +1,027 | +981 |
 | dup | +28 | +473 |
 | link_rx | +356 | +603 |
 | out | +666 | +676 |
@@ -257,7 +260,7 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
 | evt_mgr | 33,577 | 90 x 90 | 511 | 49 | 1,214 | 15 | 0 | equal |
-| cfg | 29,605 | 89 x 89 | 679 | 53 | 807 | 13 | 0 | equal |
+| cfg | 30,113 | 90 x 90 | 530 | 71 | 744 | 23 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | out | 5,616 | 64 x 64 | 684 | 49 | 814 | 8 | 0 | equal |
 | link_rx | 4,541 | 41 x 41 | 879 | 48 | 903 | 10 | 0 | equal |
@@ -265,6 +268,8 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | ssid_map | 183,053 | 416 x 416 | 269 | 30 | 1,072 | 11 | 0 | equal |
 | fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
+| filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
+| filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 323,259 | 295 x 295 | 631 | 49 | 1,309 | 12 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,531 | 100 x 100 | 1,387 | 41 | 1,627 | 10 | 0 | equal |
