@@ -33,7 +33,7 @@ module eam_filter
   localparam int STAGES = ST_VETO;
 
   typedef logic [ACC_W-1:0] word_t;
-  typedef logic [X_W-1:0] coord_w_t;
+  typedef logic [X_W-1:0] coord_word_t;
 
   // Three words to a sum word and a carry word of the same total
   function automatic logic [1:0][ACC_W-1:0] compress(input word_t first, input word_t second,
@@ -42,6 +42,12 @@ module eam_filter
     words[0] = first ^ second ^ third;
     words[1] = (first & second | first & third | second & third) << 1;
     return words;
+  endfunction
+
+  // Signed coefficient times one unsigned half of a coordinate
+  function automatic logic signed [HALF_PROD_W-1:0] half_product(input logic [COEF_W-1:0] coef,
+                                                                 input logic [HALF_X_W-1:0] half);
+    return HALF_PROD_W'($signed(coef) * $signed({1'b0, half}));
   endfunction
 
   // ==========================================================================
@@ -62,10 +68,10 @@ module eam_filter
   // ==========================================================================
   filter_set_t set_nxt;
   logic filtered;
-  coord_w_t [LAYERS-1:0][1:0] coord;
-  coord_w_t [FILTER_ENTRIES-1:0] seed_a_nxt;
-  coord_w_t [FILTER_ENTRIES-1:0] seed_b_nxt;
-  coord_w_t [FILTER_ENTRIES-1:0] own_nxt;
+  coord_word_t [LAYERS-1:0][1:0] coord;
+  coord_word_t [FILTER_ENTRIES-1:0] seed_a_nxt;
+  coord_word_t [FILTER_ENTRIES-1:0] seed_b_nxt;
+  coord_word_t [FILTER_ENTRIES-1:0] own_nxt;
   logic [FILTER_ENTRIES-1:0] check_nxt;
 
   always_comb begin
@@ -113,9 +119,9 @@ module eam_filter
   end
 
   filter_coef_t [FILTER_ENTRIES-1:0] coef_r;
-  coord_w_t [FILTER_ENTRIES-1:0] seed_a_r;
-  coord_w_t [FILTER_ENTRIES-1:0] seed_b_r;
-  coord_w_t [ST_RESIDUAL-1:ST_SELECT][FILTER_ENTRIES-1:0] own_r;
+  coord_word_t [FILTER_ENTRIES-1:0] seed_a_r;
+  coord_word_t [FILTER_ENTRIES-1:0] seed_b_r;
+  coord_word_t [ST_RESIDUAL-1:ST_SELECT][FILTER_ENTRIES-1:0] own_r;
   logic [FILTER_WINDOW_W-1:0] window_r[ST_COMPARE-1:ST_SELECT][FILTER_ENTRIES];
   logic [ST_COMPARE-1:ST_SELECT][FILTER_ENTRIES-1:0] check_r;
 
@@ -164,26 +170,10 @@ module eam_filter
   always_ff @(posedge i_clk) begin
     if (valid_r[ST_SELECT]) begin
       for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
-        alpha_low_r[entry] <= HALF_PROD_W'($signed(
-            coef_r[entry].alpha
-        ) * $signed(
-            {1'b0, seed_a_r[entry][HALF_X_W-1:0]}
-        ));
-        alpha_high_r[entry] <= HALF_PROD_W'($signed(
-            coef_r[entry].alpha
-        ) * $signed(
-            {1'b0, seed_a_r[entry][X_W-1:HALF_X_W]}
-        ));
-        beta_low_r[entry] <= HALF_PROD_W'($signed(
-            coef_r[entry].beta
-        ) * $signed(
-            {1'b0, seed_b_r[entry][HALF_X_W-1:0]}
-        ));
-        beta_high_r[entry] <= HALF_PROD_W'($signed(
-            coef_r[entry].beta
-        ) * $signed(
-            {1'b0, seed_b_r[entry][X_W-1:HALF_X_W]}
-        ));
+        alpha_low_r[entry] <= half_product(coef_r[entry].alpha, seed_a_r[entry][HALF_X_W-1:0]);
+        alpha_high_r[entry] <= half_product(coef_r[entry].alpha, seed_a_r[entry][X_W-1:HALF_X_W]);
+        beta_low_r[entry] <= half_product(coef_r[entry].beta, seed_b_r[entry][HALF_X_W-1:0]);
+        beta_high_r[entry] <= half_product(coef_r[entry].beta, seed_b_r[entry][X_W-1:HALF_X_W]);
         gamma_r[entry] <= ACC_W'($signed(coef_r[entry].gamma)) + ROUND_HALF;
       end
     end
