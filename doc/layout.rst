@@ -133,7 +133,7 @@ eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8
 eam_link_rx        4,541    0       41 x 41    879 / 0     48 / 0    903 / 0   10 / 0    0    0         66     equal
 eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  10 / 0    0    0         567    equal
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
-eam_fit            206,365  0       346 x 346  252 / 0     54 / 0    1084 / 0  15 / 0    0    0         1379   equal
+eam_fit            207,194  0       346 x 346  230 / 0     53 / 0    1088 / 0  8 / 0     0    0         861    equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         895    equal
 eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  25 / 0    0    0         798    equal
@@ -181,13 +181,15 @@ The fine filter and its constant store were laid out by their own targets (``mak
 build/pnr/eam_filter/layout.json build/pnr/eam_filter/equivalence.done``, and the same for
 ``eam_filter_const``, PNR_THREADS=2), side by side on their first attempt, while the machine was
 loaded to about 100. Both take the fitter's pin-bound die. Their equivalence checks took 58 s and
-87 s. cfg was laid out again by its target with the filter's register and counter, on its first
-attempt, and its check took 13 s.
+87 s. fit and cfg were laid out again by their targets with the veto input and with the filter's
+register and counter, each on its first attempt, fit while the machine was loaded to about 40.
+Their checks took 93 s and 13 s.
 
 fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
 five-parameter sets were added, one after the other, each on its first attempt. fit ran while the
 machine was loaded to about 50, and fit_const when the load had fallen to about 10. Their
-equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s.
+equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s. The fit row above is
+of the later layout with the veto input.
 
 comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
