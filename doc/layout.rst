@@ -135,7 +135,7 @@ eam_data_org_lane  42,260   84      316 x 309  571 / 0     46 / 0    1216 / 0  1
 eam_ssid_map       183,053  24      416 x 416  269 / 0     30 / 0    1072 / 0  11 / 0    0    0         4271   equal
 eam_fit            207,194  0       346 x 346  230 / 0     53 / 0    1088 / 0  8 / 0     0    0         861    equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
-eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         895    equal
+eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         149    equal
 eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  25 / 0    0    0         798    equal
 eam_dup            323,259  16      295 x 295  631 / 0     49 / 0    1309 / 0  12 / 0    0    0         2997   equal
 eam_am_bank_p64    31,531   0       100 x 100  1387 / 0    41 / 0    1627 / 0  10 / 0    0    0         97     equal
@@ -180,8 +180,10 @@ missed:
 The fine filter and its constant store were laid out by their own targets (``make
 build/pnr/eam_filter/layout.json build/pnr/eam_filter/equivalence.done``, and the same for
 ``eam_filter_const``, PNR_THREADS=2), side by side on their first attempt, while the machine was
-loaded to about 100. Both take the fitter's pin-bound die. Their equivalence checks took 58 s and
-87 s. fit and cfg were laid out again by their targets with the veto input and with the filter's
+loaded to about 100. Both take the fitter's pin-bound die. The filter was laid out again after
+its half products were written through one function, which left its netlist the same. The
+second run gave the same figures in 149 s of flow, against 895 s under the heavier load, and its
+equivalence check took 24 s. The constant store's took 87 s. fit and cfg were laid out again by their targets with the veto input and with the filter's
 register and counter, each on its first attempt, fit while the machine was loaded to about 40.
 Their checks took 93 s and 13 s.
 
