@@ -10,7 +10,7 @@ event, at a fixed latency after the event's opening. The block runs on one
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
 2,777 ps at the slow corner with 10 ps to spare by its estimate of the layout
-(`make synth`), and the small build with 17 ps. The netlist's own timing
+(`make synth`), and the small build with 17 ps, both before the fine filter was added. The netlist's own timing
 without placement is negative in both, inside the event manager's header rules
 in the large build and inside comb in the small build (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
@@ -23,6 +23,7 @@ in the large build and inside comb in the small build (see the results). This is
                                +--- head and stub reads ---> comb (lanes)
                                                                |
                                              fit x4 -> dup -> out -> tracks (AXI4-Stream, 64 bit)
+                                          filter x4 (veto)
   evt_mgr: eight event slots, header rules, snapshots, deadlines, status
 ```
 
@@ -52,6 +53,11 @@ in the large build and inside comb in the small build (see the results). This is
   set, loaded and read back with the set, a chi-square cut of their own
   (`CHI2_CUT_5P`) and a two-beat record with parameter 4 (d0), marked by bit
   63 of its first beat.
+- A fine hit filter beside each fitter: every stub of a combination is checked
+  at full resolution against the line through two seed stubs of its set, and
+  a stub outside its window clears the track's pass bit. Seven filter sets
+  (loader target 4), an enable in the snapshot (`FILTER_CTRL`) and a counter
+  of vetoed combinations, with no change to the latency.
 
 The small build for outer sectors has 2 banks, two lanes and fitters, and a
 cap of 256 combinations, with the same ports and latency.
@@ -219,7 +225,8 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 ### Synthesis
 
-`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships. The estimate
+`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships apart from the
+two whole builds, which predate the fine filter. The estimate
 places the cells, adds the clock tree and buffers wide nets, and decides. The netlist's own
 timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, levels and run
 times. The two whole builds were last run before the event manager's header rules took their
@@ -232,13 +239,15 @@ slots one-hot.
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
 | comb | +13 | +10 |
-| cfg | +189 | +653 |
+| cfg | +60 | +600 |
 | evt_mgr | +4 | +45 |
 | data_org | +641 | +578 |
 | ssid_map | +316 | +951 |
 | link_rx | +378 | +503 |
-| fit | +223 | +115 |
+| fit | +174 | +115 |
 | fit_const | +626 | +627 |
+| filter | +285 | +191 |
+| filter_const | +1,027 | +981 |
 | dup | +17 | +447 |
 | out | +640 | +731 |
 
@@ -255,14 +264,16 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
 | evt_mgr | 34,244 | 89 x 89 | 473 | 52 | 1,191 | 12 | 0 | equal |
-| cfg | 29,605 | 89 x 89 | 679 | 53 | 807 | 13 | 0 | equal |
+| cfg | 30,113 | 90 x 90 | 530 | 71 | 744 | 23 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 45,128 | 316 x 309 | 632 | 47 | 1,244 | 6 | 0 | equal |
 | ssid_map | 189,917 | 416 x 416 | 293 | 53 | 1,098 | 14 | 0 | equal |
 | out | 5,625 | 64 x 64 | 652 | 47 | 796 | 6 | 0 | equal |
-| fit | 206,365 | 346 x 346 | 252 | 54 | 1,084 | 15 | 0 | equal |
+| fit | 207,194 | 346 x 346 | 230 | 53 | 1,088 | 8 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
+| filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
+| filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
 | comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
 | am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
