@@ -75,6 +75,7 @@ module eam_tb_dup_monitor
           if (i_out.valid) pass[slot].tracks_out++;
           if (i_out.last) begin
             pass[slot].end_out = cycle;
+            dup_timing::end_out_at[slot] = cycle;
             output_open[slot]  = 0;
             end_pass(slot);
           end

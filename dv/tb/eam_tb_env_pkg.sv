@@ -2,11 +2,15 @@
 package eam_tb_env_pkg;
   import eam_tb_pkg::*;
   import eam_tb_model_pkg::*;
+  import eam_tb_probe_pkg::*;
 
   localparam int HANDSHAKE_LIMIT = 2000;
   localparam int READBACK_LIMIT = 200;
   localparam int MISMATCH_PRINT_LIMIT = 40;
   localparam int RESET_CYCLES = 8;
+  localparam int OUT_START_SLACK = 8;  // cycles from a previous trailer or dup's end to a record
+  localparam int OUT_TRAILER_SLACK = 4;  // cycles from the last beat taken to a late trailer
+  localparam int STAGE_MARGIN = 16;  // output latency past every stage deadline of a fixed time
 
   // Usage cover points: the scanned event, and how a count was read
   localparam int USAGE_EVENT_FLAGS = 0;
@@ -48,6 +52,9 @@ package eam_tb_env_pkg;
     int set;
     int param4;
     int chi2;
+    int out_cut;
+    int skipped_scan;
+    int held_late;
 
     covergroup status_cg;
       coverpoint status_bit {bins set[] = {[0 : STATUS_W - 1]};}
@@ -131,7 +138,16 @@ package eam_tb_env_pkg;
       coverpoint chi2 {bins unsaturated = {[0 : CHI2_HIGH - 1]}; bins saturated = {CHI2_HIGH};}
     endgroup
 
+    // Records dropped at the due cycle, usage scans skipped at the ports, and late trailers of
+    // a held track stream
+    covergroup rate_cg;
+      coverpoint out_cut {bins cut = {1};}
+      coverpoint skipped_scan {bins skipped = {1};}
+      coverpoint held_late {bins late = {1};}
+    endgroup
+
     function new();
+      rate_cg = new();
       kind_cg = new();
       five_param_cg = new();
       status_cg = new();
@@ -154,6 +170,13 @@ package eam_tb_env_pkg;
       combs = int'(trailer[41:32]);
       invalid_layers = int'(trailer[47:42]);
       size_cg.sample();
+    endfunction
+
+    function void sample_rate(bit cut, bit skipped, bit late);
+      out_cut = cut;
+      skipped_scan = skipped;
+      held_late = late;
+      rate_cg.sample();
     endfunction
 
     function void sample_track(stream_item track);
@@ -203,10 +226,10 @@ package eam_tb_env_pkg;
 
     function void report();
       $display(
-          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%% kinds %0.1f%% five-parameter fields %0.1f%%",
+          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%% kinds %0.1f%% five-parameter fields %0.1f%% rate %0.1f%%",
           status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
           size_cg.get_coverage(), usage_scan_cg.get_coverage(), usage_read_cg.get_coverage(),
-          kind_cg.get_coverage(), five_param_cg.get_coverage());
+          kind_cg.get_coverage(), five_param_cg.get_coverage(), rate_cg.get_coverage());
     endfunction
   endclass
 
@@ -400,6 +423,12 @@ package eam_tb_env_pkg;
     longint record_first;
     longint record_last;
     logic [15:0] trailer_ids[$];
+    longint record_starts[$];  // first presentation of each record of the current event
+    bit out_stalled;  // a beat of the current event was presented and not taken
+    longint previous_taken;  // cycle the previous trailer was taken, -1 after reset
+    bit previous_held;  // the previous event's output was held by the stream
+    bit dup_may_cut;  // bit 13 of the trailer being checked may come from dup's deadline
+    int out_cuts;
     int trailers_late;
     bit keep_taken;
     logic [65:0] taken_beats[$];  // type and data of every beat taken, when keep_taken is set
@@ -438,6 +467,10 @@ package eam_tb_env_pkg;
       out_held = 0;
       trailer_seen = 0;
       trailers_late = 0;
+      out_cuts = 0;
+      previous_taken = -1;
+      previous_held = 0;
+      out_stalled = 0;
       keep_taken = 0;
       reset_seen = 0;
     endfunction
@@ -635,6 +668,10 @@ package eam_tb_env_pkg;
       out_beats.delete();
       out_held = 0;
       trailer_seen = 0;
+      record_starts.delete();
+      out_stalled = 0;
+      previous_taken = -1;
+      previous_held = 0;
       foreach (road_obs[slot]) begin
         road_obs[slot].delete();
         comb_obs[slot].delete();
@@ -788,6 +825,7 @@ package eam_tb_env_pkg;
     // ------------------------------------------------------------------------
     function void sample_output();
       logic [66:0] beat = {vif.trk_tuser, vif.trk_tlast, vif.trk_tdata};
+      bit first_presented = !out_held;
       if (out_held && (!vif.trk_tvalid || beat !== out_held_beat)) begin
         fail("track stream beat dropped or changed before it was taken");
       end
@@ -798,7 +836,9 @@ package eam_tb_env_pkg;
         trailer_seen  = 1;
         trailer_first = now;
       end
+      if (vif.trk_tuser == OUT_FIRST && first_presented) record_starts.push_back(now);
       if (!vif.trk_tready) begin
+        out_stalled = 1;
         out_held = 1;
         out_held_beat = beat;
         return;
@@ -818,6 +858,8 @@ package eam_tb_env_pkg;
           if (!vif.trk_tlast) fail("trailer without TLAST");
           check_trailer(vif.trk_tdata);
           out_beats.delete();
+          record_starts.delete();
+          out_stalled = 0;
           trailer_seen = 0;
         end
         default: fail("track beat of type 3");
@@ -869,7 +911,9 @@ package eam_tb_env_pkg;
         care[48+ST_COMB_DEADLINE] = 1;
         care[48+ST_DUP_DEADLINE] = 1;
       end else begin
+        dup_may_cut = 0;
         if (loose_stages) settle_stages(ev, trailer, care);
+        settle_output(ev, trailer);
         expected = ev.trailer_word();
       end
       care[48+ST_LATE] = 0;
@@ -887,10 +931,11 @@ package eam_tb_env_pkg;
              ));
       end
 
-      // Records
+      // Records, a prefix of the kept list when the output was cut at the due cycle
       if (!ev.flushed || out_beats.size() > 0) begin
         int records = ev.flushed ? 0 : ev.records.size();
-        if (out_beats.size() != records) begin
+        if (out_beats.size() > records || out_beats.size() % 2 != 0
+            || (out_beats.size() < records && !ev.out_cut)) begin
           fail($sformatf("%s: %0d record beats, expected %0d", ev.name(), out_beats.size(), records
                ));
         end
@@ -911,7 +956,8 @@ package eam_tb_env_pkg;
         end
       end
 
-      // Timing
+      // Timing. A trailer leaves at its due cycle unless the stream held the event's own beats,
+      // or held the previous event's output until past D - 2.
       ev.presented = trailer_first;
       ev.records_first = out_beats.size() > 0 ? record_first : -1;
       ev.records_last = out_beats.size() > 0 ? record_last : -1;
@@ -920,27 +966,52 @@ package eam_tb_env_pkg;
       ev.seen_trailer = trailer;
       ev.taken = now;
       if (late) trailers_late++;
-      if (timing_checks) begin
-        if (late) fail({ev.name(), ": late bit set"});
-        if (trailer_first != ev.due()) begin
+      begin
+        bit held = out_stalled || (previous_held && previous_taken > ev.due() - 2);
+        bit fixed_time = timing_checks || fixed_output_time(ev);
+        longint bound = ev.due();
+        if (out_beats.size() > 0 && record_last + OUT_TRAILER_SLACK > bound)
+          bound = record_last + OUT_TRAILER_SLACK;
+        if (previous_taken + OUT_TRAILER_SLACK > bound) bound = previous_taken + OUT_TRAILER_SLACK;
+        coverage.sample_rate(0, 0, held && late);
+        if (fixed_time && !held) begin
+          if (late) fail({ev.name(), ": late bit set, and the track stream did not hold it"});
+          if (trailer_first != ev.due()) begin
+            fail($sformatf(
+                 "%s: trailer presented at %0d, due at %0d, and the track stream did not hold it",
+                 ev.name(),
+                 trailer_first,
+                 ev.due()
+                 ));
+          end
+        end else if (late != (trailer_first > ev.due())) begin
           fail($sformatf(
-               "%s: trailer presented at %0d, due at %0d", ev.name(), trailer_first, ev.due()));
+               "%s: late bit %0d, presented at %0d, due at %0d",
+               ev.name(),
+               late,
+               trailer_first,
+               ev.due()
+               ));
         end
-        if (ev.any_trailer && trailer_first - ev.last_trailer_cycle > LATENCY_BOUND) begin
+        if (fixed_time && held && trailer_first > bound) begin
+          fail($sformatf(
+               "%s: held trailer presented at %0d, due at %0d, and the stream was free from %0d",
+               ev.name(),
+               trailer_first,
+               ev.due(),
+               bound - OUT_TRAILER_SLACK
+               ));
+        end
+        if (timing_checks && !held && ev.any_trailer
+            && trailer_first - ev.last_trailer_cycle > LATENCY_BOUND) begin
           fail($sformatf(
                "%s: trailer %0d cycles after the last input trailer",
                ev.name(),
                trailer_first - ev.last_trailer_cycle
                ));
         end
-      end else if (late != (trailer_first > ev.due())) begin
-        fail($sformatf(
-             "%s: late bit %0d, presented at %0d, due at %0d",
-             ev.name(),
-             late,
-             trailer_first,
-             ev.due()
-             ));
+        previous_held = held;
+        previous_taken = now;
       end
 
       // Internal streams of the event must be complete by now
@@ -963,6 +1034,63 @@ package eam_tb_env_pkg;
       comb_obs[ev.slot].delete();
       track_obs[ev.slot].delete();
       model.release_oldest();
+    endfunction
+
+    // An output latency past every stage deadline leaves the stages done by the due cycle
+    function bit fixed_output_time(ref_event ev);
+      int latest = int'(ev.snap.input_deadline);
+      if (int'(ev.snap.enc_deadline) > latest) latest = int'(ev.snap.enc_deadline);
+      if (int'(ev.snap.comb_deadline) > latest) latest = int'(ev.snap.comb_deadline);
+      if (int'(ev.snap.dup_deadline) > latest) latest = int'(ev.snap.dup_deadline);
+      return int'(ev.snap.out_latency) >= latest + STAGE_MARGIN;
+    endfunction
+
+    // Records not started by D - 2 are dropped, and the trailer counts those sent with bit 13.
+    // The cut must come no earlier than the stream allowed: once the previous trailer was taken
+    // and dup had handed on the event's tracks, records follow back to back.
+    function void settle_output(ref_event ev, logic [63:0] trailer);
+      int sent = out_beats.size() / 2;
+      longint last_start = ev.due() - 2;
+      ev.out_cut = 0;
+      ev.sent_records = -1;
+      foreach (record_starts[i]) begin
+        if (record_starts[i] > last_start) begin
+          fail($sformatf(
+               "%s: record %0d started at %0d, after D - 2 = %0d", ev.name(), i, record_starts[i],
+               last_start));
+        end
+      end
+      if (out_beats.size() < ev.records.size()) begin
+        longint earliest = sent > 0 ? record_last + 1 : previous_taken + 1;
+        longint ready = ev.t_open + longint'(ev.snap.dup_deadline) + 2 * TRACK_CAP;
+        if (internal_streams && dup_timing::end_out_at[ev.slot] >= ev.t_open) begin
+          ready = dup_timing::end_out_at[ev.slot];
+        end
+        if (previous_taken >= 0 && previous_taken + OUT_START_SLACK > earliest) begin
+          earliest = previous_taken + OUT_START_SLACK;
+        end
+        if (ready + OUT_START_SLACK > earliest) earliest = ready + OUT_START_SLACK;
+        ev.out_cut = 1;
+        ev.sent_records = sent;
+        out_cuts++;
+        coverage.sample_rate(1, 0, 0);
+        $display("%0d: %s output cut after %0d of %0d records, stream free from %0d", now,
+                 ev.name(), sent, ev.records.size() / 2, earliest);
+        if (earliest <= last_start) begin
+          fail($sformatf(
+               "%s: %0d of %0d records sent, though record %0d could start from %0d, by D - 2 = %0d",
+               ev.name(),
+               sent,
+               ev.records.size() / 2,
+               sent,
+               earliest,
+               last_start
+               ));
+        end
+      end
+      if (ev.out_cut || (dup_may_cut && trailer[48+ST_DUP_DEADLINE])) begin
+        model.event_counter[EC_DUP_DEADLINE]++;
+      end
     endfunction
 
     // ------------------------------------------------------------------------
@@ -1153,6 +1281,14 @@ package eam_tb_env_pkg;
             ev.serial
         );
         cut[stage] = trailer[48+ST_ENC_DEADLINE+stage];
+
+        // Bit 13 without a reachable dup deadline comes from the output cut
+        if (stage == 2) begin
+          dup_may_cut = may_cut;
+          cut[stage] &= may_cut;
+          if (may_cut) care[48+ST_DUP_DEADLINE] = 0;
+          continue;
+        end
         if (cut[stage] && !may_cut) begin
           fail($sformatf(
                "%s: deadline bit %0d set with the stage deadline at %0d",
@@ -1465,12 +1601,25 @@ package eam_tb_env_pkg;
         if (c >= EC_HIGH_WATER && c != EC_NOT_SCANNED) continue;
         axil_read(REG_EVENT_COUNTERS + 12'(4 * c), value);
         compared++;
+        if (c == EC_NOT_SCANNED) begin
+          check_not_scanned(value, "counters");
+          continue;
+        end
         if (longint'(value) != model.event_counter[c]) begin
           fail($sformatf("event counter %0d is %0d, expected %0d", c, value, model.event_counter[c]
                ));
         end
       end
     endtask
+
+    // Frozen events are counted exactly, and events that may have been skipped once at most
+    function void check_not_scanned(logic [31:0] value, string what);
+      coverage.sample_rate(0, longint'(value) > model.event_counter[EC_NOT_SCANNED], 0);
+      if (!model.not_scanned_ok(longint'(value))) begin
+        fail($sformatf(
+             "%s: events not scanned %0d, expected %s", what, value, model.not_scanned_text()));
+      end
+    endfunction
 
     // ------------------------------------------------------------------------
     // END OF TEST
@@ -1488,8 +1637,8 @@ package eam_tb_env_pkg;
       end
       if (!inputs_idle()) fail("stimulus not sent");
       coverage.report();
-      $display("%s: %0d items compared, %0d mismatches, %0d late trailers", test_name, compared,
-               failures, trailers_late);
+      $display("%s: %0d items compared, %0d mismatches, %0d late trailers, %0d output cuts",
+               test_name, compared, failures, trailers_late, out_cuts);
       if (failures == 0 && compared > 0) begin
         $display("TEST PASSED");
       end else begin

@@ -22,6 +22,12 @@ package eam_tb_model_pkg;
     RULE_REFUSED
   } rule_e;
 
+  // Rated stream for the usage counts: openings at least this far apart, and every input closed
+  // within the close bound of its opening
+  localparam int RATED_GAP = 144;
+  localparam int RATED_CLOSE = 137;
+  localparam int COUNTS_SETTLED = 140;  // cycles without a busy slot after which no count waits
+
   typedef enum int {
     SWEEP_CLEAR,
     SWEEP_SET,
@@ -50,6 +56,8 @@ package eam_tb_model_pkg;
     int slot;
     logic [15:0] id;
     longint t_open;
+    longint t_close;  // cycle its input closed, -1 while open
+    int chain;  // run of openings since the counts were last settled
     regs_t snap;
     bit jump;
     logic [15:0] expected_before_jump;
@@ -80,6 +88,7 @@ package eam_tb_model_pkg;
     bit flushed;
     bit output_started;
     bit computed;
+    bit may_skip;  // its usage scan may have been skipped
 
     // Results
     logic [5:0] valid_mask;
@@ -89,6 +98,8 @@ package eam_tb_model_pkg;
     stream_item combs[$];
     stream_item kept[$];
     logic [63:0] records[$];
+    int sent_records;  // records sent before the output cut, -1 for every kept track
+    bit out_cut;
     stream_item wanted[$];  // combinations of every road up to the road cap
     int wanted_first[$];  // per reported road, its first entry in wanted
     int wanted_count[$];
@@ -124,6 +135,10 @@ package eam_tb_model_pkg;
       flushed = 0;
       output_started = 0;
       computed = 0;
+      may_skip = 0;
+      t_close = -1;
+      sent_records = -1;
+      out_cut = 0;
       joined_count = 0;
       roads_checked = 0;
       combs_checked = 0;
@@ -151,7 +166,10 @@ package eam_tb_model_pkg;
     endfunction
 
     function logic [63:0] trailer_word();
-      return {status, invalid_mask, 10'(granted), 9'(roads.size()), 7'(kept.size()), id};
+      logic [15:0] bits = status;
+      int tracks = sent_records >= 0 ? sent_records : kept.size();
+      if (out_cut) bits[ST_DUP_DEADLINE] = 1;
+      return {bits, invalid_mask, 10'(granted), 9'(roads.size()), 7'(tracks), id};
     endfunction
 
     function string name();
@@ -207,6 +225,17 @@ package eam_tb_model_pkg;
     bit sweep_pending;
     int usage_clears;  // clearing scans and sweeps so far
 
+    // A clear carried by an event that may have been skipped passes to the next updated event,
+    // so until an event is surely updated the counts may still be those before that clear
+    bit clear_pending;
+    int usage_before_clear[int];
+    longint not_scanned_extra;  // events that may have been skipped, above counter 21's floor
+
+    // Runs of openings for the skip rule, with the first serial in each run that breaks the
+    // rated stream
+    int chain;
+    int chain_break[int];
+
     // STATUS bit 6 of the last clear written while stopped
     bit sweep_window;
     longint sweep_effect;
@@ -251,6 +280,9 @@ package eam_tb_model_pkg;
       tables.reset();
       usage_low.delete();
       usage_high.delete();
+      clear_pending = 0;
+      usage_before_clear.delete();
+      chain++;
       sweep_pending = 0;
       usage_clears = 0;
       sweep_window = 0;
@@ -270,6 +302,7 @@ package eam_tb_model_pkg;
         event_counter[class_index]   = 0;
         event_uncertain[class_index] = 0;
       end
+      not_scanned_extra = 0;
     endfunction
 
     local function void count(int layer, int class_index);
@@ -373,6 +406,7 @@ package eam_tb_model_pkg;
         end
         if (ev.input_open) begin
           ev.input_open = 0;
+          closed_at(ev, now);
           remove_open(ev);
         end
       end
@@ -417,6 +451,7 @@ package eam_tb_model_pkg;
           event_counter[EC_INPUT_DEADLINE]++;
         end
         ev.input_open = 0;
+        closed_at(ev, now);
         remove_open(ev);
         compute(ev);
       end
@@ -549,6 +584,7 @@ package eam_tb_model_pkg;
         if (!((ev.joined[layer] && ev.left[layer]) || ev.closed[layer])) return;
       end
       ev.input_open = 0;
+      closed_at(ev, cycle);
       remove_open(ev);
       compute(ev);
     endfunction
@@ -594,6 +630,9 @@ package eam_tb_model_pkg;
         return;
       end
       ev = new(serial++);
+      if (busy.size() == 0 && now - last_release > COUNTS_SETTLED) chain++;
+      else if (last_open_valid && now - last_open_cycle < RATED_GAP) break_chain(chain, ev.serial);
+      ev.chain = chain;
       ev.slot = next_slot;
       next_slot = (next_slot + 1) % SLOTS;
       slot_event[ev.slot] = ev;
@@ -913,12 +952,22 @@ package eam_tb_model_pkg;
       make_records(ev.kept, ev.records);
     endfunction
 
-    // Returns 1 when the records equal the kept list after some prefix of the combinations, and
-    // then leaves that list in the event
+    function bit begins_with(logic [63:0] longer[$], logic [63:0] start[$]);
+      if (longer.size() <= start.size()) return 0;
+      foreach (start[i]) if (longer[i] !== start[i]) return 0;
+      return 1;
+    endfunction
+
+    // Returns 1 when the records equal the kept list after some prefix of the combinations, or
+    // failing that begin it, since the output may drop the last records at the due cycle. The
+    // list found is left in the event.
     function bit dedup_prefix(ref_event ev, logic [63:0] records[$]);
       bit full_passed[int];
       stream_item kept[$];
+      stream_item longer[$];
       logic [63:0] candidate[$];
+      logic [63:0] longer_records[$];
+      bit begins = 0;
       bit capped = ev.status[ST_TRACK_CAP];
       for (int c = 0; c <= ev.combs.size(); c++) begin
         if (c > 0) dedup_step(ev, ev.combs[c-1], full_passed, kept);
@@ -929,9 +978,17 @@ package eam_tb_model_pkg;
           ev.status[ST_TRACK_CAP] = capped;
           return 1;
         end
+        if (!begins && begins_with(candidate, records)) begin
+          begins = 1;
+          longer = kept;
+          longer_records = candidate;
+        end
       end
       ev.status[ST_TRACK_CAP] = capped;
-      return 0;
+      if (!begins) return 0;
+      ev.kept = longer;
+      ev.records = longer_records;
+      return 1;
     endfunction
 
     // Results again with more layers invalid, counters as after the first pass
@@ -1172,23 +1229,86 @@ package eam_tb_model_pkg;
       if (high && usage_high[road] < USAGE_MAX) usage_high[road]++;
     endfunction
 
-    // The bank's copy of one event, taken when its trailer leaves, which is in opening order
+    // ------------------------------------------------------------------------
+    // SKIPPED SCANS
+    // ------------------------------------------------------------------------
+    function void break_chain(int run, int first_serial);
+      if (!chain_break.exists(run) || chain_break[run] > first_serial) chain_break[run] = first_serial;
+    endfunction
+
+    function void closed_at(ref_event ev, longint now);
+      ev.t_close = now;
+      if (now - ev.t_open > RATED_CLOSE) break_chain(ev.chain, ev.serial);
+    endfunction
+
+    // An event is skipped only when the copy of the next one comes while it still waits, so it
+    // is safe while its run of openings, up to and including the next event, keeps the rated
+    // stream. A run starts after the counts have settled with no slot busy.
+    function bit skip_possible(ref_event ev);
+      if (ev.serial + 1 < serial) begin
+        foreach (busy[i]) begin
+          ref_event next = busy[i];
+          if (next.serial != ev.serial + 1 || next.chain != ev.chain) continue;
+          if (next.input_open && cycle - next.t_open > RATED_CLOSE) break_chain(next.chain, next.serial);
+        end
+      end
+      return chain_break.exists(ev.chain) && chain_break[ev.chain] <= ev.serial + 1;
+    endfunction
+
+    // The bank's copy of one event, taken when its trailer leaves, which is in opening order.
+    // An event that may have been skipped raises only the top of each range, and counter 21
+    // may count it.
     function void usage_scan(ref_event ev);
+      bit skip;
       scanned.push_back(ev);
       if (ev.snap.usage_freeze) begin
         if (event_counter[EC_NOT_SCANNED] < 64'hFFFF_FFFF) event_counter[EC_NOT_SCANNED]++;
         return;
       end
+      skip = skip_possible(ev);
+      ev.may_skip = skip;
+      if (skip) not_scanned_extra++;
       if (ev.snap.usage_clear) begin
+        if (skip) begin
+          if (!clear_pending) usage_before_clear = usage_high;
+          else foreach (usage_high[road]) usage_keep_before(road, usage_high[road]);
+          clear_pending = 1;
+        end else begin
+          clear_pending = 0;
+          usage_before_clear.delete();
+        end
         usage_low.delete();
         usage_high.delete();
         usage_clears++;
+      end else if (!skip && clear_pending) begin
+        clear_pending = 0;
+        usage_before_clear.delete();
       end
-      if (usage_cut(ev)) begin
-        foreach (tables.pattern[road]) if (may_flag(ev, road)) usage_raise(road, 0, 1);
+      if (usage_cut(ev) || skip) begin
+        if (usage_cut(ev)) begin
+          foreach (tables.pattern[road]) if (may_flag(ev, road)) usage_raise(road, 0, 1);
+        end else begin
+          foreach (ev.flagged[i]) usage_raise(ev.flagged[i], 0, 1);
+        end
       end else begin
         foreach (ev.flagged[i]) usage_raise(ev.flagged[i], 1, 1);
       end
+    endfunction
+
+    local function void usage_keep_before(int road, int value);
+      if (!usage_before_clear.exists(road) || usage_before_clear[road] < value)
+        usage_before_clear[road] = value;
+    endfunction
+
+    function bit not_scanned_ok(longint value);
+      return value >= event_counter[EC_NOT_SCANNED]
+          && value <= event_counter[EC_NOT_SCANNED] + not_scanned_extra;
+    endfunction
+
+    function string not_scanned_text();
+      if (not_scanned_extra == 0) return $sformatf("%0d", event_counter[EC_NOT_SCANNED]);
+      return $sformatf("%0d to %0d", event_counter[EC_NOT_SCANNED],
+                       event_counter[EC_NOT_SCANNED] + not_scanned_extra);
     endfunction
 
     // A clear written while stopped sweeps once the last busy event is counted
@@ -1198,6 +1318,8 @@ package eam_tb_model_pkg;
       sweep_pending = 0;
       usage_low.delete();
       usage_high.delete();
+      clear_pending = 0;
+      usage_before_clear.delete();
       usage_clears++;
 
       // Bounds of STATUS bit 6. The sweep starts after the write and after the last busy
@@ -1224,6 +1346,8 @@ package eam_tb_model_pkg;
     function void usage_range(int road, output int low, output int high);
       low  = usage_low.exists(road) ? usage_low[road] : 0;
       high = usage_high.exists(road) ? usage_high[road] : 0;
+      if (clear_pending && usage_before_clear.exists(road) && usage_before_clear[road] > high)
+        high = usage_before_clear[road];
     endfunction
 
     // Range of a read while events are busy: each may already be counted, and a busy clear

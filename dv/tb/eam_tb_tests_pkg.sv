@@ -3954,14 +3954,7 @@ package eam_tb_tests_pkg;
       logic [31:0] value;
       env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_NOT_SCANNED), value);
       env.compared++;
-      if (longint'(value) != env.model.event_counter[EC_NOT_SCANNED]) begin
-        env.fail($sformatf(
-                 "%s: events not scanned %0d, expected %0d",
-                 what,
-                 value,
-                 env.model.event_counter[EC_NOT_SCANNED]
-                 ));
-      end
+      env.check_not_scanned(value, what);
     endtask
 
     // A count whose value the test knows without the model
