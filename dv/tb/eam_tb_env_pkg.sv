@@ -1056,8 +1056,14 @@ package eam_tb_env_pkg;
       foreach (record_starts[i]) begin
         if (record_starts[i] > last_start) begin
           fail($sformatf(
-               "%s: record %0d started at %0d, after D - 2 = %0d", ev.name(), i, record_starts[i],
-               last_start));
+               "%s: records %0d to %0d started from %0d, after D - 2 = %0d",
+               ev.name(),
+               i,
+               record_starts.size() - 1,
+               record_starts[i],
+               last_start
+               ));
+          break;
         end
       end
       if (out_beats.size() < ev.records.size()) begin
