@@ -391,9 +391,12 @@ package eam_pkg;
   // Header decisions return a fixed number of cycles after the request
   localparam int HDR_LATENCY = 3;
 
-  // The opening is decided two cycles after the header reaches the port, so the due level
-  // rises that much earlier for the trailer to reach the port at the opening plus the latency
-  localparam int DUE_LEAD = 2;
+  // The opening is decided two cycles after the header reaches the port, and out must know two
+  // cycles ahead of the due cycle that it may start no more records. The due level therefore
+  // rises four cycles ahead of the opening plus the latency, and out presents the trailer once
+  // the level has been high for OUT_DUE_DELAY more cycles.
+  localparam int OUT_DUE_DELAY = 2;
+  localparam int DUE_LEAD = 2 + OUT_DUE_DELAY;
 
   // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
   // late-closed event's work in a stage ends once the next event is this close to the earlier
@@ -443,9 +446,13 @@ package eam_pkg;
     TOKEN_END   = 2'd2
   } token_e;
 
+  // A layer sends one token a cycle. An end that falls in the cycle of a start or of a kept stub
+  // rides on that token as ends: a START with ends first ends the layer's open event, in the
+  // slot of its last START, and a STUB with ends is the last of its event. END carries it low.
   typedef struct packed {
     logic valid;
     token_e kind;
+    logic ends;
     logic [SLOT_W-1:0] slot;
     stub_word_t stub;
   } link_token_t;
@@ -455,9 +462,11 @@ package eam_pkg;
     logic [Z_COORD_W-1:0]   z;
   } coord_t;
 
+  // As link_token_t, with a dropped stub that had ends set turned into an END
   typedef struct packed {
     logic valid;
     token_e kind;
+    logic ends;
     logic [SLOT_W-1:0] slot;
     logic [SS_W-1:0] ss;
     coord_t coord;

@@ -108,7 +108,7 @@ module eam_top
   logic count_sweep;
   logic [BANKS-1:0] sweep_busy;
   logic [BANKS-1:0] copy_hold;
-  logic [BANKS-1:0] scan_frozen;
+  logic [BANKS-1:0] not_scanned;
   logic count_read;
   logic [ROAD_ID_W-1:0] count_addr;
   logic [BANKS-1:0] bank_read_r;
@@ -130,6 +130,8 @@ module eam_top
   track_beat_t [LANES-1:0] fitted;
   track_beat_t kept;
   logic kept_ready;
+  logic discard_valid;
+  logic [SLOT_W-1:0] discard_slot;
 
   layer_strobes_t [LAYERS-1:0] link_strobe;
   layer_strobes_t [LAYERS-1:0] map_strobe;
@@ -183,7 +185,7 @@ module eam_top
       .o_count_sweep(count_sweep),
       .i_sweep_busy(sweep_busy[0]),
       .i_copy_hold(copy_hold[0]),
-      .i_scan_frozen(scan_frozen[0]),
+      .i_scan_frozen(not_scanned[0]),
       .o_count_read(count_read),
       .o_count_addr(count_addr),
       .i_count_valid(count_valid_r),
@@ -312,7 +314,7 @@ module eam_top
         .i_count_addr(bank_addr_r),
         .o_count_valid(count_valid[bank]),
         .o_count_data(count_data[bank]),
-        .o_scan_frozen(scan_frozen[bank])
+        .o_not_scanned(not_scanned[bank])
     );
   end
 
@@ -429,6 +431,8 @@ module eam_top
       .i_abort(abort_dup),
       .o_track(kept),
       .i_track_ready(kept_ready),
+      .i_discard_valid(discard_valid),
+      .i_discard_slot(discard_slot),
       .o_report(report[REP_DUP]),
       .o_event_strobe(dup_event_strobe)
   );
@@ -446,6 +450,8 @@ module eam_top
       .o_release_slot(release_slot),
       .o_start_valid(out_start_valid),
       .o_start_slot(out_start_slot),
+      .o_discard_valid(discard_valid),
+      .o_discard_slot(discard_slot),
       .o_tvalid(o_trk_tvalid),
       .i_tready(i_trk_tready),
       .o_tdata(o_trk_tdata),
@@ -453,5 +459,20 @@ module eam_top
       .o_tlast(o_trk_tlast),
       .o_event_strobe(out_event_strobe)
   );
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Banks take, skip and sweep in lockstep, so bank 0's hold and skips stand for all of them
+  for (genvar bank = 1; bank < BANKS; bank++) begin : g_bank_lockstep
+    a_banks_skip_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) not_scanned[bank] == not_scanned[0]);
+
+    a_banks_hold_together :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        copy_hold[bank] == copy_hold[0] && sweep_busy[bank] == sweep_busy[0]);
+  end
+`endif
 
 endmodule
