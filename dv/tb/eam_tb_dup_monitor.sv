@@ -76,6 +76,7 @@ module eam_tb_dup_monitor
           if (i_out.last) begin
             pass[slot].end_out = cycle;
             dup_timing::end_out_at[slot] = cycle;
+            dup_timing::tracks_out_at[slot] = pass[slot].tracks_out;
             output_open[slot]  = 0;
             end_pass(slot);
           end

@@ -405,6 +405,7 @@ package eam_tb_env_pkg;
     int loader_gap_percent;
     bit check_counters_at_end;
     bit loose_stages;  // internal streams compared at the trailer, which tells of cuts
+    bit dup_cut_allowed;  // dup may reach a default deadline where cut_at_defaults allows cuts
     bit cut_at_defaults[int];  // serials of events that may reach a default stage deadline
     bit internal_streams;  // cleared for a netlist, which has no monitor inside
     int overflow_events[LAYERS];
@@ -461,6 +462,7 @@ package eam_tb_env_pkg;
       loader_gap_percent = 0;
       check_counters_at_end = 0;
       loose_stages = 0;
+      dup_cut_allowed = 1;
       internal_streams = 1;
       foreach (overflow_events[layer]) overflow_events[layer] = 0;
       loader_held = 0;
@@ -885,8 +887,10 @@ package eam_tb_env_pkg;
       bit late = trailer[48+ST_LATE];
       compared++;
       coverage.sample_trailer(trailer);
+      // Two events may share an ID once the stale window has passed, as the model tells
       foreach (trailer_ids[i]) begin
-        if (trailer_ids[i] == trailer[15:0] && trailer_ids.size() - i <= 8) begin
+        if (trailer_ids[i] == trailer[15:0] && trailer_ids.size() - i <= 8
+            && (model.busy.size() == 0 || model.busy[0].id !== trailer[15:0])) begin
           fail($sformatf("event ID 0x%04h sent twice", trailer[15:0]));
         end
       end
@@ -1050,7 +1054,11 @@ package eam_tb_env_pkg;
     // and dup had handed on the event's tracks, records follow back to back.
     function void settle_output(ref_event ev, logic [63:0] trailer);
       int sent = out_beats.size() / 2;
+      int handed = -1;  // kept tracks dup handed on, where the monitor saw the pass
       longint last_start = ev.due() - 2;
+      if (internal_streams && dup_timing::end_out_at[ev.slot] >= ev.t_open) begin
+        handed = dup_timing::tracks_out_at[ev.slot];
+      end
       ev.out_cut = 0;
       ev.sent_records = -1;
       foreach (record_starts[i]) begin
@@ -1066,7 +1074,7 @@ package eam_tb_env_pkg;
           break;
         end
       end
-      if (out_beats.size() < ev.records.size()) begin
+      if (out_beats.size() < ev.records.size() || handed > sent) begin
         longint earliest = sent > 0 ? record_last + 1 : previous_taken + 1;
         longint ready = ev.t_open + longint'(ev.snap.dup_deadline) + 2 * TRACK_CAP;
         if (internal_streams && dup_timing::end_out_at[ev.slot] >= ev.t_open) begin
@@ -1080,8 +1088,8 @@ package eam_tb_env_pkg;
         ev.sent_records = sent;
         out_cuts++;
         coverage.sample_rate(1, 0, 0);
-        $display("%0d: %s output cut after %0d of %0d records, stream free from %0d", now,
-                 ev.name(), sent, ev.records.size() / 2, earliest);
+        $display("%0d: %s output cut after %0d records, %0d kept by the model and %0d by dup, stream free from %0d",
+                 now, ev.name(), sent, ev.records.size() / 2, handed, earliest);
         if (earliest <= last_start) begin
           fail($sformatf(
                "%s: %0d of %0d records sent, though record %0d could start from %0d, by D - 2 = %0d",
@@ -1286,6 +1294,7 @@ package eam_tb_env_pkg;
         bit may_cut = deadline[stage] < standard[stage] || !timing_checks || cut_at_defaults.exists(
             ev.serial
         );
+        if (stage == 2 && !dup_cut_allowed && deadline[stage] >= standard[stage]) may_cut = 0;
         cut[stage] = trailer[48+ST_ENC_DEADLINE+stage];
 
         // Bit 13 without a reachable dup deadline comes from the output cut

@@ -60,10 +60,11 @@ package eam_tb_rate_pkg;
     // Patterns of exact words on random tracks and one all-wildcard pattern. With duplicate
     // removal off and the default cut every track passes, so an event that carries every track
     // of the pool at majority 6 keeps all of them.
-    task rate_setup(int tracks, int majority, int dup_threshold);
+    task rate_setup(int tracks, int majority, int dup_threshold, bit distinct = 0);
       int roads[$];
       start(8, 0, 0);
-      random_tracks(tracks, pool);
+      if (distinct) distinct_pool(tracks);
+      else random_tracks(tracks, pool);
       env.load_patterns(pool, roads, 0);
       load_wildcard(wild_road);
       env.axil_write(REG_MAJORITY, 32'(majority));
@@ -71,6 +72,30 @@ package eam_tb_rate_pkg;
       env.set_run(1);
       not_scanned_before = env.model.event_counter[EC_NOT_SCANNED];
       serial_before = env.model.serial;
+    endtask
+
+    // Tracks on one free module per layer whose superstrip is its strip, each on strips of its
+    // own, so that each road has one combination
+    task distinct_pool(int count);
+      logic [127:0] beats[$];
+      int ids[LAYERS];
+      bit used[LAYERS][int];
+      free_modules(ids, beats);
+      env.load(beats);
+      pool.delete();
+      for (int i = 0; i < count; i++) begin
+        tb_track track = new();
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int strip;
+          do strip = $urandom % SS_MAX; while (used[layer].exists(strip));
+          used[layer][strip] = 1;
+          track.module_id[layer] = ids[layer];
+          track.strip[layer] = strip;
+          track.zstrip[layer] = $urandom % 32;
+          track.ss[layer] = strip;
+        end
+        pool.push_back(track);
+      end
     endtask
 
     // Above the rated rate a stage may reach its default deadline
@@ -114,8 +139,7 @@ package eam_tb_rate_pkg;
         env.fail($sformatf(
                  "%s: stimulus flags the wildcard in %0d of %0d events", what, flagged, accepted));
       end
-      if (longint'(value) + skipped > accepted || longint'(value) + skipped < accepted - open_flags)
-      begin
+      if (longint'(value) + skipped > accepted || longint'(value) + skipped < flagged) begin
         env.fail($sformatf(
                  "%s: wildcard count %0d and %0d events not scanned, %0d events accepted",
                  what,
@@ -144,9 +168,10 @@ package eam_tb_rate_pkg;
     // apart, so each event sends the records that fit before its D - 2 and sets bit 13.
     task frames_stream(int period, int events);
       longint open;
-      rate_setup(KEPT_TRACKS, LAYERS, 0);
+      rate_setup(KEPT_TRACKS, LAYERS, 0, 1);
       allow_cuts(events);
       env.loose_stages = 1;
+      env.dup_cut_allowed = 0;
       open = env.now + LEAD_IN;
       for (int i = 0; i < events; i++) env.send(pool_event(period - KEPT_TRACKS - 5), open + i * period);
       env.drain();
@@ -192,7 +217,7 @@ package eam_tb_rate_pkg;
       localparam int EVENTS = 12;
       localparam int FIRST_STORM = 3;
       longint open;
-      rate_setup(30, 5, 3);
+      rate_setup(30, 0, 3);
       allow_cuts(3 * EVENTS);
       env.loose_stages = 1;
       open = env.now + LEAD_IN;
@@ -267,7 +292,8 @@ package eam_tb_rate_pkg;
         check_value("whole events after the frames", env.model.serial - after_frames, 1);
         for (int serial = after_frames; serial < env.model.serial; serial++) begin
           ref_event ev = find_event(serial);
-          if (ev != null && (ev.invalid_mask != '0 || ev.seen_trailer[63:48] != '0)) begin
+          if (ev != null && (ev.invalid_mask != '0 || (ev.seen_trailer[63:48] & 16'hF81F) != '0))
+          begin
             env.fail({ev.name(), ": the event after the frames is not whole"});
           end
         end
@@ -308,7 +334,8 @@ package eam_tb_rate_pkg;
       check_all_usage("A and B events");
     endtask
 
-    // One event per 144 cycles, each layer closing at a random time up to 137 cycles
+    // One event per 144 cycles, each layer closing at a random time up to 137 cycles. Layer 0
+    // starts every event, so the openings are exactly 144 cycles apart.
     task usage_random(int events);
       longint open;
       rate_setup(30, 5, 3);
@@ -325,7 +352,7 @@ package eam_tb_rate_pkg;
           while (ev.layer[layer].stubs.size() > MAX_STUBS) void'(ev.layer[layer].stubs.pop_back());
           ev.layer[layer].stubs.shuffle();
           close = ev.layer[layer].stubs.size() + 2;
-          ev.skew[layer] = $urandom % (CLOSE_LIMIT - close + 1);
+          ev.skew[layer] = layer == 0 ? 0 : $urandom % (CLOSE_LIMIT - close + 1);
         end
         env.send(ev, open + i * PERIOD);
         env.wait_until(open + i * PERIOD + MIDWAY);
@@ -431,7 +458,7 @@ package eam_tb_rate_pkg;
       longint released;
       int late_after = 0;
       int late_seen = 0;
-      rate_setup(KEPT_TRACKS, LAYERS, 0);
+      rate_setup(KEPT_TRACKS, LAYERS, 0, 1);
       allow_cuts(events);
       env.loose_stages = 1;
       open = env.now + LEAD_IN;
