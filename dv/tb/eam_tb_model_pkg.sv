@@ -603,7 +603,11 @@ package eam_tb_model_pkg;
       bit refuse = !regs.run || slot_event[next_slot] != null;
       sweep_e state = sweep_state(now);
       ref_event ev;
-      if (refused_valid && id == last_refused) refuse = 1;
+      bit id_open = 0;
+      bit again;
+      foreach (open_events[i]) if (open_events[i].id == id) id_open = 1;
+      again = refused_valid && id == last_refused && !id_open;
+      if (again) refuse = 1;
       case (state)
         SWEEP_SET: refuse = 1;
         SWEEP_UNKNOWN: begin
@@ -619,7 +623,7 @@ package eam_tb_model_pkg;
       endcase
       if (refuse) begin
         count(layer, LC_REFUSED);
-        if (!refused_valid || id != last_refused) event_counter[EC_REFUSED]++;
+        if (!again) event_counter[EC_REFUSED]++;
         mode[layer] = LAYER_DROPPING;
         layer_event[layer] = null;
         expected = id + 16'd1;
