@@ -9,35 +9,29 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_late_close_pair``                Two late-closed events 100 cycles apart, each with 64 kept
-                                       tracks, need 258 output beats. With the encoder and comb
-                                       reserves the first is cut by the encoder after one road and
-                                       the second keeps 48 tracks, which leave 2 and 1 cycles late
-                                       with the late bit (small build, simulator seeds 1 and 2,
-                                       Verilator seed 1, which passes with seed 2). The whole
-                                       event after them is on time. The test expects all on time.
-                                       The specification promises the fixed output time only at one
-                                       event per 144 cycles, so this expectation goes past it. The
-                                       flushed event and the events after the flush are as required.
-``top_late_close_pair_large``          As ``top_late_close_pair``, in the large build. It passes in the
-                                       simulator and fails in Verilator (seed 1), where the second
-                                       late event keeps 50 tracks and leaves 5 cycles late with the
-                                       late bit.
-``top_fast_frames_no_trailer``         Layer 0 alone sends 24 frames of a header and 71 stubs back to
-                                       back, with no count or CRC beat. From the tenth opened event
-                                       on, every trailer also carries the encoder, comb and dup
-                                       deadline bits, and from the twelfth on it leaves late (457
-                                       cycles at the last with seed 1), in the simulator with seeds 1
-                                       and 2. Headers open events every 72 cycles, twice the rated
-                                       event rate, and the specification promises trailers on time
-                                       only at one event per 144 cycles. Each bank's usage scan
-                                       takes 128 cycles per event, so the match of such a stream
-                                       falls 56 cycles further behind with each event, which fits
-                                       the tenth event's deadline bits (not confirmed). The token
-                                       queue's assertion did not fire. The test expects no deadline
-                                       bits and goes past the specification.
-``top_fast_frames_no_trailer_large``   As ``top_fast_frames_no_trailer``, in the large build
-                                       (simulator, seed 1), with the same mismatches.
+``top_rate_short_frames_one``          Back-to-back frames of a header and 0 to 8 stubs open events a
+                                       few cycles apart, so their trailers fall due a few cycles
+                                       apart. A trailer is presented no earlier than 3 cycles after
+                                       the previous trailer was taken, so a trailer due 1 or 2
+                                       cycles after the previous one leaves late with the late bit
+                                       while the track stream is never held (simulator, seeds 1
+                                       and 2). The specification has every trailer at its due cycle
+                                       unless the stream holds it.
+``top_rate_short_frames_one_large``    As ``top_rate_short_frames_one``, in the large build.
+``top_rate_short_frames_all``          As ``top_rate_short_frames_one``, with the frames on all six
+                                       layers.
+``top_rate_short_frames_all_large``    As ``top_rate_short_frames_all``, in the large build.
+``top_rate_headers_one``               Headers on every cycle of one layer open events a cycle or
+                                       two apart, and their trailers leave late as in
+                                       ``top_rate_short_frames_one`` (simulator, seeds 1 and 2).
+``top_rate_headers_one_large``         As ``top_rate_headers_one``, in the large build.
+``top_rate_headers_all``               As ``top_rate_headers_one``, with headers on all six layers.
+                                       Event counter 2 also reads 462 where the model counts 1,287
+                                       refused IDs (seed 1), while the layer counters of refused
+                                       headers agree, so the counter seems to rise by one at most
+                                       in a cycle in which several layers refuse different IDs
+                                       (not confirmed).
+``top_rate_headers_all_large``         As ``top_rate_headers_all``, in the large build.
 =====================================  ================================================================
 
 Missed targets
@@ -99,6 +93,25 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
+- Which events the banks skip is known at the ports only in a rated stream. The model marks an
+  event as possibly skipped when the run of openings it belongs to broke the rated stream (an
+  opening less than 144 cycles after the one before, or an input closed more than 137 cycles
+  after its opening) at or before the next event. A run starts once no slot has been busy for
+  140 cycles. Counts after such events are checked as ranges, and counter 21 between the frozen
+  events and the frozen plus the possibly skipped ones. The rate tests add the exact check that
+  the all-wildcard pattern's count plus counter 21 equals the events accepted.
+- The output cut at ``D - 2`` is checked from the port. A record left out counts as cut too early
+  only when the stream was free by ``D - 2`` and at least 8 cycles after the previous trailer was
+  taken and after dup's end marker for the event. The specification gives no such latency, so
+  a cut up to 8 cycles early passes.
+- A late trailer is accepted when a beat of its own event was held, or when the previous event
+  was held and its trailer was taken after ``D - 2``, and it must then be presented within 4
+  cycles of the last beat taken. Where the output latency is within 16 cycles of a stage
+  deadline, the late bit is checked against the presentation cycle only.
+- In the fast streams with 64 kept tracks (``top_rate_frames_*``) bit 13 is taken as the output
+  cut alone, since dup hands on every track long before its deadline there. Elsewhere an event
+  that may reach dup's deadline can carry bit 13 from either, and the output cut is then told by
+  the tracks dup handed on, as the bound monitor counts them.
 - Saturation of the usage counts at 65,535 is tested only in the bank's unit test, with
   three-bit counts (``am_bank_count_saturate``). The specification gives no way to preset a
   count at the top, and 65,535 events take about 9.4 million cycles. The read covergroup of the
