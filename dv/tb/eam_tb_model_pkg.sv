@@ -230,6 +230,7 @@ package eam_tb_model_pkg;
     bit clear_pending;
     int usage_before_clear[int];
     longint not_scanned_extra;  // events that may have been skipped, above counter 21's floor
+    int usage_inexact;  // scans that may have been skipped since the counts surely restarted
 
     // Runs of openings for the skip rule, with the first serial in each run that breaks the
     // rated stream
@@ -282,6 +283,7 @@ package eam_tb_model_pkg;
       usage_high.delete();
       clear_pending = 0;
       usage_before_clear.delete();
+      usage_inexact = 0;
       chain++;
       sweep_pending = 0;
       usage_clears = 0;
@@ -635,7 +637,10 @@ package eam_tb_model_pkg;
       end
       ev = new(serial++);
       if (busy.size() == 0 && now - last_release > COUNTS_SETTLED) chain++;
-      else if (last_open_valid && now - last_open_cycle < RATED_GAP) break_chain(chain, ev.serial);
+      else if (last_open_valid && now - last_open_cycle < RATED_GAP) begin
+        break_chain(chain, ev.serial, $sformatf("opened %0d cycles after the last opening",
+                                                now - last_open_cycle));
+      end
       ev.chain = chain;
       ev.slot = next_slot;
       next_slot = (next_slot + 1) % SLOTS;
@@ -1236,13 +1241,18 @@ package eam_tb_model_pkg;
     // ------------------------------------------------------------------------
     // SKIPPED SCANS
     // ------------------------------------------------------------------------
-    function void break_chain(int run, int first_serial);
-      if (!chain_break.exists(run) || chain_break[run] > first_serial) chain_break[run] = first_serial;
+    function void break_chain(int run, int first_serial, string why);
+      if (chain_break.exists(run) && chain_break[run] <= first_serial) return;
+      chain_break[run] = first_serial;
+      $display("%0d: event %0d may let a usage scan be skipped: %s", cycle, first_serial, why);
     endfunction
 
     function void closed_at(ref_event ev, longint now);
       ev.t_close = now;
-      if (now - ev.t_open > RATED_CLOSE) break_chain(ev.chain, ev.serial);
+      if (now - ev.t_open > RATED_CLOSE) begin
+        break_chain(ev.chain, ev.serial, $sformatf("input closed %0d cycles after its opening",
+                                                   now - ev.t_open));
+      end
     endfunction
 
     // An event is skipped only when the copy of the next one comes while it still waits, so it
@@ -1253,7 +1263,9 @@ package eam_tb_model_pkg;
         foreach (busy[i]) begin
           ref_event next = busy[i];
           if (next.serial != ev.serial + 1 || next.chain != ev.chain) continue;
-          if (next.input_open && cycle - next.t_open > RATED_CLOSE) break_chain(next.chain, next.serial);
+          if (next.input_open && cycle - next.t_open > RATED_CLOSE) begin
+            break_chain(next.chain, next.serial, "input still open 137 cycles after its opening");
+          end
         end
       end
       return chain_break.exists(ev.chain) && chain_break[ev.chain] <= ev.serial + 1;
@@ -1271,7 +1283,12 @@ package eam_tb_model_pkg;
       end
       skip = skip_possible(ev);
       ev.may_skip = skip;
-      if (skip) not_scanned_extra++;
+      if (skip) begin
+        not_scanned_extra++;
+        usage_inexact++;
+      end else if (ev.snap.usage_clear) begin
+        usage_inexact = 0;
+      end
       if (ev.snap.usage_clear) begin
         if (skip) begin
           if (!clear_pending) usage_before_clear = usage_high;
@@ -1322,6 +1339,7 @@ package eam_tb_model_pkg;
       sweep_pending = 0;
       usage_low.delete();
       usage_high.delete();
+      usage_inexact = 0;
       clear_pending = 0;
       usage_before_clear.delete();
       usage_clears++;

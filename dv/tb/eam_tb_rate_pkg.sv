@@ -305,7 +305,8 @@ package eam_tb_rate_pkg;
     // USAGE COUNTS AT THE RATED RATE
     // ------------------------------------------------------------------------
     // Event A closes at about 130 cycles with 128 stubs on one layer, event B opens 144 cycles
-    // after A with 10 stubs a layer. Every event must be counted.
+    // after A with 10 stubs a layer. Every event must be counted. Layer 0 opens every event, so
+    // the openings are exactly 144 cycles apart.
     task usage_pairs(int pairs);
       longint open;
       rate_setup(30, 5, 3);
@@ -321,7 +322,7 @@ package eam_tb_rate_pkg;
             ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
           end
           ev.layer[layer].stubs.shuffle();
-          ev.skew[layer] = $urandom % 2;
+          ev.skew[layer] = layer == 0 ? 0 : $urandom % 2;
         end
         env.send(ev, open + i * PERIOD);
         env.wait_until(open + i * PERIOD + MIDWAY);

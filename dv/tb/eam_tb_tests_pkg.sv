@@ -3957,13 +3957,19 @@ package eam_tb_tests_pkg;
       env.check_not_scanned(value, what);
     endtask
 
-    // A count whose value the test knows without the model
+    // A count whose value the test knows without the model. Where an event may have been
+    // skipped, the value is known only to lie in the model's range.
     task expect_usage(int road, int expected, string what);
       int low;
       int high;
       env.model.usage_range(road, low, high);
-      check_value({what, ": model count"}, low, expected);
-      check_value({what, ": model count range"}, high, expected);
+      if (env.model.usage_inexact == 0) begin
+        check_value({what, ": model count"}, low, expected);
+        check_value({what, ": model count range"}, high, expected);
+      end else if (expected < low || expected > high) begin
+        env.fail($sformatf("%s: count %0d outside the model's range %0d to %0d", what, expected,
+                           low, high));
+      end
       check_usage(road, what);
     endtask
 
@@ -4762,8 +4768,13 @@ package eam_tb_tests_pkg;
         int model_low;
         int model_high;
         env.model.usage_range(wildcards[b], model_low, model_high);
-        check_value({what, ": model count, least"}, model_low, low[b]);
-        check_value({what, ": model count, most"}, model_high, high[b]);
+        if (env.model.usage_inexact == 0) begin
+          check_value({what, ": model count, least"}, model_low, low[b]);
+          check_value({what, ": model count, most"}, model_high, high[b]);
+        end else if (model_low < low[b] || model_high > high[b]) begin
+          env.fail($sformatf("%s: model range %0d to %0d outside %0d to %0d", what, model_low,
+                             model_high, low[b], high[b]));
+        end
         check_usage(wildcards[b], what);
       end
     endtask
@@ -4775,12 +4786,15 @@ package eam_tb_tests_pkg;
       if (ev.snap.usage_freeze) return;
       foreach (wildcards[b]) begin
         bit flag = ev.snap.bank_enable[b] && $countones(ev.valid_mask) >= int'(ev.snap.majority);
+        // A skipped clear may leave the counts as they were until a later event
         if (ev.snap.usage_clear) begin
-          low[b]  = 0;
-          high[b] = 0;
+          low[b] = 0;
+          if (!ev.may_skip) high[b] = 0;
         end
         if (cut) begin
           if (ev.snap.bank_enable[b]) high[b]++;
+        end else if (ev.may_skip) begin
+          if (flag) high[b]++;
         end else if (flag) begin
           low[b]++;
           high[b]++;
