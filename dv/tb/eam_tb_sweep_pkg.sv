@@ -344,7 +344,8 @@ package eam_tb_sweep_pkg;
       // Read in flight at the clear
       road = wildcards[$urandom%wildcards.size()];
       env.model.usage_range(road, low, high);
-      check_value("model count before the sweep", low, BEFORE);
+      if (env.model.usage_inexact == 0) check_value("model count before the sweep", low, BEFORE);
+      else if (BEFORE < low || BEFORE > high) env.fail("model range before the sweep misses the count");
       setting_write(REG_USAGE_ADDR, 32'(road), read_effect);
       env.model.usage_read_until = read_effect + USAGE_READ_BOUND;
       clear_stopped(effect);
