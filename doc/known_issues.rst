@@ -14,23 +14,23 @@ Test                                   Reason
                                        apart. A trailer is presented no earlier than 3 cycles after
                                        the previous trailer was taken, so a trailer due 1 or 2
                                        cycles after the previous one leaves late with the late bit
-                                       while the track stream is never held (simulator, seeds 1
-                                       and 2). The specification has every trailer at its due cycle
-                                       unless the stream holds it.
+                                       while the track stream is never held (both simulators,
+                                       every seed). The specification has every trailer at its due
+                                       cycle unless the stream holds it.
 ``top_rate_short_frames_one_large``    As ``top_rate_short_frames_one``, in the large build.
 ``top_rate_short_frames_all``          As ``top_rate_short_frames_one``, with the frames on all six
                                        layers.
 ``top_rate_short_frames_all_large``    As ``top_rate_short_frames_all``, in the large build.
 ``top_rate_headers_one``               Headers on every cycle of one layer open events a cycle or
                                        two apart, and their trailers leave late as in
-                                       ``top_rate_short_frames_one`` (simulator, seeds 1 and 2).
+                                       ``top_rate_short_frames_one`` (both simulators, every seed).
 ``top_rate_headers_one_large``         As ``top_rate_headers_one``, in the large build.
 ``top_rate_headers_all``               As ``top_rate_headers_one``, with headers on all six layers.
                                        Event counter 2 also reads 462 where the model counts 1,287
-                                       refused IDs (seed 1), while the layer counters of refused
-                                       headers agree, so the counter seems to rise by one at most
-                                       in a cycle in which several layers refuse different IDs
-                                       (not confirmed).
+                                       refused IDs (simulator, seed 1; 502 and 1,630 in Verilator),
+                                       while the layer counters of refused headers agree, so the
+                                       counter seems to rise by one at most in a cycle in which
+                                       several layers refuse different IDs (not confirmed).
 ``top_rate_headers_all_large``         As ``top_rate_headers_all``, in the large build.
 =====================================  ================================================================
 
