@@ -46,6 +46,7 @@ package eam_tb_rate_pkg;
         "top_rate_usage_random": usage_random(env.banks > 2 ? 10 : 24);
         "top_rate_skip_clear": skip_clear();
         "top_rate_backpressure": held_stream(env.banks > 2 ? 16 : 24);
+        "top_rate_refused_layers": refused_layers();
         default: begin
           super.run(name);
           return;
@@ -494,6 +495,45 @@ package eam_tb_rate_pkg;
       if (late_seen == 0) env.fail("stimulus: no trailer was late under the hold");
       check_counters_cut(events);
       check_wildcard_usage("held stream", 0);
+    endtask
+    // ------------------------------------------------------------------------
+    // REFUSED IDS OF SEVERAL LAYERS IN ONE CYCLE
+    // ------------------------------------------------------------------------
+    // Eight empty events fill the slots, then every layer sends a header with an ID of its own
+    // in one cycle. Each opens by a jump and is refused, so counter 2 rises by six.
+    task refused_layers();
+      logic [31:0] count_before;
+      logic [31:0] count_after;
+      longint at;
+      tb_track none[$];
+      rate_setup(4, 5, 3);
+      at = env.now + LEAD_IN;
+      for (int i = 0; i < SLOTS; i++) begin
+        tb_event ev = env.make_event(next_id, none, 0, 0);
+        next_id++;
+        env.send(ev, at + 4 * i);
+      end
+      env.wait_until(at + 4 * SLOTS + 20);
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_REFUSED), count_before);
+      at = env.now + 10;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        link_beat_t beat;
+        beat.kind  = BEAT_HEADER;
+        beat.data  = {16'($urandom), next_id + 16'h4000 + 16'(16'h111 * layer)};
+        beat.last  = 1'b0;
+        beat.cycle = at;
+        env.stub_queue[layer].push_back(beat);
+      end
+      env.wait_until(at + 20);
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_REFUSED), count_after);
+      env.compared++;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        check_value($sformatf("refused headers of layer %0d", layer),
+                    env.model.layer_counter[layer][LC_REFUSED], 1);
+      end
+      check_value("refused IDs of one cycle", count_after - count_before, LAYERS);
+      env.drain();
+      env.check_counters();
     endtask
   endclass
 
