@@ -59,6 +59,7 @@ module eam_cfg
     input  slot_status_t   [        SLOTS-1:0]                 i_slot_status,
     input  layer_strobes_t [LAYER_SOURCES-1:0][    LAYERS-1:0] i_layer_strobe,
     input  logic           [EVENT_SOURCES-1:0][EV_STROBES-1:0] i_event_strobe,
+    input  logic           [   REFUSALS_W-1:0]                 i_refused_count,
     input  logic           [    HWM_COUNT-1:0][          15:0] i_hwm
 );
 
@@ -547,6 +548,7 @@ module eam_cfg
       .i_rst_n(i_rst_n),
       .i_layer_strobe(layer_strobe),
       .i_event_strobe(event_strobe),
+      .i_refused_count(i_refused_count),
       .i_hwm(i_hwm),
       .i_not_scanned(i_scan_frozen),
       .i_clear(clear_r),

@@ -6,6 +6,7 @@ module eam_cfg_counters
     input  logic                                   i_rst_n,
     input  layer_strobes_t [     LAYERS-1:0]       i_layer_strobe,
     input  logic           [ EV_STROBES-1:0]       i_event_strobe,
+    input  logic           [ REFUSALS_W-1:0]       i_refused_count,
     input  logic           [  HWM_COUNT-1:0][15:0] i_hwm,
     input  logic                                   i_not_scanned,
     input  logic                                   i_clear,
@@ -31,6 +32,7 @@ module eam_cfg_counters
   // exactly the strobes of its own cycle.
   layer_strobes_t [LAYERS-1:0] layer_strobe_r;
   logic [EV_STROBES-1:0] event_strobe_r;
+  logic [REFUSALS_W-1:0] refused_count_r;
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_r;
   logic not_scanned_r;
   logic clear_r;
@@ -39,12 +41,14 @@ module eam_cfg_counters
     if (!i_rst_n) begin
       layer_strobe_r <= '0;
       event_strobe_r <= '0;
+      refused_count_r <= '0;
       hwm_r <= '0;
       not_scanned_r <= 1'b0;
       clear_r <= 1'b0;
     end else begin
       layer_strobe_r <= i_layer_strobe;
       event_strobe_r <= i_event_strobe;
+      refused_count_r <= i_refused_count;
       hwm_r <= i_hwm;
       not_scanned_r <= i_not_scanned;
       clear_r <= i_clear;
@@ -62,6 +66,11 @@ module eam_cfg_counters
   logic [HWM_COUNT-1:0][HWM_W-1:0] hwm_count_nxt;
   count_t not_scanned_count_r;
   count_t not_scanned_count_nxt;
+  logic [COUNT_W:0] refused_sum;
+
+  // Refused IDs come as a count of the cycle, not as a strobe
+  logic unused_refused_strobe;
+  assign unused_refused_strobe = event_strobe_r[EV_REFUSED];
 
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
@@ -79,9 +88,18 @@ module eam_cfg_counters
       event_count_nxt[entry] = event_count_r[entry];
       if (clear_r) begin
         event_count_nxt[entry] = '0;
-      end else if (event_strobe_r[entry] && !(&event_count_r[entry])) begin
+      end else if (entry != EV_REFUSED && event_strobe_r[entry] && !(&event_count_r[entry])) begin
         event_count_nxt[entry] = event_count_r[entry] + 1'b1;
       end
+    end
+
+    refused_sum = {1'b0, event_count_r[EV_REFUSED]} + (COUNT_W + 1)'(refused_count_r);
+    if (clear_r) begin
+      event_count_nxt[EV_REFUSED] = '0;
+    end else if (refused_sum[COUNT_W]) begin
+      event_count_nxt[EV_REFUSED] = '1;
+    end else begin
+      event_count_nxt[EV_REFUSED] = refused_sum[COUNT_W-1:0];
     end
 
     for (int mark = 0; mark < HWM_COUNT; mark++) begin

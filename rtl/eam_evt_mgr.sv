@@ -33,6 +33,7 @@ module eam_evt_mgr
     // Counters
     output layer_strobes_t [    LAYERS-1:0]             o_layer_strobe,
     output logic           [EV_STROBES-1:0]             o_event_strobe,
+    output logic           [REFUSALS_W-1:0]             o_refused_count,
     output logic           [          15:0]             o_hwm_slots,
     output logic           [          15:0]             o_hwm_latency
 );
@@ -180,6 +181,8 @@ module eam_evt_mgr
   logic [EV_STROBES-1:0] release_event_strobe;
   layer_strobes_t [LAYERS-1:0] layer_strobe_r;
   logic [EV_STROBES-1:0] event_strobe_r;
+  logic [REFUSALS_W-1:0] header_refused_count;
+  logic [REFUSALS_W-1:0] refused_count_r;
   logic [HWM_W-1:0] hwm_slots_r;
 
   // ==========================================================================
@@ -397,7 +400,8 @@ module eam_evt_mgr
       .o_old_jump_hot      (old_jump_hot),
       .o_rsp               (o_hdr_rsp),
       .o_layer_strobe      (header_layer_strobe),
-      .o_event_strobe      (header_event_strobe)
+      .o_event_strobe      (header_event_strobe),
+      .o_refused_count     (header_refused_count)
   );
 
   // ==========================================================================
@@ -497,10 +501,12 @@ module eam_evt_mgr
     if (!i_rst_n) begin
       layer_strobe_r <= '0;
       event_strobe_r <= '0;
+      refused_count_r <= '0;
       hwm_slots_r <= '0;
     end else begin
       layer_strobe_r <= header_layer_strobe | table_layer_strobe;
       event_strobe_r <= header_event_strobe | table_event_strobe | release_event_strobe;
+      refused_count_r <= header_refused_count;
       hwm_slots_r <= HWM_W'($countones(busy));
     end
   end
@@ -513,6 +519,7 @@ module eam_evt_mgr
   assign o_flushed = flushed;
   assign o_layer_strobe = layer_strobe_r;
   assign o_event_strobe = event_strobe_r;
+  assign o_refused_count = refused_count_r;
   assign o_hwm_slots = hwm_slots_r;
 
   // ==========================================================================

@@ -82,7 +82,8 @@ module eam_evt_mgr_header
     // Responses and counters
     output hdr_rsp_t       [    LAYERS-1:0]                 o_rsp,
     output layer_strobes_t [    LAYERS-1:0]                 o_layer_strobe,
-    output logic           [EV_STROBES-1:0]                 o_event_strobe
+    output logic           [EV_STROBES-1:0]                 o_event_strobe,
+    output logic           [REFUSALS_W-1:0]                 o_refused_count
 );
 
   localparam int STALE_WINDOW = EVENT_PERIOD;  // cycles a new opening makes older IDs stale
@@ -122,6 +123,7 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] restart;  // header decided, not a duplicate
   layer_strobes_t [LAYERS-1:0] layer_strobe;
   logic [EV_STROBES-1:0] event_strobe;
+  logic [LAYERS-1:0] refused_new;  // refusals that count as a refused ID
 
   // Slot table writes of the rules
   logic [SLOTS-1:0] opened;
@@ -553,6 +555,17 @@ module eam_evt_mgr_header
   end
 
   // ==========================================================================
+  // REFUSED IDS
+  // ==========================================================================
+  // A refusal of the last refused ID counts no second time, also where an earlier layer of the
+  // same cycle left that ID. Refusals take place only ahead of the opening.
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      refused_new[layer] = rule_refuse[layer] && !pre_repeat[layer];
+    end
+  end
+
+  // ==========================================================================
   // HEADER RULES
   // ==========================================================================
   // One layer after the other, with the decisions made above. Release, trailers, flush,
@@ -734,7 +747,6 @@ module eam_evt_mgr_header
           // is free for at least one cycle between two events
           if (rule_refuse[layer]) begin
             layer_strobe[layer][CLS_REFUSED_HEADER] = 1'b1;
-            event_strobe[EV_REFUSED] = event_strobe[EV_REFUSED] | !pre_repeat[layer];
             rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
             refused_id_nxt = i_req[layer].id;
             refused_from = LAYERS'(1) << layer;
@@ -946,6 +958,7 @@ module eam_evt_mgr_header
   assign o_rsp = rsp_r;
   assign o_layer_strobe = layer_strobe;
   assign o_event_strobe = event_strobe;
+  assign o_refused_count = REFUSALS_W'($countones(refused_new));
 
   // ==========================================================================
   // ASSERTIONS
@@ -972,6 +985,13 @@ module eam_evt_mgr_header
     a_hot_layer_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         layer_hot_r[layer] == SLOTS'(1) << layer_slot_r[layer]);
+  end
+
+  // A refused ID counts only with a refused header on its layer
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_refused_checks
+    a_refused_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        refused_new[layer] |-> layer_strobe[layer][CLS_REFUSED_HEADER]);
   end
 
   // The header rules take a pending jump slot as the newest busy slot

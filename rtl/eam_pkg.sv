@@ -10,6 +10,7 @@ package eam_pkg;
   localparam int SLOT_W = 3;
   localparam int EVENT_ID_W = 16;
   localparam int EVENT_PERIOD = 144;
+  localparam int REFUSALS_W = 3;  // refused IDs of one cycle, up to LAYERS
 
   localparam int STUB_W = 32;
   localparam int MODULE_W = 12;

@@ -136,6 +136,7 @@ module eam_top
   layer_strobes_t [LAYERS-1:0] org_strobe;
   layer_strobes_t [LAYERS-1:0] mgr_strobe;
   logic [EV_STROBES-1:0] mgr_event_strobe;
+  logic [REFUSALS_W-1:0] mgr_refused_count;
   logic [EV_STROBES-1:0] enc_event_strobe;
   logic [EV_STROBES-1:0] comb_event_strobe;
   logic [EV_STROBES-1:0] dup_event_strobe;
@@ -197,6 +198,7 @@ module eam_top
       .i_event_strobe({
         out_event_strobe, dup_event_strobe, comb_event_strobe, enc_event_strobe, mgr_event_strobe
       }),
+      .i_refused_count(mgr_refused_count),
       .i_hwm(hwm)
   );
 
@@ -227,6 +229,7 @@ module eam_top
       .o_due(due),
       .o_layer_strobe(mgr_strobe),
       .o_event_strobe(mgr_event_strobe),
+      .o_refused_count(mgr_refused_count),
       .o_hwm_slots(hwm[HWM_SLOTS-EV_STROBES]),
       .o_hwm_latency(hwm[HWM_LATENCY-EV_STROBES])
   );
