@@ -74,6 +74,7 @@ class evt_model;
   bit layer_abort[LAYERS];
   layer_strobes_t layer_strobe[LAYERS];
   bit [EV_STROBES-1:0] event_strobe;
+  int refused_count;  // refused IDs, a repeat of the last one not counted
   int hwm_latency;
 
   // The encoder and comb reserves of a late-closed event as they stood after this edge and the
@@ -132,8 +133,9 @@ class evt_model;
       layer_abort[l] = 0;
       layer_strobe[l] = '0;
     end
-    event_strobe = '0;
-    hwm_latency  = 0;
+    event_strobe  = '0;
+    refused_count = 0;
+    hwm_latency   = 0;
   endfunction
 
   // QUERIES
@@ -195,7 +197,7 @@ class evt_model;
     again = last_refused == id && !id_open;
     if (busy[s] || freed_now[s] || !run || again) begin
       layer_strobe[l][CLS_REFUSED_HEADER] = 1;
-      if (!again) event_strobe[EV_REFUSED] = 1;
+      if (!again) refused_count++;
       expected = (id + 1) % 65536;
       last_refused = id;
       drop(l);

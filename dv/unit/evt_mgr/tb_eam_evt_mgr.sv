@@ -38,6 +38,7 @@ module tb_eam_evt_mgr;
   logic [SLOTS-1:0] due;
   layer_strobes_t [LAYERS-1:0] layer_strobe;
   logic [EV_STROBES-1:0] event_strobe;
+  logic [REFUSALS_W-1:0] refused_count;
   logic [15:0] hwm_slots;
   logic [15:0] hwm_latency;
 
@@ -68,6 +69,7 @@ module tb_eam_evt_mgr;
       .o_due(due),
       .o_layer_strobe(layer_strobe),
       .o_event_strobe(event_strobe),
+      .o_refused_count(refused_count),
       .o_hwm_slots(hwm_slots),
       .o_hwm_latency(hwm_latency)
   );
@@ -159,6 +161,8 @@ module tb_eam_evt_mgr;
     end
     check(event_strobe == model.event_strobe, $sformatf(
           "event strobes %h, model %h", event_strobe, model.event_strobe));
+    check(refused_count == REFUSALS_W'(model.refused_count), $sformatf(
+          "refused IDs %0d, model %0d", refused_count, model.refused_count));
     check(hwm_slots == 16'(busy_count_before), $sformatf(
           "slots in use %0d, model %0d", hwm_slots, busy_count_before));
     check(hwm_latency == 16'(model.hwm_latency), $sformatf(
@@ -458,19 +462,23 @@ module tb_eam_evt_mgr;
     return $countones(slot_busy);
   endfunction
 
-  // Strobes seen since the last clear, per layer and class
+  // Strobes seen since the last clear, per layer and class. Refused IDs come as a count.
   int strobe_seen[LAYERS][CLS_COUNT_USED];
   int event_seen[EV_STROBES];
+  int refused_peak;  // most refused IDs in one cycle
   always @(negedge clk) begin
     for (int l = 0; l < LAYERS; l++) begin
       for (int c = 0; c < CLS_COUNT_USED; c++) strobe_seen[l][c] += layer_strobe[l][c];
     end
     for (int e = 0; e < EV_STROBES; e++) event_seen[e] += event_strobe[e];
+    event_seen[EV_REFUSED] += int'(refused_count);
+    if (int'(refused_count) > refused_peak) refused_peak = int'(refused_count);
   end
 
   function automatic void clear_seen();
     foreach (strobe_seen[l, c]) strobe_seen[l][c] = 0;
     foreach (event_seen[e]) event_seen[e] = 0;
+    refused_peak = 0;
   endfunction
 
   // ==========================================================================
@@ -912,6 +920,54 @@ module tb_eam_evt_mgr;
     drain();
   endtask
 
+  // Several layers refused in one cycle count once per refused ID. In layer order, a header
+  // that carries the last refused ID, also one an earlier layer of the cycle refused, counts no
+  // second time. Every slot is busy and no open event has any of these IDs.
+  task automatic test_refused_ids();
+    int ids[4][LAYERS] = '{
+        '{500, 600, 600, 500, 700, 700},
+        '{700, 800, 700, 700, -1, -1},
+        '{900, 900, 900, 900, 900, 900},
+        '{1000, 1001, 1002, 1003, 1004, 1005}
+    };
+    // 500, 600 and 700 are new, 500 is new again behind 600, and the second 600 and 700 repeat.
+    // Then 700 repeats the last cycle, 800 is new, 700 is new behind 800 and then repeats.
+    int counted[4] = '{4, 2, 1, 6};
+    do_reset();
+    for (int k = 0; k < SLOTS; k++) begin
+      all_hdr(400 + k);
+      tick(4);
+      all_trailer();
+      tick(140);
+    end
+    check(count_open() == SLOTS, "refused IDs: eight slots busy");
+    foreach (ids[round]) begin
+      clear_seen();
+      for (int l = 0; l < LAYERS; l++) begin
+        if (ids[round][l] >= 0) hdr(l, ids[round][l]);
+      end
+      tick(6);
+      for (int l = 0; l < LAYERS; l++) begin
+        check(strobe_seen[l][CLS_REFUSED_HEADER] == int'(ids[round][l] >= 0), $sformatf(
+              "refused IDs: round %0d, layer %0d refused %0d times",
+              round,
+              l,
+              strobe_seen[l][CLS_REFUSED_HEADER]
+              ));
+      end
+      check(event_seen[EV_REFUSED] == counted[round] && refused_peak == counted[round], $sformatf(
+            "refused IDs: round %0d counted %0d in a cycle of %0d, expected %0d",
+            round,
+            event_seen[EV_REFUSED],
+            refused_peak,
+            counted[round]
+            ));
+      check(count_open() == SLOTS && event_seen[EV_ACCEPTED] == 0, $sformatf(
+            "refused IDs: round %0d opened an event", round));
+    end
+    drain();
+  endtask
+
   task automatic test_input_deadline();
     int s;
     do_reset();
@@ -1155,6 +1211,7 @@ module tb_eam_evt_mgr;
     test_two_restores();
     test_boundaries();
     test_refusal();
+    test_refused_ids();
     test_input_deadline();
     test_flush();
     test_flush_started();
