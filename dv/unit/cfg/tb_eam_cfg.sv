@@ -14,6 +14,7 @@ module tb_eam_cfg;
   localparam int HANDSHAKE_LIMIT = 200;
   localparam realtime DRIVE_SKEW = 0.2ns;  // inputs change this long after the rising edge
   localparam int COUNT_MAX = 32'hFFFF_FFFF;
+  localparam logic [31:0] COUNT_MAX_WORD = 32'hFFFF_FFFF;
   localparam int TABLE_OWNERS = 3;
   localparam int LAYER_SOURCES = 4;
   localparam int EVENT_SOURCES = 5;
@@ -67,6 +68,7 @@ module tb_eam_cfg;
   slot_status_t [SLOTS-1:0] slot_status = '0;
   layer_strobes_t [LAYERS-1:0] layer_strobe = '0;
   logic [EV_STROBES-1:0] event_strobe = '0;
+  logic [REFUSALS_W-1:0] refused_count = '0;
   layer_strobes_t [LAYER_SOURCES-1:0][LAYERS-1:0] layer_source_strobe = '0;
   logic [EVENT_SOURCES-1:0][EV_STROBES-1:0] event_source_strobe = '0;
   logic [HWM_COUNT-1:0][15:0] hwm = '0;
@@ -129,6 +131,7 @@ module tb_eam_cfg;
       .i_slot_status(slot_status),
       .i_layer_strobe(layer_source_strobe),
       .i_event_strobe(event_source_strobe),
+      .i_refused_count(refused_count),
       .i_hwm(hwm)
   );
 
@@ -452,6 +455,7 @@ module tb_eam_cfg;
     bit answered;
     bit discard_now;
     int last_slot_before;
+    longint refused_sum;
     cycle++;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
       $error("watchdog: %0d cycles", cycle);
@@ -680,11 +684,15 @@ module tb_eam_cfg;
           if (layer_strobe[layer][cls] && model_layer_count[layer][cls] != COUNT_MAX)
             model_layer_count[layer][cls]++;
         end
+        // Refused IDs come as a count of the cycle, and their strobe bit counts nothing
         foreach (model_event_count[index]) begin
           if ((event_strobe[index] || (index == EV_LOADER_DISCARD && discard_now))
-              && model_event_count[index] != COUNT_MAX)
+              && index != EV_REFUSED && model_event_count[index] != COUNT_MAX)
             model_event_count[index]++;
         end
+        refused_sum = longint'(model_event_count[EV_REFUSED]) + longint'(refused_count);
+        model_event_count[EV_REFUSED] = refused_sum > longint'(COUNT_MAX_WORD)
+            ? COUNT_MAX_WORD : 32'(refused_sum);
         foreach (model_hwm[mark]) begin
           if (hwm[mark] > model_hwm[mark]) model_hwm[mark] = hwm[mark];
         end
@@ -915,9 +923,10 @@ module tb_eam_cfg;
   // STIMULUS HELPERS
   // ==========================================================================
   task automatic quiet(input int cycles = 4);
-    layer_strobe = '0;
-    event_strobe = '0;
-    scan_frozen  = 1'b0;
+    layer_strobe  = '0;
+    event_strobe  = '0;
+    refused_count = '0;
+    scan_frozen   = 1'b0;
     wait_cycles(cycles);
   endtask
 
@@ -931,6 +940,7 @@ module tb_eam_cfg;
     ld_tvalid = 1'b0;
     layer_strobe = '0;
     event_strobe = '0;
+    refused_count = '0;
     hwm = '0;
     slot_busy = '0;
     slot_status = '0;
@@ -1130,9 +1140,10 @@ module tb_eam_cfg;
       @(posedge clk);
       #DRIVE_SKEW;
     end
-    layer_strobe = '0;
-    event_strobe = '0;
-    scan_frozen  = 1'b0;
+    layer_strobe  = '0;
+    event_strobe  = '0;
+    refused_count = '0;
+    scan_frozen   = 1'b0;
   endtask
 
   task automatic fill_strobes(input int percent);
@@ -1144,6 +1155,7 @@ module tb_eam_cfg;
     foreach (marks[mark]) marks[mark] = 16'($urandom_range(600, 0));
     layer_strobe = layers;
     event_strobe = events;
+    refused_count = ($urandom_range(99, 0) < percent) ? REFUSALS_W'($urandom_range(LAYERS, 1)) : '0;
     hwm = marks;
     scan_frozen = ($urandom_range(99, 0) < percent);
   endtask
@@ -1188,7 +1200,9 @@ module tb_eam_cfg;
     force dut.u_counters.event_count_r[EV_ACCEPTED] = 32'hFFFF_FFFD;
     force dut.u_counters.layer_count_r[3][CLS_CRC] = 32'hFFFF_FFFE;
     force dut.u_counters.not_scanned_count_r = 32'hFFFF_FFFC;
+    force dut.u_counters.event_count_r[EV_REFUSED] = 32'hFFFF_FFF0;
     model_event_count[EV_ACCEPTED] = 32'hFFFF_FFFD;
+    model_event_count[EV_REFUSED] = 32'hFFFF_FFF0;
     model_not_scanned = 32'hFFFF_FFFC;
     model_layer_count[3][CLS_CRC] = 32'hFFFF_FFFE;
     @(posedge clk);
@@ -1196,6 +1210,8 @@ module tb_eam_cfg;
     release dut.u_counters.event_count_r[EV_ACCEPTED];
     release dut.u_counters.layer_count_r[3][CLS_CRC];
     release dut.u_counters.not_scanned_count_r;
+    release dut.u_counters.event_count_r[EV_REFUSED];
+    // Three cycles of 3 refused IDs and three of 6 reach the top exactly, then run past it
     for (int count = 0; count < 6; count++) begin
       logic [EV_STROBES-1:0] events = '0;
       layer_strobes_t [LAYERS-1:0] layers = '0;
@@ -1203,12 +1219,14 @@ module tb_eam_cfg;
       layers[3][CLS_CRC] = 1'b1;
       event_strobe = events;
       layer_strobe = layers;
+      refused_count = REFUSALS_W'(count < 3 ? 3 : LAYERS);
       scan_frozen = 1'b1;
       @(posedge clk);
       #DRIVE_SKEW;
     end
     read_all_counters();
     check(model_event_count[EV_ACCEPTED] == 32'hFFFF_FFFF, "model did not saturate");
+    check(model_event_count[EV_REFUSED] == 32'hFFFF_FFFF, "model did not saturate refused IDs");
     check(model_not_scanned == 32'hFFFF_FFFF, "model did not saturate the not-scanned counter");
   endtask
 
