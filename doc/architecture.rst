@@ -1266,6 +1266,14 @@ The not-scanned counter is event counter 21 in ``eam_cfg_counters``. It counts
 bank 0's ``o_scan_frozen`` through the same input register as the other
 strobes, so the counter clear drops an increment of its own cycle.
 
+Event counter 2 counts refused IDs, and several layers can refuse different
+IDs in one cycle, so it takes a count instead of a strobe bit. The header rules
+mark each refusal whose ID is not the last refused ID as the earlier layers of
+the cycle left it, and evt_mgr registers the number of marks (0 to 6,
+``o_refused_count``). cfg passes it to ``eam_cfg_counters``, which registers it
+with the strobes and adds it to the counter, saturating at the top. The strobe
+bit of index 2 counts nothing.
+
 Memories
 --------
 
