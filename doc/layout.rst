@@ -102,10 +102,11 @@ the five-parameter cut and whose passing layout also predates the change of its 
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
-- evt_mgr after its header rules took their slots one-hot and the release and flush from one
-  register per slot. Its flow took 609 s while the machine was loaded past 60, and its
-  equivalence check 97 s. An assertion added after it leaves the netlist unchanged.
-- cfg after the second chi-square cut. Its equivalence check took 25 s.
+- evt_mgr and cfg once event counter 2 took the number of refused IDs of each cycle from the
+  event manager (``make build/pnr/eam_evt_mgr/layout.json
+  build/pnr/eam_evt_mgr/equivalence.done PNR_THREADS=2``, and the same for ``eam_cfg``). Each
+  passed on its first attempt, with flows of 169 s and 98 s and equivalence checks of 17 s and
+  10 s. Before, evt_mgr had 473 ps of WC setup slack and cfg 679 ps.
 - fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
   machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
   checks took 918 s, 237 s, 442 s and 6 s.
@@ -119,16 +120,18 @@ targets:
   by side. Their equivalence checks took 12 s, 67 s and 20 s.
 
 The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
-top reads apart from package types and constants that it does not use. comb's layout was made
-before the snapshot type gained the five-parameter cut. comb does not read that field, so its
+top reads apart from package types and constants that it does not use. The layouts other than
+evt_mgr and cfg were made before the package gained the width of the refused-ID count, a
+constant that their tops do not read. comb's layout was made before the snapshot type gained the
+five-parameter cut. comb does not read that field, so its
 snapshot port is 144 unused input bits narrower than in the RTL that ships. It was not laid out
 again.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        34,244   0       89 x 89    473 / 0     52 / 0    1191 / 0  12 / 0    0    0         609    equal
-eam_cfg            29,605   0       89 x 89    679 / 0     53 / 0    807 / 0   13 / 0    0    0         201    equal
+eam_evt_mgr        34,021   0       89 x 89    428 / 0     53 / 0    1171 / 0  13 / 0    0    0         169    equal
+eam_cfg            29,812   0       89 x 89    518 / 0     65 / 0    738 / 0   19 / 0    0    0         98     equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_out            5,616    4       64 x 64    684 / 0     49 / 0    814 / 0   8 / 0     0    0         107    equal
 eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
@@ -284,8 +287,8 @@ eam_top_small   1,745,815  373,860    +17       44      -910           481
 eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
 eam_comb        354,397    77,406     +13       12      +10            19
-eam_cfg         24,583     5,103      +189      3       +653           5
-eam_evt_mgr     25,553     3,328      +4        50      +45            37
+eam_cfg         23,902     5,105      +93       3       +607           3
+eam_evt_mgr     25,123     3,330      +12       51      +59            10
 eam_data_org    118,635    25,112     +641      22      +578           91
 eam_ssid_map    143,301    34,449     +316      2       +951           19
 eam_fit         122,867    13,934     +223      45      +115           29
@@ -298,15 +301,21 @@ eam_out         3,322      831        +666      4       +676           2
 Every row was taken on the RTL that ships, the units each by its own target
 (``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of comb
 predates the snapshot's five-parameter cut, a field that comb does not read, and the rows of the
-two whole builds predate the one-hot slots of the event manager's header rules. link_rx, ssid_map
-and data_org were synthesized again once the link tokens carried their ``ends`` bit, which
-removed 562 registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org.
+two whole builds predate the one-hot slots of the event manager's header rules and the count of
+refused IDs. link_rx, ssid_map and data_org were synthesized again once the link tokens carried
+their ``ends`` bit, which removed 562 registers of link_rx's token queue and added 36 to ssid_map
+and 122 to data_org. evt_mgr and cfg were synthesized again once event counter 2 took the number
+of refused IDs of each cycle (``make build/synth/eam_evt_mgr/summary.json
+build/synth/eam_cfg/summary.json SYNTH_THREADS=2``). On the RTL just before that change the same
+targets gave +4 and +45 ps for evt_mgr, as listed before, and +103 and +604 ps for cfg (24,679
+cells), against the +189 and +653 ps listed from an earlier run. cfg's least slack by the
+estimate is still on the reset input to an AXI ready (3 levels), away from the counters.
 Two earlier runs of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
 +17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +4 ps, comb +13 ps) says that the unit met the clock, not
+a unit's estimate near zero (evt_mgr +12 ps, comb +13 ps) says that the unit met the clock, not
 how deep its logic is.
 
 The netlist's own timing misses in both whole builds. In the large build it missed by 592 ps
@@ -318,9 +327,11 @@ buffer trees that the estimate adds. On comb's RTL
 before its registered abort, this path led one run of the small build (-1,043 ps) and was not
 among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
 as much as on the RTL. Both whole-build runs predate the one-hot slots of the event manager's
-header rules. With them the event manager alone has +45 ps in its own timing, from the jump
+header rules. With them the event manager alone had +45 ps in its own timing, from the jump
 slot's one-hot register through the opening to a slot's due level (49 levels), where the RTL
-before gave +23 ps and an earlier run -27 ps. The road encoder's mask address, copied for each
+before gave +23 ps and an earlier run -27 ps. With the count of refused IDs it has +59 ps, from
+the same register to a layer's last ID (46 levels), and +12 ps by the estimate, from a slot's
+flushed bit to its dup done bit (51 levels). The road encoder's mask address, copied for each
 group of four banks, no longer appears among the large build's worst endpoints.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
