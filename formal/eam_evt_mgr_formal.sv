@@ -136,6 +136,7 @@ module eam_evt_mgr_formal
       .o_due            (),
       .o_layer_strobe   (),
       .o_event_strobe   (event_strobe),
+      .o_refused_count  (),
       .o_hwm_slots      (),
       .o_hwm_latency    ()
   );
