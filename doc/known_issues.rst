@@ -9,29 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_latency_change``                 The output latency is lowered to 400 for the fifth event,
-                                       whose due cycle then comes before its predecessor's trailer.
-                                       out reaches the event after its due cycle, so it drops all
-                                       3 of its records, sets bit 13 and sends the trailer late
-                                       (simulator, seeds 1 and 2). The test expects the records.
-``top_backpressure``                   Track ready is held low until the trailers of all eight busy
-                                       events are past due. When it rises, out completes the record
-                                       whose first beat was presented, drops the rest of the first
-                                       event and all records of the seven after it with bit 13, and
-                                       sends their trailers late, and event counter 9 counts 8
-                                       (simulator, seeds 1 and 2). The test expects every record.
-``top_late_close_stream``              Every other event is closed by the input deadline. Twice in the
-                                       stream a late event is followed by two whole events, the
-                                       second copied about 92 cycles after its opening, before the
-                                       late event's scan has ended, so the first is skipped by the
-                                       usage counts. Event counter 21 reads 2 where the model expects
-                                       0 (small build, simulator, seeds 1 and 2), the only mismatch.
-                                       The skip follows the bank's rule, and the specification rules
-                                       out skips only for events closed within 137 cycles. The model
-                                       does not know the skip. The large build passes (seed 1).
-                                       Verilator was not run.
-``top_late_close_join``                As ``top_late_close_stream``, with late layers that join, and the
-                                       same mismatch.
 ``top_rate_short_frames_one``          Back-to-back frames of a header and 0 to 8 stubs open events a
                                        few cycles apart, so their trailers fall due a few cycles
                                        apart. A trailer is presented no earlier than 3 cycles after

@@ -306,6 +306,35 @@ build, and the whole large build with the bank's timing model for its 16 instanc
 buffers wide nets, and decides. The netlist's own timing takes the clock as ideal and wire loads
 from the area, and is listed beside it. Figures are in ps.
 
+================  =========  =========  ========  ======  =============  ======
+Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
+================  =========  =========  ========  ======  =============  ======
+eam_am_bank       389,242    89,778     +288      8       +932           33
+eam_top_small     1,745,815  373,860    +17       44      -910           481
+eam_top_large     1,643,550  295,988    +10       4       -592           581
+eam_road_enc      134,728    24,378     +133      1       +493           18
+eam_comb          354,397    77,406     +13       12      +10            19
+eam_cfg           23,902     5,105      +93       3       +607           3
+eam_evt_mgr       25,123     3,330      +12       51      +59            10
+eam_data_org      118,635    25,112     +641      22      +578           91
+eam_ssid_map      143,301    34,449     +316      2       +951           19
+eam_fit           122,849    13,934     +174      45      +115           62
+eam_filter        35,686     5,983      +285      44      +191           11
+eam_fit_const     79,204     21,248     +626      16      +627           11
+eam_filter_const  26,840     7,700      +1027     9       +981           7
+eam_dup           272,747    43,979     +17       30      +447           153
+eam_link_rx       2,165      397        +378      2       +503           1
+eam_out           3,419      849        +640      5       +731           2
+================  =========  =========  ========  ======  =============  ======
+
+The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
+whole builds by theirs. The row of comb predates the snapshot's five-parameter cut, a field that
+comb does not read. The rows of the two whole builds predate the fine filter, the one-hot slots
+of the event manager's header rules, the bank's skip of an event still due at the next copy and
+out's cut at the due cycle. link_rx, ssid_map and data_org were synthesized again once the link
+tokens carried their ``ends`` bit, which removed 562 registers of link_rx's token queue and added
+36 to ssid_map and 122 to data_org. Two earlier runs of the large build were stopped when the
+machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
