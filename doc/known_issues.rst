@@ -26,18 +26,7 @@ Test                                   Reason
                                        ``top_rate_short_frames_one`` (both simulators, every seed).
 ``top_rate_headers_one_large``         As ``top_rate_headers_one``, in the large build.
 ``top_rate_headers_all``               As ``top_rate_headers_one``, with headers on all six layers.
-                                       Event counter 2 also reads 462 where the model counts 1,287
-                                       refused IDs (simulator, seed 1; 502 and 1,630 in Verilator),
-                                       while the layer counters of refused headers agree, so the
-                                       counter rises by one at most in a cycle in which several
-                                       layers refuse different IDs (``top_rate_refused_layers``).
 ``top_rate_headers_all_large``         As ``top_rate_headers_all``, in the large build.
-``top_rate_refused_layers``            With every slot busy, each of the six layers sends a header with
-                                       an ID of its own in one cycle, and all six are refused. Event
-                                       counter 2 rises by 1, where six refused IDs count 6 (both
-                                       simulators, every seed). This is the counter error of
-                                       ``top_rate_headers_all`` in its smallest form.
-``top_rate_refused_layers_large``      As ``top_rate_refused_layers``, in the large build.
 =====================================  ================================================================
 
 Missed targets
