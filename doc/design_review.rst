@@ -78,7 +78,7 @@ run that covers it. A test that has not landed yet is marked as such.
    * - Lowering the output latency between events made the next trailers fall due before the previous record could leave.
      - medium
      - out cuts each event's records at its due cycle, so only the event that falls due before its predecessor's trailer is late. It sends no records and sets bit 13, and the events after it are on time.
-     - top-level test ``top_latency_change`` (its expectation predates the cut, ``known_issues.rst``).
+     - top-level test ``top_latency_change``.
    * - Near the 64-track cap a group of four stopped after its first track that removed kept entries, so a road flood in which every track replaces kept ones took up to 593 cycles for 512 tracks in dup (3.3 cycles per group), and comb's backpressure passed the excess on to the next events.
      - high
      - A resolve stage works out the outcome for every set of kept earlier tracks of the group, and the lane chain only selects among them, so four tracks resolve per cycle at every fill with an exact cap. Tracks are written to their preallocated entries before the decision.
@@ -179,10 +179,6 @@ run that covers it. A test that has not landed yet is marked as such.
      - medium
      - A sweep drops a due scan and stops a running one, with its pending row write, since every count becomes zero.
      - bank unit test ``am_bank_count_overlap`` (sweeps requested with a scan due behind a running one, their end and zero counts checked).
-   * - Each bank's usage scan held the next copy while the event in the flag buffer waited for its scan. Frames that opened events every 72 cycles put the match 56 cycles further behind with each event, and from the twelfth event on trailers left late, up to 457 cycles.
-     - high
-     - A copy never waits for a scan. An event still due at the next copy is skipped in every bank, counted in event counter 21, and its clear passes to the next event scanned. A take in the copy cycle wins. At one event per 144 cycles with inputs closed within 137 cycles nothing is skipped.
-     - bank unit tests ``am_bank_count_skip`` (copies closer than a scan, aimed at the take cycle and the cycle before, skipped clears beside frozen events) and ``am_bank_count_rate`` (1,024 patterns at one event per 144 cycles, nothing skipped); top-level test ``top_fast_frames_no_trailer`` (trailers on time, event counter 21 not yet modelled, known issue).
 
 Checked and found to hold: the road encoder's rank-based readout keeps two
 roads per cycle for a flood and for all roads in one bank, the memory copies
@@ -217,3 +213,43 @@ given after its name.
      - medium
      - The record holds road ID bits 13 to 10 in its first beat and bits 9 to 0 in its second.
      - top-level test ``top_five_bank_roads_p256``. It keeps five-parameter tracks on road 300 and other roads above the first bank, whose bank and pattern fields differ from their ID bits at 256 patterns per bank.
+
+Fine filter and rates above the rated one
+-----------------------------------------
+
+The fine filter was reviewed before its design work together with the promise that no stage
+waits on another event's work past that event's deadlines. The filter held: about five pipeline
+stages against the fitter's eight, 24 multipliers per filter, about 7.6 kbit of constants in
+flops, a 90-bit entry per set, layer and coordinate within the loader's 96 data bits, and the
+control bit's snapshot at an opening. The rules above the rated rate did not hold. The last two
+rows were found by the top-level rate tests on the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Each bank's usage scan held the next copy while the event in the flag buffer waited for its scan. Frames that opened events every 72 cycles put the match 56 cycles further behind with each event, and from the twelfth event on trailers left late, up to 457 cycles. Skipping an event whenever the scan was busy would instead have lost the counts of an ordinary event closed soon after a full one.
+     - high
+     - The flag buffer and the scan buffer hold two events between them, and a copy never waits for a scan. Only an event still waiting for its scan at the next copy is skipped, in every bank, counted in event counter 21, and its clear passes to the next event scanned. At one event per 144 cycles with inputs closed within 137 cycles nothing is skipped.
+     - bank unit tests ``am_bank_count_skip`` and ``am_bank_count_rate``; top-level tests ``top_rate_usage_ab`` (a full event, then one of 10 stubs per layer 144 cycles later, counted), ``top_rate_usage_random``, ``top_rate_skip_clear``, ``top_rate_frames_72`` and ``top_fast_frames_no_trailer`` (the wildcard count plus counter 21 equal to the events accepted).
+   * - out had no deadline. Full 72-cycle frames with 64 kept tracks per event put trailer k at 576 + 129k against a due cycle of 576 + 72k, so slots filled and every accepted event ended about 330 cycles late. At 128-cycle spacing lateness still grew by a cycle per event.
+     - high
+     - The trailer's due cycle is out's deadline. Records not started by two cycles before it are dropped, the track count gives the records sent and status bit 13 covers dup and out. A trailer is late only while the track stream holds it.
+     - top-level tests ``top_rate_frames_72``, ``top_rate_frames_100``, ``top_late_close_pair``, ``top_rate_backpressure``, ``top_backpressure`` and ``top_latency_change``.
+   * - A header that ends one event and starts the next made two tokens from one beat. Frames of a header and 127 stubs without trailers brought 129 tokens in every 128 cycles, and the link receiver's queue of 16 overflowed after 16 frames, losing a start or an end.
+     - high
+     - At most one token per layer and cycle. An end that falls in the cycle of a start or a kept stub rides on that token, and the queue holds one entry, proved with no assumption on the input.
+     - ``make formal`` (the link receiver's proof, k-induction); link receiver unit tests ``link_rx_frames_no_trailer``, ``link_rx_short_frames``, ``link_rx_header_every_beat`` and ``link_rx_late_joins``; top-level tests ``top_rate_long_frames_one``, ``top_rate_long_frames_all``, ``top_rate_short_frames_one``, ``top_rate_short_frames_all``, ``top_rate_headers_one`` and ``top_rate_headers_all``.
+   * - Six layers that refused six different IDs in one cycle raised event counter 2 by one.
+     - low
+     - The event manager reports the number of refused IDs of each cycle, and the counter adds it.
+     - event manager unit test, refused IDs case; cfg unit test; top-level test ``top_rate_refused_layers``.
+   * - out presented a trailer no earlier than three cycles after the previous one was taken, so events opened a cycle or two apart left late trailers with a free track stream.
+     - medium
+     - See ``doc/known_issues.rst``.
+     - top-level tests ``top_rate_short_frames_one`` and ``top_rate_headers_one``.
+
