@@ -125,12 +125,20 @@ module eam_out
   event_entry_t event_q[EVENT_DEPTH];
   logic [EVENT_PTR_W:0] event_write_r;
   logic [EVENT_PTR_W:0] event_read_r;
+  logic [EVENT_PTR_W:0] event_held;
+  logic [EVENT_PTR_W-1:0] event_next_ptr;
   logic event_pop;
   logic event_ready;
+  logic next_ended;  // the event after the head has ended too
   event_entry_t event_head;
+  event_entry_t event_next;
 
-  assign event_ready = event_write_r != event_read_r;
-  assign event_head  = event_q[event_read_r[EVENT_PTR_W-1:0]];
+  assign event_held = event_write_r - event_read_r;
+  assign event_next_ptr = event_read_r[EVENT_PTR_W-1:0] + 1'b1;
+  assign event_ready = event_held != '0;
+  assign next_ended = event_held > (EVENT_PTR_W + 1)'(1);
+  assign event_head = event_q[event_read_r[EVENT_PTR_W-1:0]];
+  assign event_next = event_q[event_next_ptr];
 
   always_ff @(posedge i_clk) begin
     if (event_push) begin
@@ -226,6 +234,8 @@ module eam_out
   logic record_done;
   logic trailer_load;
   logic trailer_taken;
+  logic next_bare;
+  logic trailer_chain;
   logic read_inflight_r;
   logic [STAGE_COUNT_W-1:0] stage_count_r;
 
@@ -252,6 +262,12 @@ module eam_out
   assign record_read = state_r == SEQ_RECORDS && unread != '0 && !stop_first
       && 32'(stage_count_r) + 32'(read_inflight_r) < STAGE_DEPTH;
   assign event_pop = trailer_taken;
+
+  // The next event's trailer is loaded as the current one is taken when that event has ended
+  // with no record to send, so that trailers due in consecutive cycles both leave on time
+  assign next_bare = next_ended && (event_next.count == '0 || i_flushed[event_next.slot]
+      || recent_flush || i_due[event_next.slot]);
+  assign trailer_chain = trailer_taken && next_bare;
 
   always_comb begin
     state_nxt = state_r;
@@ -306,7 +322,13 @@ module eam_out
         end
       end
       default: begin
-        if (trailer_taken) begin
+        if (trailer_chain) begin
+          slot_nxt = event_next.slot;
+          read_nxt = '0;
+          sent_nxt = '0;
+          read_ptr_nxt = read_ptr_r + PTR_W'(event_next.count);
+          used_nxt = used_nxt - USED_W'(event_next.count);
+        end else if (trailer_taken) begin
           state_nxt = SEQ_IDLE;
         end
       end
@@ -432,7 +454,7 @@ module eam_out
       end
       if (trailer_load) begin
         trailer_r <= 1'b1;
-      end else if (trailer_taken) begin
+      end else if (trailer_taken && !next_bare) begin
         trailer_r <= 1'b0;
       end
     end
@@ -444,43 +466,64 @@ module eam_out
     end
   end
 
+  function automatic trailer_word_t trailer_of(slot_status_t slot_status, logic late, logic cut,
+                                               logic flushed, logic [TRACKS_W-1:0] sent);
+    trailer_word_t word;
+    word = '0;
+    word.status = slot_status.status;
+    word.status[ST_LATE] = late;
+    word.status[ST_DUP_DEADLINE] = word.status[ST_DUP_DEADLINE] || cut;
+    if (sent == '0 && flushed) begin
+      word.status = word.status & ~DEADLINE_BITS;
+      word.status[ST_FLUSHED] = 1'b1;
+    end
+    word.invalid_layers = slot_status.invalid_layers;
+    word.combs = slot_status.combs;
+    word.roads = slot_status.roads;
+    word.tracks = TRACK_COUNT_W'(sent);
+    word.event_id = slot_status.event_id;
+    return word;
+  endfunction
+
+  logic trailer_refresh;
+  logic late_nxt;
+  logic next_late;
+  trailer_word_t next_word;
+
   // The trailer follows the slot status until it is first presented, so that
   // status bits set while it waits for its due time are still sent. It is
   // late when its due cycle had already come in the cycle it was loaded.
-  logic trailer_refresh;
-  logic late_nxt;
-
   assign trailer_refresh = trailer_load || (trailer_r && !trailer_due);
   assign late_nxt = trailer_load && due_now[slot_r];
+  assign next_late = due_now[event_next.slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       late_r <= 1'b0;
+    end else if (trailer_chain) begin
+      late_r <= next_late;
     end else if (trailer_refresh) begin
       late_r <= late_nxt;
     end
   end
 
-  always_comb begin
-    trailer_word = '0;
-    trailer_word.status = i_slot_status[slot_r].status;
-    trailer_word.status[ST_LATE] = late_nxt;
-    trailer_word.status[ST_DUP_DEADLINE] = trailer_word.status[ST_DUP_DEADLINE] || cut_tracks;
-    if (sent_r == '0 && (i_flushed[slot_r] || recent_flush)) begin
-      trailer_word.status = trailer_word.status & ~DEADLINE_BITS;
-      trailer_word.status[ST_FLUSHED] = 1'b1;
-    end
-    trailer_word.invalid_layers = i_slot_status[slot_r].invalid_layers;
-    trailer_word.combs = i_slot_status[slot_r].combs;
-    trailer_word.roads = i_slot_status[slot_r].roads;
-    trailer_word.tracks = TRACK_COUNT_W'(sent_r);
-    trailer_word.event_id = i_slot_status[slot_r].event_id;
-  end
+  assign trailer_word = trailer_of(
+      i_slot_status[slot_r], late_nxt, cut_tracks, i_flushed[slot_r] || recent_flush, sent_r
+  );
+  assign next_word = trailer_of(
+      i_slot_status[event_next.slot],
+      next_late,
+      event_next.count != '0,
+      i_flushed[event_next.slot] || recent_flush,
+      '0
+  );
 
   trailer_word_t trailer_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (trailer_refresh) begin
+    if (trailer_chain) begin
+      trailer_data_r <= next_word;
+    end else if (trailer_refresh) begin
       trailer_data_r <= trailer_word;
     end
   end
@@ -713,9 +756,34 @@ module eam_out
   ) == SEQ_RECORDS)
   else $error("discard outside an event's records");
 
-  a_release_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_release_valid |=> !o_release_valid)
-  else $error("release held for two cycles");
+  a_release_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_release_valid ##1 o_release_valid |-> o_release_slot == $past(
+      o_release_slot
+  ) + 1'b1)
+  else $error("slot %0d released out of slot order", o_release_slot);
+
+  // An event that has ended with no record that may still start (none kept, flushed, or due
+  // level high, so that a first beat would come after D - 2) presents its trailer in the
+  // cycle after the previous one is taken once its due cycle has come
+  logic follow_r;
+  logic [SLOT_W-1:0] follow_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      follow_r <= 1'b0;
+      follow_slot_r <= '0;
+    end else begin
+      follow_r <= trailer_taken && next_ended && (event_next.count == '0
+          || i_flushed[event_next.slot] || recent_flush || i_due[event_next.slot]);
+      follow_slot_r <= event_next.slot;
+    end
+  end
+
+  a_trailer_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      follow_r && due_now[follow_slot_r] |-> o_tvalid && o_tlast && slot_r == follow_slot_r)
+  else $error("trailer of slot %0d not presented after the previous trailer", follow_slot_r);
 `endif
 
 endmodule
