@@ -1092,6 +1092,29 @@ port exactly at the opening plus the latency. A trailer that could not be
 presented in its due cycle is late. When the trailer has been taken, out
 pulses the release.
 
+Events open in consecutive cycles when headers of different IDs reach
+different layers, so their trailers can be due in consecutive cycles. Once a
+trailer is taken in cycle T, out goes on in one of two ways:
+
+- When the next event in its event queue has ended and has nothing to send
+  (no kept track, flushed, or due level already high, so that no record could
+  start by D - 2), out loads that event's trailer into the output register in
+  cycle T, from the slot status of the queue's next entry, and frees its
+  records. The trailer is presented in T + 1, or at D when that is later, and
+  carries the late bit when D had already come in cycle T.
+- Otherwise out is idle in T + 1, reads the event's first record in T + 2 and
+  presents its first beat in T + 5. An event can therefore send a record only
+  when the previous trailer is taken by D - 7. An event that has nothing to
+  send and whose ``last`` is taken in cycle T or later has its trailer in the
+  output register three cycles after that ``last``.
+
+Trailers due in consecutive cycles thus leave in consecutive cycles on a free
+stream, and the release, start and strobes can pulse in consecutive cycles,
+each from its register. The event manager takes a release in every cycle, and
+the slot freed by one can be taken from the next cycle on. An assertion checks
+that a trailer with nothing left to send is presented, once due, at the latest
+in the cycle after the previous trailer was taken.
+
 Five-parameter sets
 ~~~~~~~~~~~~~~~~~~~
 

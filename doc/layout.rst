@@ -129,6 +129,9 @@ targets:
   out's discard, and evt_mgr after its due level's lead and its strobe of event counter 9
   changed with them (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took
   16 s, 382 s and 22 s.
+- out again once it loads the next event's trailer in the cycle in which the current trailer is
+  taken (``make build/pnr/eam_out/layout.json build/pnr/eam_out/equivalence.done``,
+  PNR_THREADS=2). It passed at its first attempt, and its equivalence check took 4 s.
 
 The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
 top reads apart from package types and constants that it does not use. comb's layout was made
@@ -152,7 +155,7 @@ eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  2
 eam_am_bank_p64    31,825   0       100 x 100  1348 / 0    41 / 0    1608 / 0  10 / 0    0    0         104    equal
 eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
 eam_am_bank        434,877  2       356 x 356  771 / 0     46 / 0    1332 / 0  10 / 0    0    0         992    equal
-eam_out            5,625    4       64 x 64    652 / 0     47 / 0    796 / 0   6 / 0     0    0         253    equal
+eam_out            5,826    4       64 x 64    665 / 0     49 / 0    799 / 0   10 / 0    0    0         95     equal
 eam_dup            321,947  16      295 x 295  797 / 0     45 / 0    1378 / 0  10 / 0    0    0         2072   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
@@ -317,17 +320,18 @@ eam_fit_const     79,204     21,248     +626      16      +627           11
 eam_filter_const  26,840     7,700      +1027     9       +981           7
 eam_dup           272,747    43,979     +17       30      +447           153
 eam_link_rx       2,165      397        +378      2       +503           1
-eam_out           3,419      849        +640      5       +731           2
+eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
 whole builds by theirs. The row of comb predates the snapshot's five-parameter cut, a field that
-comb does not read. The rows of the two whole builds predate the fine filter, the one-hot slots
-of the event manager's header rules, the bank's skip of an event still due at the next copy and
-out's cut at the due cycle. link_rx, ssid_map and data_org were synthesized again once the link
-tokens carried their ``ends`` bit, which removed 562 registers of link_rx's token queue and added
-36 to ssid_map and 122 to data_org. Two earlier runs of the large build were stopped when the
-machine ran out of memory.
+comb does not read. The rows of the two whole builds predate the fine filter, the one-hot slots of
+the event manager's header rules, the bank's skip of an event still due at the next copy, out's cut
+at the due cycle and its load of the next trailer as the current one is taken. out was synthesized
+again after that load was added (SYNTH_THREADS=2), with 90 cells more. link_rx, ssid_map and
+data_org were synthesized again once the link tokens carried their ``ends`` bit, which removed 562
+registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org. Two earlier runs of
+the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
