@@ -273,22 +273,32 @@ module tb_eam_out;
       error($sformatf("event %0d: trailer ID %h, expected %h", number, word.event_id, ev.id));
     end
     if (int'(word.tracks) != ev.sent) begin
-      error($sformatf("event %0d: trailer counts %0d records, %0d sent", number, word.tracks,
-                      ev.sent));
+      error($sformatf(
+            "event %0d: trailer counts %0d records, %0d sent", number, word.tracks, ev.sent));
     end
     if (word.status[ST_LATE] !== late) begin
-      error($sformatf("event %0d: late bit %b, presented at %0d, due at %0d", number,
-                      word.status[ST_LATE], ev.presented, ev.due));
+      error($sformatf(
+            "event %0d: late bit %b, presented at %0d, due at %0d",
+            number,
+            word.status[ST_LATE],
+            ev.presented,
+            ev.due
+            ));
     end
     if (ev.presented < ev.due) begin
-      error($sformatf("event %0d: trailer presented at %0d, before its due cycle %0d", number,
-                      ev.presented, ev.due));
+      error($sformatf(
+            "event %0d: trailer presented at %0d, before its due cycle %0d",
+            number,
+            ev.presented,
+            ev.due
+            ));
     end
     if (ev.flushed) begin
       if (!word.status[ST_FLUSHED] || word.status[ST_ENC_DEADLINE] || word.status[ST_COMB_DEADLINE]
           || word.status[ST_DUP_DEADLINE] || ev.beats != 0) begin
-        error($sformatf("event %0d: flushed event with status %b and %0d beats", number,
-                        word.status, ev.beats));
+        error($sformatf(
+              "event %0d: flushed event with status %b and %0d beats", number, word.status, ev.beats
+              ));
       end
     end else begin
       status = ev.status;
@@ -310,30 +320,39 @@ module tb_eam_out;
     bit stream_free;
 
     if (ev.directed && (ev.ended < 0 || ev.ended > ev.due - FEED_LEAD)) begin
-      error($sformatf("event %0d: input ended at %0d, too late for due cycle %0d", number,
-                      ev.ended, ev.due));
+      error($sformatf(
+            "event %0d: input ended at %0d, too late for due cycle %0d", number, ev.ended, ev.due));
     end
 
     // Late only when the stream held this event's beats, or the previous trailer past D - 2
     stream_free = ev.ended >= 0 && ev.ended <= ev.due - FEED_LEAD;
     if (number > 0) begin
       event_t earlier = events[number-1];
-      stream_free = stream_free && stalled_between(earlier.first_shown, ev.presented - 1) == 0
-          && (earlier.on_time_owed || earlier.taken <= ev.due - 2);
+      stream_free = stream_free && stalled_between(earlier.first_shown, ev.presented - 1) == 0 &&
+          (earlier.on_time_owed || earlier.taken <= ev.due - 2);
     end
     events[number].on_time_owed = stream_free;
     if (stream_free) begin
       checks++;
       if (ev.presented != ev.due) begin
-        error($sformatf("event %0d: trailer presented at %0d, due at %0d, with the stream free",
-                        number, ev.presented, ev.due));
+        error($sformatf(
+              "event %0d: trailer presented at %0d, due at %0d, with the stream free",
+              number,
+              ev.presented,
+              ev.due
+              ));
       end else if (number > 0 && ev.due == events[number-1].due + 1) begin
         hit_next_on_time++;
       end
       if (!ev.flushed && previous_taken + 2 * ev.records + AMPLE <= ev.due) begin
         if (ev.sent != ev.records) begin
-          error($sformatf("event %0d: %0d of %0d records sent in %0d cycles", number, ev.sent,
-                          ev.records, ev.due - previous_taken));
+          error($sformatf(
+                "event %0d: %0d of %0d records sent in %0d cycles",
+                number,
+                ev.sent,
+                ev.records,
+                ev.due - previous_taken
+                ));
         end else if (ev.records > 0) begin
           hit_every_record++;
         end
@@ -350,8 +369,12 @@ module tb_eam_out;
       hit_follow++;
       if (ev.presented != expected) begin
         error($sformatf(
-              "event %0d: trailer presented at %0d, previous taken at %0d, due at %0d", number,
-              ev.presented, previous_taken, ev.due));
+              "event %0d: trailer presented at %0d, previous taken at %0d, due at %0d",
+              number,
+              ev.presented,
+              previous_taken,
+              ev.due
+              ));
       end else if (expected > ev.due) begin
         hit_follow_late++;
       end else if (ev.flushed && ev.due == events[number-1].due + 1) begin
@@ -382,18 +405,19 @@ module tb_eam_out;
       case (tuser)
         OUT_TRACK_0: begin
           if (cycle > events[number].due - 2) begin
-            error($sformatf("event %0d: record started at %0d, due at %0d", number, cycle,
-                            events[number].due));
+            error($sformatf(
+                  "event %0d: record started at %0d, due at %0d", number, cycle, events[number].due
+                  ));
           end
           if (tdata !== word_of(number, events[number].sent, 1'b0)) begin
-            error($sformatf("event %0d: record %0d first beat %h", number, events[number].sent,
-                            tdata));
+            error($sformatf(
+                  "event %0d: record %0d first beat %h", number, events[number].sent, tdata));
           end
         end
         OUT_TRACK_1: begin
           if (tdata !== word_of(number, events[number].sent - 1, 1'b1)) begin
-            error($sformatf("event %0d: record %0d second beat %h", number,
-                            events[number].sent - 1, tdata));
+            error($sformatf(
+                  "event %0d: record %0d second beat %h", number, events[number].sent - 1, tdata));
           end
         end
         OUT_TRAILER: events[number].presented = cycle;
@@ -412,12 +436,9 @@ module tb_eam_out;
         events[number].taken = cycle;
         check_trailer(number);
         check_timing(number);
-        expect_release.push_back('{
-            cycle + 1,
-            number % SLOTS,
-            events[number].presented > events[number].due,
-            word.status[ST_DUP_DEADLINE]
-        });
+        expect_release.push_back('{cycle + 1, number % SLOTS,
+                                 events[number].presented > events[number].due,
+                                 word.status[ST_DUP_DEADLINE]});
         out_event++;
       end
     end
@@ -443,8 +464,13 @@ module tb_eam_out;
     rel = want_release ? expect_release[0] : '{0, 0, 0, 0};
     if (event_strobe[EV_OUTPUT] !== want_release || event_strobe[EV_LATE] !== rel.late
         || event_strobe[EV_DUP_DEADLINE] !== rel.cut) begin
-      error($sformatf("event strobes %b, expected output %b late %b cut %b", event_strobe,
-                      want_release, rel.late, rel.cut));
+      error($sformatf(
+            "event strobes %b, expected output %b late %b cut %b",
+            event_strobe,
+            want_release,
+            rel.late,
+            rel.cut
+            ));
     end
     if (want_release) begin
       checks++;
@@ -495,7 +521,7 @@ module tb_eam_out;
     end
     if (feed_event < next_open) begin
       track.valid <= feed_index < events[feed_event].records;
-      track.last <= feed_index == events[feed_event].records;
+      track.last  <= feed_index == events[feed_event].records;
       track.track <= record_of(feed_event, feed_index);
     end else begin
       track <= '0;
@@ -518,8 +544,7 @@ module tb_eam_out;
     for (int slot = 0; slot < SLOTS; slot++) begin
       int owner = slot_owner[slot];
       due[slot] <= owner >= 0 && next >= events[owner].due - 2;
-      flushed[slot] <= owner >= 0 && events[owner].flushed
-          && next >= events[owner].flush_cycle + 3;
+      flushed[slot] <= owner >= 0 && events[owner].flushed && next >= events[owner].flush_cycle + 3;
     end
 
     foreach (stall_from[i]) begin
@@ -527,9 +552,9 @@ module tb_eam_out;
         stall = stall_to[i] - stall_from[i] > 100 ? $urandom % 100 < STALL_PERCENT : 1'b1;
       end
     end
-    tready  <= !stall;
+    tready <= !stall;
 
-    held_r  <= tvalid && !tready;
+    held_r <= tvalid && !tready;
     held_data <= tdata;
     held_user <= tuser;
     held_last <= tlast;
