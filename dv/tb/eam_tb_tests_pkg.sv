@@ -4872,6 +4872,7 @@ package eam_tb_tests_pkg;
         "top_late_close_pair": late_pair_and_flush();
         "top_late_close_backpressure": late_backpressure();
         "top_deadline_cut": deadline_cut();
+        "top_trailer_pairs": trailer_pairs(8);
         default: begin
           super.run(name);
           return;
@@ -5480,6 +5481,61 @@ package eam_tb_tests_pkg;
       end
       check_one_trailer_each(first);
       env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // TRAILERS DUE IN CONSECUTIVE CYCLES
+    // ------------------------------------------------------------------------
+    // Layers 0 and 1 alone are live. In each pair both layers send the header of the next ID in
+    // one cycle, and layer 1 follows it at once with the header of the ID after, which takes the
+    // layer out of the first event and opens the second one a cycle after the first. The second
+    // event closes at the input deadline or at the next pair, so the two trailers carry no
+    // record and are due a cycle apart.
+    localparam int PAIR_SPACING = 200;
+
+    task trailer_pairs(int pairs);
+      tb_track none[$];
+      tb_track tracks[$];
+      int roads[$];
+      int first;
+      int on_time = 0;
+      longint open;
+      start(8, 0, 0);
+      random_tracks(20, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_DEAD_LAYERS, 32'b111100);
+      env.set_run(1);
+      first = env.model.serial;
+      open  = env.now + LEAD_IN;
+      for (int i = 0; i < pairs; i++) begin
+        tb_event opening = env.make_event(next_id, none, 0, 0);
+        tb_event second = env.make_event(next_id + 1, none, 0, 0);
+        next_id += 2;
+        for (int layer = 2; layer < LAYERS; layer++) begin
+          opening.layer[layer] = null;
+          second.layer[layer]  = null;
+        end
+        opening.layer[1].trailer_loss = 2;
+        opening.error[1] = ERR_MISSING_TRAILER;
+        second.layer[0] = null;
+        env.send(opening, open + i * PAIR_SPACING);
+        env.send(second, open + i * PAIR_SPACING + 1);
+      end
+      env.drain();
+
+      // Stimulus check: every pair due a cycle apart, both trailers at their due cycles
+      for (int k = 1; k < env.model.all_events.size(); k++) begin
+        ref_event ev = env.model.all_events[k];
+        ref_event earlier = env.model.all_events[k-1];
+        if (earlier.serial < first) continue;
+        if (ev.due() == earlier.due() + 1 && ev.presented == ev.due()
+            && earlier.presented == earlier.due()) begin
+          on_time++;
+        end
+      end
+      $display("%0d of %0d pairs due a cycle apart left on time", on_time, pairs);
+      if (on_time != pairs) env.fail("stimulus: not every pair was due a cycle apart and on time");
+      env.axil_write(REG_DEAD_LAYERS, 32'd0);
     endtask
   endclass
 
