@@ -182,7 +182,7 @@ module eam_comb
   // ==========================================================================
   // LANES
   // ==========================================================================
-  logic [INDEX_W-$clog2(LANES)-1:0] group;
+  logic [LANES-1:0][INDEX_W-$clog2(LANES)-1:0] group;  // by lane
   logic [LANES-1:0][LANES-1:0] row_valid;  // by lane and position
   slot_t [LANES-1:0][LANES-1:0] row_slot;
   logic row_take;
@@ -210,7 +210,7 @@ module eam_comb
         .i_abort(abort_r),
         .o_stub_read(lane_read),
         .i_stub(lane_stub),
-        .i_group(group),
+        .i_group(group[lane]),
         .o_row_valid(row_valid[lane]),
         .o_row_slot(row_slot[lane]),
         .i_row_take(row_take),

@@ -737,6 +737,11 @@ module eam_comb_lane
     read_ahead = GROUP_W'((read_first + INDEX_W'(read_r.index)) >> LANE_BITS) - i_group;
   end
 
+  // The merge's copy of the group differs from its source in the first cycle after reset
+  a_group_unread_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) |-> !act_valid_r)
+  else $error("road enumerated in the first cycle after reset");
+
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_ready)
   else $error("road pushed into a full lane");

@@ -12,19 +12,19 @@ module eam_comb_merge
     input  logic                                                 i_end_valid,
     input  end_entry_t                                           i_end,
     output logic                                                 o_end_pop,
-    input  logic          [                SLOTS-1:0]            i_abort,
+    input  logic          [SLOTS-1:0]                            i_abort,
     // Lane windows, by lane and position
-    output logic          [INDEX_W-$clog2(LANES)-1:0]            o_group,
-    input  logic          [                LANES-1:0][LANES-1:0] i_row_valid,
-    input  slot_t         [                LANES-1:0][LANES-1:0] i_row_slot,
+    output logic          [LANES-1:0][INDEX_W-$clog2(LANES)-1:0] o_group,       // by lane
+    input  logic          [LANES-1:0][                LANES-1:0] i_row_valid,
+    input  slot_t         [LANES-1:0][                LANES-1:0] i_row_slot,
     output logic                                                 o_row_take,
-    input  comb_t         [                LANES-1:0][LANES-1:0] i_take_comb,
-    input  logic          [                LANES-1:0][SLOTS-1:0] i_busy,
+    input  comb_t         [LANES-1:0][                LANES-1:0] i_take_comb,
+    input  logic          [LANES-1:0][                SLOTS-1:0] i_busy,
     // Fitters and the event manager
-    output comb_beat_t    [                LANES-1:0]            o_comb,
+    output comb_beat_t    [LANES-1:0]                            o_comb,
     input  logic                                                 i_comb_ready,
     output stage_report_t                                        o_report,
-    output logic          [                     15:0]            o_hwm_combs
+    output logic          [     15:0]                            o_hwm_combs
 );
 
   localparam int GROUP_BITS = $clog2(LANES);
@@ -42,9 +42,11 @@ module eam_comb_merge
   // combination g goes to fitter g mod LANES. The group after the current one is kept in a
   // register of its own, to keep the adder off the compare with the event end.
   logic [GROUP_W-1:0] group_r;
+  logic [GROUP_W-1:0] group_nxt;
   logic [GROUP_W-1:0] group_after_r;
+  logic [LANES-1:0][GROUP_W-1:0] lane_group_r;
 
-  assign o_group = group_r;
+  assign o_group = lane_group_r;
 
   // ==========================================================================
   // ROW AT THE CURRENT GROUP
@@ -121,16 +123,40 @@ module eam_comb_merge
   assign o_row_take = group_send;
   assign o_end_pop  = end_send;
 
+  always_comb begin
+    group_nxt = group_r;
+    if (end_send) begin
+      group_nxt = i_end.next[INDEX_W-1:GROUP_BITS];
+    end else if (group_send) begin
+      group_nxt = group_after_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_r <= '0;
       group_after_r <= GROUP_W'(1);
-    end else if (end_send) begin
-      group_r <= i_end.next[INDEX_W-1:GROUP_BITS];
-      group_after_r <= i_end.next[INDEX_W-1:GROUP_BITS] + 1'b1;
-    end else if (group_send) begin
-      group_r <= group_after_r;
-      group_after_r <= group_after_r + 1'b1;
+    end else begin
+      group_r <= group_nxt;
+      if (end_send) begin
+        group_after_r <= i_end.next[INDEX_W-1:GROUP_BITS] + 1'b1;
+      end else if (group_send) begin
+        group_after_r <= group_after_r + 1'b1;
+      end
+    end
+  end
+
+  // Each lane reads a copy of its own, so that no register drives the windows of every lane. The
+  // copies leave reset at the lane's number plus one, so that synthesis cannot join them with
+  // each other or with group_r. No lane reads its copy in that first cycle, because every window
+  // row is empty and no road is being enumerated.
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!i_rst_n) begin
+        lane_group_r[lane] <= GROUP_W'(lane + 1);
+      end else begin
+        lane_group_r[lane] <= group_nxt;
+      end
     end
   end
 
@@ -323,6 +349,21 @@ module eam_comb_merge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && end_aborted |=> i_abort[
       report_slot_r])
   else $error("abort of an ended slot dropped before its marker");
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
+    a_lane_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> lane_group_r[lane] == group_r)
+    else $error("lane %0d reads group %0d at group %0d", lane, lane_group_r[lane], group_r);
+  end
+
+  // The one cycle in which the copies differ from group_r
+  a_lane_group_unread :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+      i_rst_n
+  ) |-> i_row_valid == '0 && !o_row_take)
+  else $error("window row shown in the first cycle after reset");
 
   a_group_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_after_r == group_r + 1'b1)
