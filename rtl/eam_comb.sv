@@ -183,6 +183,7 @@ module eam_comb
   // LANES
   // ==========================================================================
   logic [LANES-1:0][INDEX_W-$clog2(LANES)-1:0] group;  // by lane
+  logic [LANES-1:0][$clog2(WINDOW_DEPTH)-1:0] read_row;
   logic [LANES-1:0][LANES-1:0] row_valid;  // by lane and position
   slot_t [LANES-1:0][LANES-1:0] row_slot;
   logic row_take;
@@ -211,6 +212,7 @@ module eam_comb
         .o_stub_read(lane_read),
         .i_stub(lane_stub),
         .i_group(group[lane]),
+        .i_read_row(read_row[lane]),
         .o_row_valid(row_valid[lane]),
         .o_row_slot(row_slot[lane]),
         .i_row_take(row_take),
@@ -233,11 +235,13 @@ module eam_comb
       .o_end_pop(end_pop),
       .i_abort(abort_r),
       .o_group(group),
+      .o_read_row(read_row),
       .i_row_valid(row_valid),
       .i_row_slot(row_slot),
       .o_row_take(row_take),
       .i_take_comb(take_comb),
       .i_busy(lane_busy),
+      .i_push(lane_push),
       .o_comb(o_comb),
       .i_comb_ready(i_comb_ready),
       .o_report(o_report),

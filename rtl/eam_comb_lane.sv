@@ -15,6 +15,7 @@ module eam_comb_lane
     output stub_read_t  [               LAYERS-1:0] o_stub_read,
     input  stub_entry_t [               LAYERS-1:0] i_stub,
     input  logic        [INDEX_W-$clog2(LANES)-1:0] i_group,
+    input  logic        [ $clog2(WINDOW_DEPTH)-1:0] i_read_row,   // i_group's row, for the RAMs
     output logic        [                LANES-1:0] o_row_valid,
     output slot_t       [                LANES-1:0] o_row_slot,
     input  logic                                    i_row_take,
@@ -538,6 +539,7 @@ module eam_comb_lane
       .i_write_comb(store_comb),
       .i_abort(i_abort),
       .i_group(i_group),
+      .i_read_row(i_read_row),
       .o_row_valid(o_row_valid),
       .o_row_slot(o_row_slot),
       .i_row_take(i_row_take),
@@ -741,6 +743,11 @@ module eam_comb_lane
   a_group_unread_after_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) |-> !act_valid_r)
   else $error("road enumerated in the first cycle after reset");
+
+  // The merge keeps the lane's copy of the group only while busy is asserted
+  a_enumerate_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_valid_r |-> o_busy[act_slot_r])
+  else $error("road of slot %0d enumerated with its busy bit clear", act_slot_r);
 
   a_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_ready)

@@ -15,11 +15,13 @@ module eam_comb_merge
     input  logic          [SLOTS-1:0]                            i_abort,
     // Lane windows, by lane and position
     output logic          [LANES-1:0][INDEX_W-$clog2(LANES)-1:0] o_group,       // by lane
+    output logic          [LANES-1:0][ $clog2(WINDOW_DEPTH)-1:0] o_read_row,    // by lane
     input  logic          [LANES-1:0][                LANES-1:0] i_row_valid,
     input  slot_t         [LANES-1:0][                LANES-1:0] i_row_slot,
     output logic                                                 o_row_take,
     input  comb_t         [LANES-1:0][                LANES-1:0] i_take_comb,
     input  logic          [LANES-1:0][                SLOTS-1:0] i_busy,
+    input  logic          [LANES-1:0]                            i_push,        // roads dealt
     // Fitters and the event manager
     output comb_beat_t    [LANES-1:0]                            o_comb,
     input  logic                                                 i_comb_ready,
@@ -30,6 +32,7 @@ module eam_comb_merge
   localparam int GROUP_BITS = $clog2(LANES);
   localparam int GROUP_W = INDEX_W - GROUP_BITS;
   localparam int SENT_W = $clog2(LANES + 1);
+  localparam int ROW_W = $clog2(WINDOW_DEPTH);
 
   if (LANES < 2 || (LANES & (LANES - 1)) != 0) begin : g_lanes_check
     $error("eam_comb_merge: LANES must be a power of two");
@@ -45,8 +48,10 @@ module eam_comb_merge
   logic [GROUP_W-1:0] group_nxt;
   logic [GROUP_W-1:0] group_after_r;
   logic [LANES-1:0][GROUP_W-1:0] lane_group_r;
+  logic [LANES-1:0][ROW_W-1:0] lane_read_row_r;
 
   assign o_group = lane_group_r;
+  assign o_read_row = lane_read_row_r;
 
   // ==========================================================================
   // ROW AT THE CURRENT GROUP
@@ -146,16 +151,31 @@ module eam_comb_merge
     end
   end
 
-  // Each lane reads a copy of its own, so that no register drives the windows of every lane. The
-  // copies leave reset at the lane's number plus one, so that synthesis cannot join them with
-  // each other or with group_r. No lane reads its copy in that first cycle, because every window
-  // row is empty and no road is being enumerated.
+  // Each lane reads a copy of its own, so that no register drives the windows of every lane. A
+  // copy follows the group while its lane is busy or takes a road, and is zero otherwise, so that
+  // synthesis cannot join the copies. A lane reads its copy only while it holds work, which its
+  // busy bits cover.
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (!i_rst_n) begin
-        lane_group_r[lane] <= GROUP_W'(lane + 1);
-      end else begin
+        lane_group_r[lane] <= '0;
+      end else if (i_busy[lane] != '0 || i_push[lane]) begin
         lane_group_r[lane] <= group_nxt;
+      end else begin
+        lane_group_r[lane] <= '0;
+      end
+    end
+  end
+
+  // The window RAMs of a lane take their read row from a further copy, so that their address
+  // pins do not load the register that selects the shown row. It holds its value while the lane
+  // is idle, where the copy above is zero, so the two stay apart.
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!i_rst_n) begin
+        lane_read_row_r[lane] <= '0;
+      end else if (i_busy[lane] != '0 || i_push[lane]) begin
+        lane_read_row_r[lane] <= group_nxt[ROW_W-1:0];
       end
     end
   end
@@ -352,18 +372,20 @@ module eam_comb_merge
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
     a_lane_group :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n
-    ) |-> lane_group_r[lane] == group_r)
-    else $error("lane %0d reads group %0d at group %0d", lane, lane_group_r[lane], group_r);
-  end
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_busy[lane] != '0 |-> lane_group_r[lane] == group_r)
+    else $error("busy lane %0d reads group %0d at group %0d", lane, lane_group_r[lane], group_r);
 
-  // The one cycle in which the copies differ from group_r
-  a_lane_group_unread :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_rst_n
-  ) |-> i_row_valid == '0 && !o_row_take)
-  else $error("window row shown in the first cycle after reset");
+    a_lane_read_row :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_busy[lane] != '0 |-> lane_read_row_r[lane] == group_r[ROW_W-1:0])
+    else $error("busy lane %0d reads row %0d at group %0d", lane, lane_read_row_r[lane], group_r);
+
+    a_idle_lane_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_busy[lane] == '0 |-> i_row_valid[lane] == '0)
+    else $error("idle lane %0d shows a row", lane);
+  end
 
   a_group_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) group_after_r == group_r + 1'b1)

@@ -12,6 +12,7 @@ module eam_comb_window
     input  comb_t                             i_write_comb,
     input  logic  [                SLOTS-1:0] i_abort,
     input  logic  [INDEX_W-$clog2(LANES)-1:0] i_group,
+    input  logic  [ $clog2(WINDOW_DEPTH)-1:0] i_read_row,     // i_group's row, for the RAMs
     output logic  [                LANES-1:0] o_row_valid,
     output slot_t [                LANES-1:0] o_row_slot,
     input  logic                              i_row_take,
@@ -88,7 +89,7 @@ module eam_comb_window
     ) u_ram (
         .i_clk  (i_clk),
         .i_re   (i_row_take),
-        .i_raddr(take_row),
+        .i_raddr(i_read_row),
         .o_rdata(o_take_comb[position]),
         .i_we   (write_enable),
         .i_waddr(write_row),
@@ -190,6 +191,11 @@ module eam_comb_window
   a_write_not_aborted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !i_abort[i_write_comb.slot])
   else $error("combination of aborted slot %0d written", i_write_comb.slot);
+
+  a_read_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_take && o_row_valid != '0 |-> i_read_row == take_row)
+  else $error("row %0d taken with the RAMs reading row %0d", take_row, i_read_row);
 
   a_write_take_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

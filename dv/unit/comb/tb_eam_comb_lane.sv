@@ -46,6 +46,7 @@ module tb_eam_comb_lane
       .o_stub_read(stub_read),
       .i_stub(stub_data),
       .i_group(group),
+      .i_read_row(group[$clog2(WINDOW_DEPTH)-1:0]),
       .o_row_valid(row_valid),
       .o_row_slot(row_slot),
       .i_row_take(row_take),
