@@ -45,20 +45,19 @@ Missed targets
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
-  +17 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
+  +11 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
   the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
-  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 910 ps
-  inside comb, from the merge's group register to a lane's window valid bits (20 levels), over
-  two nets of fanout 31 and 34 that take about 800 ps each without buffer trees. The event
-  manager alone gives +6 ps by the estimate and -27 ps in its own netlist, from its flush
-  register through the header rules to a layer's last ID
+  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 283 ps
+  in the same rules (52 levels, ``make build/synth/eam_top_small/summary.json``), and its 20
+  worst endpoints lie there too. The event manager alone gives +6 ps by the estimate and -27 ps
+  in its own netlist, from its flush register through the header rules to a layer's last ID
   (``make build/synth/eam_evt_mgr/summary.json``), where it gave +21 ps before the snapshot
   gained the five-parameter cut. Two attempts were made at the header rules: the prefix form
   now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
   address for each group of four banks took that address, which missed by 362 ps, out of the
-  worst endpoints. No attempt was made at comb's path. The next steps are buffered copies of
-  comb's merge group for each lane, and a header rule chain that passes one fact per layer
-  rather than the layer's whole decision.
+  worst endpoints, and comb's copies of its merge group for each lane took comb's path, which
+  missed by 910 ps in the small build. The next step is a header rule chain that passes one
+  fact per layer rather than the layer's whole decision.
 - comb's layout of the RTL that ships did not route (``make build/pnr/eam_comb/layout.json``,
   ``doc/layout.rst``): 187 violations were left after detailed routing, most of them shorts and
   end-of-line faults on M6 in one spot with more nets than tracks. Its passing layout (+126 ps
@@ -66,9 +65,9 @@ Missed targets
   merge's deadline bit from the abort at the end's decision, a term that added nothing under
   the event manager's abort. Two layouts of comb were made in this round. The next step is a
   third from the same config, with a lower placement density to spread the congested spot.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,397
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,931
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+10 ps).
+  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+164 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
   comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,
@@ -212,6 +211,13 @@ Weaknesses found by reasoning or in review
   synthesis drops the copies and drives both banks from the lane's index register, because a
   copy differs from it only where no bank's mask is used. A flat synthesis of the large build
   could join its copies the same way.
+- comb's merge keeps a copy of its group for each lane and a copy of the group's window row for
+  each lane's window RAMs, 60 flops at four lanes, so that no register drives the windows of
+  every lane and the RAMs' address pins do not load the register that selects a lane's shown
+  row. The copies stay apart in synthesis only because a lane's group copy is zero and its row
+  copy holds its value while the lane's busy bits are clear and no road is dealt to it. An idle
+  lane shows no row and enumerates no road, so neither copy is read then. The merge asserts that
+  both copies equal the group while the lane is busy, and that an idle lane shows no row.
 - The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
   count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
   the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have

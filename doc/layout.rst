@@ -272,10 +272,10 @@ from the area, and is listed beside it. Figures are in ps.
 Run             Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ==============  =========  =========  ========  ======  =============  ======
 eam_am_bank     389,432    89,777     +246      8       +1058          34
-eam_top_small   1,745,815  373,860    +17       44      -910           481
+eam_top_small   1,749,690  373,892    +11       51      -283           608
 eam_top_large   1,643,550  295,988    +10       4       -592           581
 eam_road_enc    134,728    24,378     +133      1       +493           18
-eam_comb        354,397    77,406     +13       12      +10            19
+eam_comb        353,931    77,467     +17       6       +164           58
 eam_cfg         24,583     5,103      +189      3       +653           5
 eam_data_org    118,264    24,990     +657      5       +662           45
 eam_ssid_map    142,959    34,413     +459      3       +1165          9
@@ -288,25 +288,27 @@ eam_out         3,322      831        +666      4       +676           2
 ==============  =========  =========  ========  ======  =============  ======
 
 Every row was taken on the RTL that ships, the units each by its own target
-(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The rows of comb and
-data_org predate the snapshot's five-parameter cut, a field that neither reads. Two earlier runs
+(``make build/synth/<unit>/summary.json``) and the whole builds by theirs. The row of data_org
+predates the snapshot's five-parameter cut, a field that it does not read. Two earlier runs
 of the large build were stopped when the machine ran out of memory.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
-+17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +6 ps, comb +13 ps) says that the unit met the clock, not
++11 ps, inside the event manager's header rules from the jump slot to a layer's last ID
+(51 levels). Synthesis trades spare time for area, so
+a unit's estimate near zero (evt_mgr +6 ps, comb +17 ps) says that the unit met the clock, not
 how deep its logic is.
 
 The netlist's own timing misses in both whole builds and in the event manager alone. In the
 large build it misses by 592 ps inside the event manager's header rules, from the jump slot
 (``jump_slot_r``) to a layer's last ID (50 levels), and its 20 worst endpoints all lie there.
-In the small build it misses by 910 ps inside comb, from the merge's group register
-(``group_r``) to a lane's window valid bits (20 levels), over two nets of fanout 31 and 34 that
-the area wire loads take as slow without the buffer trees that the estimate adds. On comb's RTL
-before its registered abort, this path led one run of the small build (-1,043 ps) and was not
-among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
-as much as on the RTL. The event manager alone misses by 27 ps, from its flush register
+In the small build it misses by 283 ps in the same rules, from the jump slot to a layer's last
+ID (52 levels), and its 20 worst endpoints all lie there too. Before comb's merge kept a copy of
+its group for each lane, the small build missed by 910 ps inside comb, from the merge's group
+register (``group_r``) to a lane's window valid bits (20 levels), over two nets of fanout 31 and
+34 that the area wire loads take as slow without the buffer trees that the estimate adds. The
+small build's netlist keeps all its copies (22 group and 10 row flops at two lanes). The event
+manager alone misses by 27 ps, from its flush register
 through the header rules to a layer's last ID (50 levels), where it had +21 ps before its
 snapshot gained the five-parameter cut. The road encoder's mask address, copied for each group
 of four banks, no longer appears among the large build's worst endpoints.
@@ -318,9 +320,9 @@ from the combination input to ``cut_open_r`` (+154 ps, 16 levels), so both cuts 
 first and the kind selects the result. The constant store's least slack is on the readback, from
 the read address to ``rdata_r``.
 
-comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +10 ps in the
-netlist's own timing (inside its count stage, 40 levels), with its abort registered on entry.
-Its run took 19 s. It has 354,397 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +17 ps by the estimate, inside a pattern copy's RAM wrapper from its enable to its
+staged write data (6 levels), and +164 ps in the netlist's own timing, inside its count stage
+(41 levels). Its run took 58 s. It has 353,931 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
@@ -329,11 +331,20 @@ bit per written stub position, and each walker reads the buffer at its pointer i
 before the list search. Before the last, the netlist's own timing missed by 39 to 110 ps in a
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
-The netlist's own timing is negative in the two whole builds. In the small build it misses by
-182 ps inside the event manager, from a layer's slot in the header rules to the compare's
-``last_id_hit_r`` (70 levels). In the large build it misses by 422 ps inside the event manager,
-from its busy bits through the header rules to ``refused_id_r`` (67 levels), and its 20 worst
-endpoints all lie there. Before the road encoder took a copy of the mask address for each group
+comb's merge keeps a copy of its group for each lane and a copy of the group's window row for
+the window RAMs of each lane, 60 flops in all, where one group register drove the windows of
+every lane before. A lane's group copy is zero and its row copy holds while the lane is idle,
+which keeps them apart, and comb's netlist holds all 60 beside ``group_r``. Two forms were tried
+first:
+
+- Copies kept apart by their reset values alone left 13 of the 40 group copies, because the
+  flops of one bit with equal reset values were joined.
+- Group copies kept apart by the idle lanes, with the RAMs' read addresses on them as well,
+  missed by 252 ps in comb's own timing, from a lane's copy through its shown row and the
+  merge's decision back to the group (24 levels). The copy's inverter drove 26 loads of
+  115 fF in all, which took 765 ps without a buffer tree.
+
+Before the road encoder took a copy of the mask address for each group
 of four banks, one inverter drove the address input of all 16 banks' timing models (1,616 ps on
 that net without the buffer tree that the estimate adds), and that path missed by 362 ps. Each
 copy now drives four banks through its own inverter. These are listed in

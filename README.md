@@ -10,9 +10,9 @@ event, at a fixed latency after the event's opening. The block runs on one
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
 2,777 ps at the slow corner with 10 ps to spare by its estimate of the layout
-(`make synth`), and the small build with 17 ps. The netlist's own timing
+(`make synth`), and the small build with 11 ps. The netlist's own timing
 without placement is negative in both, inside the event manager's header rules
-in the large build and inside comb in the small build (see the results). This is release 1.0, and the VERSION register reads 1.0.
+(see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -197,8 +197,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | link receiver: token queue within its 16 entries | proved | proved unbounded (k-induction, depth 2) while the layer enters a slot at most once in 130 cycles, with at most three tokens queued. Closer entries are not covered (known issue) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +13 ps, dup +28 ps), and every unit but the event manager in the netlist's own timing (least: comb +10 ps). The event manager misses by 27 ps there, from its flush through the header rules to a layer's last ID (50 levels, known issue) | `make synth` |
-| clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +17 ps, dup +28 ps), and every unit but the event manager in the netlist's own timing (least: fit +115 ps). The event manager misses by 27 ps there, from its flush through the header rules to a layer's last ID (50 levels, known issue) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (the event manager's header rules, 51 levels); the netlist's own timing -283 ps in the same rules (its jump slot to a layer's last ID, 52 levels, known issue). comb's merge group, which led with -910 ps before each lane took a copy of its own, is not among the 20 worst endpoints | `make synth` (`make build/synth/eam_top_small/summary.json`) |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
 | routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
@@ -224,10 +224,10 @@ times.
 | run | estimate | netlist's own |
 |---|---|---|
 | whole large build (bank's timing model for its 16 instances) | +10 | -592 |
-| whole small build | +17 | -910 |
+| whole small build | +11 | -283 |
 | am_bank (1,024 patterns) | +246 | +1,058 |
 | road_enc | +133 | +493 |
-| comb | +13 | +10 |
+| comb | +17 | +164 |
 | cfg | +189 | +653 |
 | data_org | +657 | +662 |
 | ssid_map | +459 | +1,165 |
