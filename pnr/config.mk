@@ -77,8 +77,9 @@ endif
 # by the macro placer alone, it routed with 75 violations, 9 of them shorts, at the pin edges of
 # the road buffers' register files, so M5 is kept off the pin edges here too. At the usual
 # density a later layout left 187 violations, most of them on M6 in one spot with more nets than
-# tracks, so its cells are spread a little further. At 0.50 the clock tree reached the registers
-# some 100 ps later, and hold repair on the inputs' paths ran out of room beside the macros.
+# tracks, so its cells are spread a little further, which routes clean. At 0.50 the clock tree
+# reached the registers some 100 ps later, and hold repair on the inputs' paths ran out of room
+# beside the macros.
 ifeq ($(DESIGN_NICKNAME),eam_comb)
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)macro_pin_keepout.tcl
 export PLACE_DENSITY = 0.55
