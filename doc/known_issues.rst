@@ -53,9 +53,9 @@ Missed targets
   merge's deadline bit from the abort at the end's decision, a term that added nothing under
   the event manager's abort. Two layouts of comb were made in this round. The next step is a
   third from the same config, with a lower placement density to spread the congested spot.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 354,397
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,931
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+13 ps) and in the netlist's own timing (+10 ps).
+  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+164 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
   comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,
@@ -229,6 +229,13 @@ Weaknesses found by reasoning or in review
   synthesis drops the copies and drives both banks from the lane's index register, because a
   copy differs from it only where no bank's mask is used. A flat synthesis of the large build
   could join its copies the same way.
+- comb's merge keeps a copy of its group for each lane and a copy of the group's window row for
+  each lane's window RAMs, 60 flops at four lanes, so that no register drives the windows of
+  every lane and the RAMs' address pins do not load the register that selects a lane's shown
+  row. The copies stay apart in synthesis only because a lane's group copy is zero and its row
+  copy holds its value while the lane's busy bits are clear and no road is dealt to it. An idle
+  lane shows no row and enumerates no road, so neither copy is read then. The merge asserts that
+  both copies equal the group while the lane is busy, and that an idle lane shows no row.
 - The road encoder's least slack by the synthesis estimate, +133 ps, is on the outputs of its
   count tree, where the estimate of the tree alone asks for each group sum about 250 ps after
   the clock. A register and an inverter take about 117 ps. The paths of the whole encoder have

@@ -388,11 +388,20 @@ bit per written stub position, and each walker reads the buffer at its pointer i
 before the list search. Before the last, the netlist's own timing missed by 39 to 110 ps in a
 walker, from its pointer through the 32-way row read and the list cut to the staged list.
 
-The netlist's own timing is negative in the two whole builds. In the small build it misses by
-182 ps inside the event manager, from a layer's slot in the header rules to the compare's
-``last_id_hit_r`` (70 levels). In the large build it misses by 422 ps inside the event manager,
-from its busy bits through the header rules to ``refused_id_r`` (67 levels), and its 20 worst
-endpoints all lie there. Before the road encoder took a copy of the mask address for each group
+comb's merge keeps a copy of its group for each lane and a copy of the group's window row for
+the window RAMs of each lane, 60 flops in all, where one group register drove the windows of
+every lane before. A lane's group copy is zero and its row copy holds while the lane is idle,
+which keeps them apart, and comb's netlist holds all 60 beside ``group_r``. Two forms were tried
+first:
+
+- Copies kept apart by their reset values alone left 13 of the 40 group copies, because the
+  flops of one bit with equal reset values were joined.
+- Group copies kept apart by the idle lanes, with the RAMs' read addresses on them as well,
+  missed by 252 ps in comb's own timing, from a lane's copy through its shown row and the
+  merge's decision back to the group (24 levels). The copy's inverter drove 26 loads of
+  115 fF in all, which took 765 ps without a buffer tree.
+
+Before the road encoder took a copy of the mask address for each group
 of four banks, one inverter drove the address input of all 16 banks' timing models (1,616 ps on
 that net without the buffer tree that the estimate adds), and that path missed by 362 ps. Each
 copy now drives four banks through its own inverter. These are listed in

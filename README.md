@@ -12,7 +12,7 @@ of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
 2,777 ps at the slow corner with 10 ps to spare by its estimate of the layout
 (`make synth`), and the small build with 17 ps, both before the fine filter was added. The netlist's own timing
 without placement is negative in both, inside the event manager's header rules
-in the large build and inside comb in the small build (see the results). This is release 1.0, and the VERSION register reads 1.0.
+(see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
