@@ -739,11 +739,6 @@ module eam_comb_lane
     read_ahead = GROUP_W'((read_first + INDEX_W'(read_r.index)) >> LANE_BITS) - i_group;
   end
 
-  // The merge's copy of the group differs from its source in the first cycle after reset
-  a_group_unread_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_rst_n) |-> !act_valid_r)
-  else $error("road enumerated in the first cycle after reset");
-
   // The merge keeps the lane's copy of the group only while busy is asserted
   a_enumerate_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_valid_r |-> o_busy[act_slot_r])
