@@ -47,7 +47,8 @@ holds 232 macros: the two pattern copies (32 ``fakeram7_2048x39``), the road que
 ``fakeregfile_32x46``). The config keeps M5 off the macros' pin edges for it,
 as for the data organizer's lane, because a first layout of a version of the rebuilt comb
 with the macro placer alone routed with 75 violations, 9 of them shorts, all at the pin edges
-of the road buffers' register files.
+of the road buffers' register files. It also places comb's cells at a density of 0.55 rather
+than 0.60, to spread a spot on M6 that had more nets than tracks.
 
 The data organizer at its large-build size (4 lanes, 120,734 cells and 504
 ``fakeregfile_128x64``) was placed, its clock tree built and its hold repaired to the flow's
@@ -97,9 +98,9 @@ slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three
 other runs shared the machine. The stub mapper's 4,271 s were taken on a machine loaded far past
 its eight cores, at times above 100.
 
-The layouts below were made on the RTL that ships, apart from comb and the data organizer's
-lane, whose snapshot port predates the five-parameter cut, and comb, whose passing layout also
-predates the change of its deadline bit (see below). The five-parameter sets
+The layouts below were made on the RTL that ships, apart from the data organizer's lane, whose
+snapshot port predates the five-parameter cut, and comb, whose passing layout predates that cut,
+the change of its deadline bit and its lane copies of the merge group (see below). The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
@@ -110,13 +111,14 @@ targets:
 - the road encoder at two banks after it took a copy of the mask address for each group of four
   banks (one copy per lane at two banks). Its equivalence check took 61 s.
 - the bank at its full 1,024 patterns with its scan buffer (below). Its check took 171 s.
-- comb with its registered abort, and again after its deadline bit changed (below).
+- comb with its registered abort, again after its deadline bit changed, and on the RTL that
+  ships (below).
 
 The bank at 64 and 256 patterns, the link receiver and the stub mapper were laid out earlier,
 from sources equal in every file that their top reads apart from package types and constants
-that they do not use. comb's layout and the data organizer's lane were made before the snapshot
-type gained the five-parameter cut. Neither unit reads that field, so their snapshot ports are 144
-unused input bits narrower than in the RTL that ships. Neither was laid out again.
+that they do not use. comb's passing layout and the data organizer's lane were made before the
+snapshot type gained the five-parameter cut. Neither unit reads that field, so their snapshot
+ports are 144 unused input bits narrower than in the RTL that ships.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -186,22 +188,49 @@ its clock tree to 5% skew (``CTS_ARGS``). The layout with the registered abort (
 build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, PNR_THREADS=2) routed
 without DRC violations, meets setup and hold at both corners and was proved equal (382 s).
 
-That passing layout is one change behind the RTL that ships. The merge then set its deadline
+That passing layout is two changes behind the RTL that ships. The merge then set its deadline
 bit from the abort both at the end's decision and at the marker. Under the event manager's
 abort, which stays high until comb reports, the first term added nothing (a planted fault that
-cleared it survived), so the RTL that ships takes the bit from the abort at the marker alone and
-asserts that the abort holds until then. It also predates the snapshot's five-parameter cut,
-which comb does not read. A second layout of the RTL that ships, from the same config on four
-threads (``eam_comb, shipped``), did not route: 187 violations were left after detailed
-routing, 68 of them shorts on M6, in a spot near (60, 560) um with more nets than tracks, and
-extraction then found 122 nets touching others. Its flow took 2,374 s, and no third attempt
-was made.
+cleared it survived), so comb now takes the bit from the abort at the marker alone and asserts
+that the abort holds until then. That layout also predates the snapshot's five-parameter cut,
+which comb does not read, and the merge's copies of its group for each lane. A layout after the
+change of the deadline bit, from the same config on four threads (``eam_comb, deadline bit``),
+did not route: 187 violations were left after detailed routing, 68 of them shorts on M6, in a
+spot near (60, 560) um with more nets than tracks, and extraction then found 122 nets touching
+others. Its flow took 2,374 s.
+
+comb was then laid out on the RTL that ships with its cells spread further (``eam_comb,
+shipped``), by ``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on
+three threads. At a placement density of 0.55 in place of 0.60 it routed without DRC
+violations and was proved equal to its RTL (256 s), but it missed setup at the slow corner by
+42 ps and hold at the fast corner by 6 ps:
+
+- The setup miss (-76 ps in total) runs from the reset input (``i_rst_n``, with the
+  constraints' 900 ps input delay) through five hold buffers and the reset's buffer tree across
+  the die to the count stage's ``read_empty_r``.
+- The hold miss (-15 ps in total) runs from a road buffer's address register
+  (``group_addr_r``) to the write clock of its ``fakeregfile_128x64`` tile, whose hold time is
+  50 ps at the fast corner.
+- The tree reached its 77,899 sinks at 586 to 705 ps at the slow corner (118 ps of skew). After
+  the tree 5,835 endpoints missed hold, and hold repair closed them with 45,978 buffers, and
+  6,512 more after global routing.
+- The flow took 1,134 s on a lightly loaded machine (clock-tree synthesis 477 s) and peaked at
+  6.3 GB in detailed routing. The router reported 36 faults among cells, supplies and
+  blockages that it does not count, the first a short on M5, and the DRC report lists none.
+
+A first attempt at a density of 0.50 was stopped during hold repair after global routing, about
+40 minutes into its flow. Its tree reached the sinks at 717 to 841 ps at the slow corner, about
+100 ps later than at 0.60, and 8,840 endpoints missed hold after it. Hold repair stopped at
+-703 ps after 44,528 buffers, because the rows beside the macros, where the fixes on the
+inputs' paths want their cells, were full, and after global routing 6,674 endpoints still
+missed hold, by up to 784 ps. Two attempts were made in this round, and no third.
 
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                    Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb, shipped         466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
 eam_comb                  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
-eam_comb, shipped         -        232     671 x 671  -           -            -         -           187  -         2374   -
+eam_comb, deadline bit    -        232     671 x 671  -           -            -         -           187  -         2374   -
 eam_comb, earlier         547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
 eam_comb, first rebuild   383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
 ========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
