@@ -780,8 +780,12 @@ Merge
 ~~~~~
 
 The merge keeps the current group number ``group_r`` (``INDEX_W - log2 LANES``
-bits, running across events) in a register, which drives every lane's
-``i_group``. Each lane shows the valid bits and slots of its window row for
+bits, running across events) in a register. Each lane's ``i_group`` comes from
+a copy of its own, and its window RAMs read the row from a further copy, so that
+no register drives the windows of every lane. A lane's copies follow the group
+while the lane is busy or takes a road. While it is idle the group copy is zero
+and the row copy holds, which keeps the copies apart in synthesis, and an idle
+lane shows no row and enumerates no road. Each lane shows the valid bits and slots of its window row for
 that group on ``o_row_valid`` and ``o_row_slot``, by position. A position counts
 as written when a lane shows it, and the merge asserts that no two lanes show
 one position. The merge sends the group once every position due is written:
