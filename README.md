@@ -174,7 +174,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
-| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
+| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes, and 144.5 on the deal's mix of a single road, a road of 16 and 4 roads without combinations (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
 | an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 440 and 569 and the trailer at 576, cut by comb and dup (small build) and by the encoder (large); the events after it uncut and on time (both simulators) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
 | events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | as required at every count and mix in both builds (simulator) | `make test` (`top_late_close_tracks`) |
 | the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | every trailer at 576 without the late bit. With the encoder and comb reserves (240 and 212 cycles) and comb's deadline at 416 the whole event after each late-closed one ends in comb by 375 in the small build and by 408 in the large build, uncut (both simulators) | `make test` (`top_late_close_stream`, `top_late_close_join`, `top_late_close_stream_large`, `top_late_close_join_large`) |
