@@ -250,6 +250,6 @@ rows were found by the top-level rate tests on the RTL.
      - event manager unit test, refused IDs case; cfg unit test; top-level test ``top_rate_refused_layers``.
    * - out presented a trailer no earlier than three cycles after the previous one was taken, so events opened a cycle or two apart left late trailers with a free track stream.
      - medium
-     - See ``doc/known_issues.rst``.
-     - top-level tests ``top_rate_short_frames_one`` and ``top_rate_headers_one``.
+     - When the previous trailer is taken, out loads the trailer of an event that has ended with nothing left to send in the same cycle, so it is presented in the next cycle or at its due cycle.
+     - out unit test ``out``; top-level tests ``top_trailer_pairs``, ``top_rate_short_frames_one`` and ``top_rate_headers_one``.
 

@@ -6,28 +6,7 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-=====================================  ================================================================
-Test                                   Reason
-=====================================  ================================================================
-``top_rate_short_frames_one``          Back-to-back frames of a header and 0 to 8 stubs open events a
-                                       few cycles apart, so their trailers fall due a few cycles
-                                       apart. A trailer is presented no earlier than 3 cycles after
-                                       the previous trailer was taken, so a trailer due 1 or 2
-                                       cycles after the previous one leaves late with the late bit
-                                       while the track stream is never held (both simulators,
-                                       every seed). The specification has every trailer at its due
-                                       cycle unless the stream holds it.
-``top_rate_short_frames_one_large``    As ``top_rate_short_frames_one``, in the large build.
-``top_rate_short_frames_all``          As ``top_rate_short_frames_one``, with the frames on all six
-                                       layers.
-``top_rate_short_frames_all_large``    As ``top_rate_short_frames_all``, in the large build.
-``top_rate_headers_one``               Headers on every cycle of one layer open events a cycle or
-                                       two apart, and their trailers leave late as in
-                                       ``top_rate_short_frames_one`` (both simulators, every seed).
-``top_rate_headers_one_large``         As ``top_rate_headers_one``, in the large build.
-``top_rate_headers_all``               As ``top_rate_headers_one``, with headers on all six layers.
-``top_rate_headers_all_large``         As ``top_rate_headers_all``, in the large build.
-=====================================  ================================================================
+No test of ``dv/tests.list`` is listed as known to fail.
 
 Missed targets
 --------------
