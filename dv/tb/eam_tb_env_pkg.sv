@@ -1462,7 +1462,7 @@ package eam_tb_env_pkg;
       end
       foreach (model.event_counter[c]) begin
         if (model.event_uncertain[c] || c == EC_LATE) continue;
-        if (c >= EC_HIGH_WATER && c != EC_NOT_SCANNED) continue;
+        if (c >= EC_HIGH_WATER && c != EC_NOT_SCANNED && c != EC_VETOED) continue;
         axil_read(REG_EVENT_COUNTERS + 12'(4 * c), value);
         compared++;
         if (longint'(value) != model.event_counter[c]) begin

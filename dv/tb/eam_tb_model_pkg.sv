@@ -43,6 +43,74 @@ package eam_tb_model_pkg;
   endclass
 
   // ==========================================================================
+  // FINE FILTER
+  // ==========================================================================
+  class filter_verdict;
+    bit filtered;
+    bit veto;
+    bit checked[FIT_COORDS];  // coordinates of the layers that the combination uses
+    bit ok[FIT_COORDS];
+    longint residual[FIT_COORDS];  // saturated
+    bit saturated[FIT_COORDS];
+    longint window[FIT_COORDS];
+    string problem;
+  endclass
+
+  function automatic longint filter_sat18(longint value);
+    if (value > FIT_MAX) return FIT_MAX;
+    if (value < FIT_MIN) return FIT_MIN;
+    return value;
+  endfunction
+
+  // Residual of coordinate e against the line through the seeds, all on exact integers. A seed
+  // field of 6 or 7 and a seed layer that the combination does not use enter as zero.
+  function automatic longint filter_residual(tb_tables tables, int set, int entry,
+                                             longint x[FIT_COORDS], output bit saturated);
+    int coord = entry % 2;
+    int seed_a = tables.filter_seed_a[set];
+    int seed_b = tables.filter_seed_b[set];
+    longint x_a = seed_a < LAYERS ? x[2*seed_a+coord] : 0;
+    longint x_b = seed_b < LAYERS ? x[2*seed_b+coord] : 0;
+    longint acc = tables.filter_alpha[set][entry] * x_a + tables.filter_beta[set][entry] * x_b
+        + tables.filter_gamma[set][entry];
+    longint predicted = (acc + FIT_ROUND) >>> FIT_SHIFT;
+    longint difference = x[entry] - predicted;
+    saturated = difference > FIT_MAX || difference < FIT_MIN;
+    return filter_sat18(difference);
+  endfunction
+
+  function automatic filter_verdict filter_check(tb_tables tables, int set, logic [5:0] present,
+                                                 int phi[LAYERS], int z[LAYERS],
+                                                 bit snapshot_enable);
+    filter_verdict verdict = new();
+    longint x[FIT_COORDS];
+    verdict.problem = "";
+    verdict.veto = 0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      x[2*layer]   = present[layer] ? longint'(phi[layer]) : 0;
+      x[2*layer+1] = present[layer] ? longint'(z[layer]) : 0;
+    end
+    if (snapshot_enable && !tables.filter_known[set][FILTER_SEED_ENTRY]) begin
+      verdict.problem = $sformatf("filter seeds of set %0d not loaded", set);
+    end
+    verdict.filtered = snapshot_enable && tables.filter_enable[set];
+    for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
+      longint magnitude;
+      verdict.checked[entry] = present[entry/2];
+      verdict.window[entry] = tables.filter_window[set][entry];
+      verdict.residual[entry] = filter_residual(tables, set, entry, x, verdict.saturated[entry]);
+      magnitude = verdict.residual[entry] < 0 ? -verdict.residual[entry] : verdict.residual[entry];
+      verdict.ok[entry] = magnitude <= verdict.window[entry];
+      if (!verdict.filtered || !verdict.checked[entry]) continue;
+      if (!tables.filter_known[set][entry]) begin
+        verdict.problem = $sformatf("filter entry %0d of set %0d not loaded", entry, set);
+      end
+      if (!verdict.ok[entry]) verdict.veto = 1;
+    end
+    return verdict;
+  endfunction
+
+  // ==========================================================================
   // EVENT
   // ==========================================================================
   class ref_event;
@@ -302,6 +370,7 @@ package eam_tb_model_pkg;
         REG_ENC_DEADLINE: regs.enc_deadline = data[9:0];
         REG_COMB_DEADLINE: regs.comb_deadline = data[9:0];
         REG_DUP_DEADLINE: regs.dup_deadline = data[9:0];
+        REG_FILTER_CTRL: regs.filter_enable = data[FILTER_ENABLE];
         REG_USAGE_CTRL: begin
           regs.usage_freeze = data[USAGE_FREEZE];
           regs.usage_clear  = data[USAGE_CLEAR];
@@ -428,9 +497,21 @@ package eam_tb_model_pkg;
       ref_event ev = busy.pop_front();
       pending_release.push_back(ev.slot);
       event_counter[EC_TRAILERS]++;
+      count_vetoes(ev);
       last_release = cycle;
       usage_scan(ev);
       usage_sweep();
+    endfunction
+
+    // Vetoes count in the fit. Which combinations of a flushed event or one cut at the comb
+    // deadline reached the fit is not known.
+    function void count_vetoes(ref_event ev);
+      if (!ev.snap.filter_enable) return;
+      if (ev.flushed || ev.seen_trailer[48+ST_FLUSHED] || ev.seen_trailer[48+ST_COMB_DEADLINE]) begin
+        event_uncertain[EC_VETOED] = 1;
+        return;
+      end
+      foreach (ev.combs[c]) if (ev.combs[c].veto) event_counter[EC_VETOED]++;
     endfunction
 
     function void begin_cycle(longint now = -1);
@@ -753,6 +834,7 @@ package eam_tb_model_pkg;
       longint x[FIT_COORDS];
       longint v[FIT_ROWS];
       longint chi2 = 0;
+      filter_verdict verdict;
       for (int layer = 0; layer < LAYERS; layer++) begin
         x[2*layer]   = item.present[layer] ? longint'(item.phi[layer]) : 0;
         x[2*layer+1] = item.present[layer] ? longint'(item.z[layer]) : 0;
@@ -780,7 +862,12 @@ package eam_tb_model_pkg;
         for (int k = 0; k < CHI_TERMS; k++) chi2 += v[FIT_PARAMS+k] * v[FIT_PARAMS+k];
       end
       item.chi2 = chi2 > CHI2_MAX ? CHI2_MAX : chi2;
-      item.pass = item.chi2 <= longint'(item.five_param ? snap.chi2_cut_5p : snap.chi2_cut);
+      verdict = filter_check(tables, item.set, item.present, item.phi, item.z, snap.filter_enable);
+      if (verdict.problem != "") problems.push_back(verdict.problem);
+      item.filtered = verdict.filtered;
+      item.veto = verdict.veto;
+      item.pass = item.chi2 <= longint'(item.five_param ? snap.chi2_cut_5p : snap.chi2_cut)
+          && !item.veto;
     endfunction
 
     local function int shared_stubs(stream_item a, stream_item b);

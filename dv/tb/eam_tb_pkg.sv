@@ -53,6 +53,12 @@ package eam_tb_pkg;
   localparam int KIND_BIT = 36;  // in the offset beat of row 0
   localparam int ROAD_LOW_W = 10;
 
+  // Fine filter, one entry per fit coordinate and one of seeds and enable
+  localparam int FILTER_ENTRIES = FIT_COORDS;
+  localparam int FILTER_SEED_ENTRY = FIT_COORDS;
+  localparam int GAMMA_W = 36;
+  localparam int WINDOW_W = 18;
+
   localparam int STALE_WINDOW = 144;
   localparam int NEXT_GUARD = 100;
   localparam int STALE_DEPTH = 8;
@@ -118,6 +124,7 @@ package eam_tb_pkg;
   localparam logic [11:0] REG_USAGE_ADDR = 12'h058;
   localparam logic [11:0] REG_USAGE_DATA = 12'h05C;
   localparam logic [11:0] REG_CHI2_CUT_5P = 12'h060;
+  localparam logic [11:0] REG_FILTER_CTRL = 12'h064;
   localparam logic [11:0] REG_LAYER_COUNTERS = 12'h100;
   localparam logic [11:0] REG_LAYER_STRIDE = 12'h080;
   localparam logic [11:0] REG_EVENT_COUNTERS = 12'h400;
@@ -129,6 +136,7 @@ package eam_tb_pkg;
   localparam int USAGE_FREEZE = 0;
   localparam int USAGE_CLEAR = 1;
   localparam int USAGE_DONE = 31;
+  localparam int FILTER_ENABLE = 0;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
   // Layer counter classes
@@ -171,7 +179,8 @@ package eam_tb_pkg;
   localparam int EC_LOADER_DISCARD = 15;
   localparam int EC_HIGH_WATER = 16;  // first of the high-water marks
   localparam int EC_NOT_SCANNED = 21;
-  localparam int EVENT_CLASSES = 22;
+  localparam int EC_VETOED = 22;
+  localparam int EVENT_CLASSES = 23;
 
   // Usage counts
   localparam int USAGE_MAX = 65535;
@@ -185,6 +194,7 @@ package eam_tb_pkg;
   localparam int TARGET_MAP = 1;
   localparam int TARGET_HOT = 2;
   localparam int TARGET_CONST = 3;
+  localparam int TARGET_FILTER = 4;
 
   // ==========================================================================
   // THRESHOLD REGISTERS
@@ -204,6 +214,7 @@ package eam_tb_pkg;
     logic [9:0]  dup_deadline;
     logic        usage_freeze;
     logic        usage_clear;
+    logic        filter_enable;
   } regs_t;
 
   function automatic regs_t reset_regs(int banks);
@@ -222,6 +233,7 @@ package eam_tb_pkg;
     regs.dup_deadline = 10'd432;
     regs.usage_freeze = 1'b0;
     regs.usage_clear = 1'b0;
+    regs.filter_enable = 1'b0;
     return regs;
   endfunction
 
@@ -329,6 +341,19 @@ package eam_tb_pkg;
     return data;
   endfunction
 
+  function automatic logic [127:0] filter_beat(int set, int entry, logic [95:0] data);
+    return loader_beat(TARGET_FILTER, (set << 4) | entry, data);
+  endfunction
+
+  function automatic logic [95:0] filter_entry_data(longint alpha, longint beta, longint gamma,
+                                                    longint window);
+    return {6'd0, 18'(window), 36'(gamma), 18'(beta), 18'(alpha)};
+  endfunction
+
+  function automatic logic [95:0] filter_seed_data(int seed_a, int seed_b, bit enable);
+    return {89'd0, enable, 3'(seed_b), 3'(seed_a)};
+  endfunction
+
   function automatic longint sign_extend(logic [63:0] value, int width);
     longint result = longint'(value) & ((longint'(1) << width) - 1);
     if (result[width-1]) result -= longint'(1) << width;
@@ -349,6 +374,14 @@ package eam_tb_pkg;
     longint offset[FIT_SETS][FIT_ROWS];
     bit const_known[FIT_SETS][FIT_ROWS][FIT_GROUPS];
     bit five_param[FIT_SETS];  // kind bit of each set
+    longint filter_alpha[FIT_SETS][FILTER_ENTRIES];
+    longint filter_beta[FIT_SETS][FILTER_ENTRIES];
+    longint filter_gamma[FIT_SETS][FILTER_ENTRIES];
+    longint filter_window[FIT_SETS][FILTER_ENTRIES];
+    int filter_seed_a[FIT_SETS];  // raw fields, 6 and 7 included
+    int filter_seed_b[FIT_SETS];
+    bit filter_enable[FIT_SETS];
+    bit filter_known[FIT_SETS][FILTER_ENTRIES+1];
     int beats_written;
 
     function new(int banks, int patterns_per_bank);
@@ -370,6 +403,7 @@ package eam_tb_pkg;
         TARGET_PATTERN: return int'(address) < banks * patterns_per_bank;
         TARGET_MAP, TARGET_HOT: return address[14:12] < 3'(LAYERS);
         TARGET_CONST: return address[8:6] < 3'(FIT_SETS) && address[5:2] < 4'(FIT_ROWS);
+        TARGET_FILTER: return address[6:4] < 3'(FIT_SETS) && address[3:0] <= 4'(FILTER_SEED_ENTRY);
         default: return 1'b0;
       endcase
     endfunction
@@ -388,6 +422,21 @@ package eam_tb_pkg;
         TARGET_HOT: begin
           hot[layer][address[3:0]] = data[63:0];
           hot_known[layer][address[3:0]] = 1'b1;
+        end
+        TARGET_FILTER: begin
+          int set = int'(address[6:4]);
+          int entry = int'(address[3:0]);
+          filter_known[set][entry] = 1'b1;
+          if (entry == FILTER_SEED_ENTRY) begin
+            filter_seed_a[set] = int'(data[2:0]);
+            filter_seed_b[set] = int'(data[5:3]);
+            filter_enable[set] = data[6];
+          end else begin
+            filter_alpha[set][entry] = sign_extend(64'(data[17:0]), COEF_W);
+            filter_beta[set][entry] = sign_extend(64'(data[35:18]), COEF_W);
+            filter_gamma[set][entry] = sign_extend(64'(data[71:36]), GAMMA_W);
+            filter_window[set][entry] = longint'(data[89:72]);
+          end
         end
         default: begin
           int set = int'(address[8:6]);
@@ -436,6 +485,18 @@ package eam_tb_pkg;
             for (int i = 0; i < GROUP_COEFS; i++) begin
               data[18*i+:18] = 18'(coef[set][row][GROUP_COEFS*group+i]);
             end
+          end
+        end
+        TARGET_FILTER: begin
+          int set = (address >> 4) & 7;
+          int entry = address & 15;
+          if (set >= FIT_SETS || entry > FILTER_SEED_ENTRY) return 1;
+          if (!filter_known[set][entry]) return 0;
+          if (entry == FILTER_SEED_ENTRY) begin
+            data = filter_seed_data(filter_seed_a[set], filter_seed_b[set], filter_enable[set]);
+          end else begin
+            data = filter_entry_data(filter_alpha[set][entry], filter_beta[set][entry],
+                                     filter_gamma[set][entry], filter_window[set][entry]);
           end
         end
         default: return 0;
@@ -597,6 +658,8 @@ package eam_tb_pkg;
     longint param[FIT_PARAMS];
     longint chi2;
     bit pass;
+    bit filtered;  // fine filter on for the combination
+    bit veto;
     bit five_param;
     longint param4;  // zero in a four-parameter track
     longint cycle;
@@ -622,6 +685,7 @@ package eam_tb_pkg;
           "%s params %0d %0d %0d %0d", combo_text(), param[0], param[1], param[2], param[3]
       );
       if (five_param) text = {text, $sformatf(" %0d (five)", param4)};
+      if (filtered) text = {text, $sformatf(" filtered, veto %0d", veto)};
       return {text, $sformatf(" chi2 %0d pass %0d", chi2, pass)};
     endfunction
   endclass
