@@ -48,6 +48,12 @@ package eam_tb_env_pkg;
     int set;
     int param4;
     int chi2;
+    int filter_entry;
+    int filter_ok;
+    int filter_edge;  // 1 at the window, 2 one past it
+    int filter_saturation;  // 1 high, 2 low
+    int filter_snapshot;
+    int filter_set_enable;
 
     covergroup status_cg;
       coverpoint status_bit {bins set[] = {[0 : STATUS_W - 1]};}
@@ -131,7 +137,24 @@ package eam_tb_env_pkg;
       coverpoint chi2 {bins unsaturated = {[0 : CHI2_HIGH - 1]}; bins saturated = {CHI2_HIGH};}
     endgroup
 
+    // Coordinates of filtered combinations that the filter checks
+    covergroup filter_verdict_cg;
+      entry: coverpoint filter_entry {bins entries[] = {[0 : FIT_COORDS - 1]};}
+      verdict: coverpoint filter_ok {bins fail = {0}; bins pass = {1};}
+      entry_by_verdict: cross entry, verdict;
+      window_edge: coverpoint filter_edge {bins at_window = {1}; bins past_window = {2};}
+      saturation: coverpoint filter_saturation {bins high = {1}; bins low = {2};}
+    endgroup
+
+    covergroup filter_enable_cg;
+      snapshot: coverpoint filter_snapshot {bins off = {0}; bins on = {1};}
+      set_bit: coverpoint filter_set_enable {bins off = {0}; bins on = {1};}
+      snapshot_by_set: cross snapshot, set_bit;
+    endgroup
+
     function new();
+      filter_verdict_cg = new();
+      filter_enable_cg = new();
       kind_cg = new();
       five_param_cg = new();
       status_cg = new();
@@ -163,6 +186,30 @@ package eam_tb_env_pkg;
       chi2 = int'(track.chi2);
       kind_cg.sample();
       if (track.five_param) five_param_cg.sample();
+    endfunction
+
+    function void sample_filter(tb_tables tables, ref_event ev);
+      foreach (ev.combs[c]) begin
+        stream_item item = ev.combs[c];
+        filter_verdict verdict;
+        if (!tables.filter_known[item.set][FILTER_SEED_ENTRY]) continue;
+        verdict = filter_check(tables, item.set, item.present, item.phi, item.z, ev.snap.filter_enable);
+        filter_snapshot = ev.snap.filter_enable;
+        filter_set_enable = tables.filter_enable[item.set];
+        filter_enable_cg.sample();
+        if (!verdict.filtered) continue;
+        for (int entry = 0; entry < FIT_COORDS; entry++) begin
+          longint magnitude = verdict.residual[entry] < 0 ? -verdict.residual[entry]
+              : verdict.residual[entry];
+          if (!verdict.checked[entry]) continue;
+          filter_entry = entry;
+          filter_ok = verdict.ok[entry];
+          filter_edge = magnitude == verdict.window[entry] ? 1
+              : magnitude == verdict.window[entry] + 1 ? 2 : 0;
+          filter_saturation = !verdict.saturated[entry] ? 0 : verdict.residual[entry] > 0 ? 1 : 2;
+          filter_verdict_cg.sample();
+        end
+      end
     endfunction
 
     function void sample_rule(int rule, int layer);
@@ -203,10 +250,11 @@ package eam_tb_env_pkg;
 
     function void report();
       $display(
-          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%% kinds %0.1f%% five-parameter fields %0.1f%%",
+          "COVERAGE status %0.1f%% rules %0.1f%% errors %0.1f%% sizes %0.1f%% usage scans %0.1f%% usage reads %0.1f%% kinds %0.1f%% five-parameter fields %0.1f%% filter verdicts %0.1f%% filter enables %0.1f%%",
           status_cg.get_coverage(), rule_cg.get_coverage(), error_cg.get_coverage(),
           size_cg.get_coverage(), usage_scan_cg.get_coverage(), usage_read_cg.get_coverage(),
-          kind_cg.get_coverage(), five_param_cg.get_coverage());
+          kind_cg.get_coverage(), five_param_cg.get_coverage(), filter_verdict_cg.get_coverage(),
+          filter_enable_cg.get_coverage());
     endfunction
   endclass
 
@@ -871,6 +919,7 @@ package eam_tb_env_pkg;
       end else begin
         if (loose_stages) settle_stages(ev, trailer, care);
         expected = ev.trailer_word();
+        coverage.sample_filter(tables, ev);
       end
       care[48+ST_LATE] = 0;
       $display("%0d: %s trailer %s", now, ev.name(), trailer_text(trailer));

@@ -5,6 +5,7 @@ module tb_eam_top;
   import eam_tb_tests_pkg::*;
   import eam_tb_sweep_pkg::*;
   import eam_tb_probe_pkg::*;
+  import eam_tb_filter_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -192,6 +193,7 @@ module tb_eam_top;
     tb_env              env;
     tb_late_gap_tests   tests;
     tb_five_param_tests five_param_tests;
+    tb_filter_tests     filter_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -206,6 +208,9 @@ module tb_eam_top;
     if (name.substr(0, 8) == "top_five_") begin
       five_param_tests = new(env);
       five_param_tests.run(name);
+    end else if (name.substr(0, 10) == "top_filter_") begin
+      filter_tests = new(env);
+      filter_tests.run(name);
     end else begin
       tests = new(env);
       tests.run(name);

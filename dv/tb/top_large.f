@@ -9,6 +9,7 @@ eam_tb_model_pkg.sv
 eam_tb_env_pkg.sv
 eam_tb_tests_pkg.sv
 eam_tb_sweep_pkg.sv
+eam_tb_filter_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
 eam_tb_dup_monitor.sv
