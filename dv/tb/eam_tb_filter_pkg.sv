@@ -167,6 +167,58 @@ package eam_tb_filter_pkg;
       end
     endfunction
 
+    // A write that leaves byte 0 out, so that the register keeps its value
+    task write_upper_bytes(logic [11:0] address, logic [31:0] data);
+      int cycles = 0;
+      bit aw_done = 0;
+      bit w_done = 0;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = address;
+      env.vif.axil_wdata   = data;
+      env.vif.axil_wstrb   = 4'hE;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      forever begin
+        @(posedge env.vif.clk);
+        if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
+        if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
+        if (env.vif.axil_bvalid === 1'b1 && aw_done && w_done) break;
+        @(negedge env.vif.clk);
+        if (aw_done) env.vif.axil_awvalid = 1'b0;
+        if (w_done) env.vif.axil_wvalid = 1'b0;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail($sformatf("AXI write to 0x%03h not answered", address));
+          break;
+        end
+      end
+      @(negedge env.vif.clk);
+      env.vif.axil_awvalid = 1'b0;
+      env.vif.axil_wvalid = 1'b0;
+      env.vif.axil_bready = 1'b0;
+      env.axil_busy = 0;
+    endtask
+
+    // Counter 22 read while events are busy: at least the model's count of the events whose
+    // trailers have left, and at most that plus the vetoes of the busy events
+    task check_vetoed_bounds(string what);
+      logic [31:0] value;
+      longint low = env.model.event_counter[EC_VETOED];
+      longint high;
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_VETOED), value);
+      high = env.model.event_counter[EC_VETOED];
+      foreach (env.model.busy[i]) begin
+        foreach (env.model.busy[i].combs[c]) high += env.model.busy[i].combs[c].veto;
+      end
+      env.compared++;
+      if (longint'(value) < low || longint'(value) > high) begin
+        env.fail($sformatf("%s: event counter 22 is %0d, expected %0d to %0d", what, value, low,
+                           high));
+      end
+    endtask
+
     task filter_on(bit on);
       env.axil_write(REG_FILTER_CTRL, {31'd0, on});
     endtask
@@ -340,6 +392,11 @@ package eam_tb_filter_pkg;
       env.expect_read(REG_FILTER_CTRL, 32'd1, "all ones written");
       env.axil_write(REG_FILTER_CTRL, 32'hFFFF_FFFE);
       env.expect_read(REG_FILTER_CTRL, 32'd0, "bit 0 clear written");
+      write_upper_bytes(REG_FILTER_CTRL, 32'hFFFF_FFFF);
+      env.expect_read(REG_FILTER_CTRL, 32'd0, "byte 0 left out of the write");
+      env.axil_write(REG_FILTER_CTRL, 32'd1);
+      write_upper_bytes(REG_FILTER_CTRL, 32'd0);
+      env.expect_read(REG_FILTER_CTRL, 32'd1, "byte 0 left out of the write");
 
       start(8, 0, 0);
       veto_all_beats(beats);
@@ -544,6 +601,7 @@ package eam_tb_filter_pkg;
         for (int i = 0; i < 8; i++) begin
           env.send(reference_event(tracks, 3 + $urandom % 5, 10), open + i * PERIOD);
           env.wait_until(open + i * PERIOD + MIDWAY);
+          check_vetoed_bounds($sformatf("during phase %0d", phase));
         end
         env.drain();
         counted = env.model.event_counter[EC_VETOED];
