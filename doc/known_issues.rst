@@ -113,6 +113,16 @@ Weaknesses found by reasoning or in review
   accept a rise of zero or one for every loaded pattern of an enabled bank in such an event,
   so they cannot show that a flush during a scan leaves that event's counts whole. Events cut by
   the comb or dup deadline are counted exactly.
+- Saturation of event counter 22 is not tested. It needs 2\ :sup:`32` vetoed combinations,
+  over a billion cycles at four lanes, and no register presets the counter.
+- The top-level model counts a vetoed combination when its event's trailer is taken, while
+  the block counts it in the fit. ``top_filter_counter`` therefore reads counter 22 exactly
+  only with no event busy, and while events are busy against a range, from the vetoes of
+  every trailer taken to those of the busy events as well. A counter clear in the same cycle as
+  a veto is not tested at the top. The counter is not checked for events with the flushed or
+  comb deadline bit, whose fitted combinations the specification leaves open.
+- A readback of the filter constants in the cycle a loader write changes the same entry is
+  tested only at the constant store (``filter``), not through the registers.
 - Usage reads while events are in the block are checked against a range, from the counts of
   every trailer taken before the read to those of every busy event as well. Only reads with no
   slot busy are exact.
