@@ -756,7 +756,7 @@ module tb_eam_filter;
   // ------------------------------------------------------------------------
   task automatic random_constants(input int round);
     for (int set = 0; set < FIT_SETS; set++) begin
-      int profile = (set + round) % 3;
+      int profile = (set + round) % 4;
       seed_a[set] = $urandom_range(0, SEED_FIELDS - 1);
       seed_b[set] = $urandom_range(0, SEED_FIELDS - 1);
       set_enable[set] = 1'($urandom);
@@ -774,11 +774,20 @@ module tb_eam_filter;
             gamma[set][entry] = random_signed(FILTER_GAMMA_W);
             window[set][entry] = random_range(0, WINDOW_MAX);
           end
-          default: begin
+          2: begin
             alpha[set][entry] = random_range(0, ONE);
             beta[set][entry] = random_range(0, ONE);
             gamma[set][entry] = random_signed(16);
             window[set][entry] = random_range(0, 20000);
+          end
+          default: begin
+            // Extreme products and offsets, windows at the two saturated magnitudes, so a
+            // wrapped prediction turns the verdict
+            alpha[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : RESIDUAL_MIN;
+            beta[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : RESIDUAL_MIN;
+            gamma[set][entry] = $urandom_range(0, 1) ? (longint'(1) <<< (FILTER_GAMMA_W - 1)) - 1
+                : -(longint'(1) <<< (FILTER_GAMMA_W - 1));
+            window[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : -RESIDUAL_MIN;
           end
         endcase
       end
