@@ -120,6 +120,8 @@ module tb_eam_filter;
 
   int errors = 0;
   int checks = 0;
+  int veto_checks = 0;
+  int track_checks = 0;
   int cycle = 0;
 
   // Cases the test must reach
@@ -394,6 +396,7 @@ module tb_eam_filter;
     bit bad = 0;
     stream_item item = expected.item;
     checks++;
+    track_checks++;
     if (got.valid !== expected.valid || got.last !== expected.last) bad = 1;
     if (expected.last && got.track.slot !== SLOT_W'(expected.slot)) bad = 1;
     if (expected.valid) begin
@@ -454,9 +457,11 @@ module tb_eam_filter;
     end
     if (checking) begin
       expectation expected;
+      bit veto_expected;
       if (veto_q.size() == FILTER_LATENCY) begin
-        bit veto_expected = veto_q.pop_front();
+        veto_expected = veto_q.pop_front();
         checks++;
+        veto_checks++;
         if (veto !== veto_expected) begin
           errors++;
           $error("cycle %0d: veto %b, expected %b for the combination %0d cycles earlier", cycle,
@@ -940,7 +945,8 @@ module tb_eam_filter;
     @(negedge clk);
     checking = 1'b0;
 
-    $display("checks %0d, errors %0d", checks, errors);
+    $display("checks %0d (vetoes %0d, tracks %0d), errors %0d", checks, veto_checks, track_checks,
+             errors);
     $display("verdicts by coordinate (fail, pass) %p", hit_coord);
     $display("edges by coordinate (w, w+1, -w, -w-1) %p", hit_edge);
     $display("saturated by coordinate (high, low) %p, low at windows 131072/131071 %p, high at 131071/131070 %p",
@@ -954,6 +960,10 @@ module tb_eam_filter;
     if (!all_hit()) begin
       errors++;
       $error("a required case was never reached");
+    end
+    if (veto_checks == 0 || track_checks == 0) begin
+      errors++;
+      $error("the veto or the track was never compared");
     end
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
