@@ -252,6 +252,73 @@ package eam_tb_filter_pkg;
       env.load(beats);
     endtask
 
+    // Stubs and tracks kept out of the flood track's groups of four superstrips, so that every
+    // flood combination has the flood track's coordinates and its planned verdict
+    function logic [31:0] clear_stub(int layer);
+      int ss;
+      logic [31:0] word;
+      do word = env.geometry.random_stub(layer, ss); while (ss / 4 == flood_track.ss[layer] / 4);
+      return word;
+    endfunction
+
+    function void clear_tracks(int count, ref tb_track tracks[$]);
+      tracks.delete();
+      while (tracks.size() < count) begin
+        tb_track track = env.geometry.random_track();
+        bit clash = 0;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (track.ss[layer] / 4 == flood_track.ss[layer] / 4) clash = 1;
+        end
+        if (!clash) tracks.push_back(track);
+      end
+    endfunction
+
+    // Every cap as in capped_event, with the noise kept clear of the flood
+    function tb_event clear_capped_event(tb_track tracks[$]);
+      tb_event ev = tracks_event(tracks, 8, 0, 4);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int bend = 0; bend < SS_CAP + 2; bend++) begin
+          ev.layer[layer].stubs.push_back(stub_word(flood_track.module_id[layer],
+                                                    flood_track.strip[layer],
+                                                    flood_track.zstrip[layer], bend));
+        end
+        while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
+          ev.layer[layer].stubs.push_back(clear_stub(layer));
+        end
+      end
+      ev.shuffle_stubs();
+      return ev;
+    endfunction
+
+    function tb_event clear_busy_event(tb_track tracks[$]);
+      tb_event ev = tracks_event(tracks, 8, 0, 4);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int i = 0; i < 20; i++) ev.layer[layer].stubs.push_back(clear_stub(layer));
+      end
+      add_flood(ev, 3);
+      return ev;
+    endfunction
+
+    // As send_lowered, with the noise kept clear of the flood
+    task send_lowered_clear(tb_track tracks[$], int lowered_stage[], logic [11:0] address[],
+                            int low[], int standard[]);
+      int events = lowered_stage.size();
+      longint open = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        env.send(clear_busy_event(tracks), open + i * PERIOD);
+        if (i + 1 < events && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
+                       32'(low[lowered_stage[i+1]]));
+        end else if (lowered_stage[i] >= 0 && (i + 1 == events || lowered_stage[i+1] < 0)) begin
+          write_midway(open + i * PERIOD, address[lowered_stage[i]],
+                       32'(standard[lowered_stage[i]]));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+    endtask
+
     // Tracks at one stub per layer on superstrips apart from each other
     function void apart_tracks(int count, ref tb_track tracks[$]);
       tracks.delete();
@@ -341,9 +408,9 @@ package eam_tb_filter_pkg;
       int first;
       int capped = 0;
       start(16, 0, 0);
-      random_tracks(60, tracks);
-      env.load_patterns(tracks, roads, 10);
       load_set_flood(300);
+      clear_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
       random_enables();
       load_filter_for(flood_track);
       env.axil_write(REG_DUP_THRESHOLD, 32'd0);
@@ -352,7 +419,7 @@ package eam_tb_filter_pkg;
       first = env.model.serial;
       open  = env.now + LEAD_IN;
       for (int i = 0; i < events; i++) begin
-        env.send(capped_event(tracks, 0), open + i * PERIOD);
+        env.send(clear_capped_event(tracks), open + i * PERIOD);
         env.wait_until(open + i * PERIOD + MIDWAY);
       end
       env.drain();
@@ -636,9 +703,9 @@ package eam_tb_filter_pkg;
       int first;
       int flushed = 0;
       start(16, 0, 0);
-      random_tracks(60, tracks);
-      env.load_patterns(tracks, roads, 10);
       load_set_flood(300);
+      clear_tracks(60, tracks);
+      env.load_patterns(tracks, roads, 10);
       random_enables();
       load_filter_for(flood_track);
       env.axil_write(REG_DUP_THRESHOLD, 32'd6);
@@ -648,7 +715,7 @@ package eam_tb_filter_pkg;
 
       plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
       first = env.model.serial;
-      send_lowered(tracks, lowered_stage, address, low, standard);
+      send_lowered_clear(tracks, lowered_stage, address, low, standard);
       check_lowered(first, lowered_stage, ST_COMB_DEADLINE, STAGES);
       check_mix("events with lowered deadlines", first);
 
@@ -656,12 +723,11 @@ package eam_tb_filter_pkg;
       first = env.model.serial;
       open = env.now + LEAD_IN;
       for (int i = 0; i < FLUSH_EVENTS; i++) begin
-        tb_event ev = busy_event(tracks);
+        tb_event ev = clear_busy_event(tracks);
         if (i == FLUSH_EVENT) begin
           for (int layer = 0; layer < LAYERS; layer++) begin
             while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
-              int ss;
-              ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+              ev.layer[layer].stubs.push_back(clear_stub(layer));
             end
           end
         end
