@@ -193,7 +193,8 @@ package eam_tb_env_pkg;
         stream_item item = ev.combs[c];
         filter_verdict verdict;
         if (!tables.filter_known[item.set][FILTER_SEED_ENTRY]) continue;
-        verdict = filter_check(tables, item.set, item.present, item.phi, item.z, ev.snap.filter_enable);
+        verdict =
+            filter_check(tables, item.set, item.present, item.phi, item.z, ev.snap.filter_enable);
         filter_snapshot = ev.snap.filter_enable;
         filter_set_enable = tables.filter_enable[item.set];
         filter_enable_cg.sample();

@@ -106,15 +106,19 @@ package eam_tb_filter_pkg;
             beta[entry]  = 0;
             gamma[entry] = (entry == high_entry ? -FAR : FAR) <<< FIT_SHIFT;
           end
-          void'(scratch.write(filter_beat(set, entry, filter_entry_data(
-                              alpha[entry], beta[entry], gamma[entry], 0))));
+          void'(scratch.write(
+              filter_beat(set, entry, filter_entry_data(alpha[entry], beta[entry], gamma[entry], 0))
+          ));
         end
-        void'(scratch.write(filter_beat(set, FILTER_SEED_ENTRY, filter_seed_data(seed_a, seed_b, 1))));
+        void'(scratch.write(
+            filter_beat(set, FILTER_SEED_ENTRY, filter_seed_data(seed_a, seed_b, 1))
+        ));
         verdict = filter_check(scratch, set, set_layers(set), phi, z, 1);
         for (int entry = 0; entry < FIT_COORDS; entry++) begin
           if (verdict.checked[entry] && verdict.residual[entry] != 0) candidates.push_back(entry);
         end
-        if (vetoes[set] && candidates.size() > 0) veto_entry = candidates[$urandom%candidates.size()];
+        if (vetoes[set] && candidates.size() > 0)
+          veto_entry = candidates[$urandom%candidates.size()];
         for (int entry = 0; entry < FIT_COORDS; entry++) begin
           longint magnitude = verdict.residual[entry] < 0 ? -verdict.residual[entry]
               : verdict.residual[entry];
@@ -123,11 +127,12 @@ package eam_tb_filter_pkg;
           else if ($urandom % EDGE_PLAN == 0) window = magnitude;
           else if ($urandom % 2) window = magnitude + random_range(1, 3000);
           else window = WINDOW_MAX;
-          beats.push_back(filter_beat(set, entry, filter_entry_data(
-                          alpha[entry], beta[entry], gamma[entry], window)));
+          beats.push_back(
+              filter_beat(
+              set, entry, filter_entry_data(alpha[entry], beta[entry], gamma[entry], window)));
         end
-        beats.push_back(filter_beat(set, FILTER_SEED_ENTRY, filter_seed_data(
-                        seed_a, seed_b, enabled[set])));
+        beats.push_back(filter_beat(
+                        set, FILTER_SEED_ENTRY, filter_seed_data(seed_a, seed_b, enabled[set])));
       end
     endfunction
 
@@ -135,8 +140,15 @@ package eam_tb_filter_pkg;
       for (int layer = 0; layer < LAYERS; layer++) begin
         int ss;
         logic [47:0] map = env.tables.module_map[layer*MODULES+track.module_id[layer]];
-        void'(map_stub(map, stub_word(track.module_id[layer], track.strip[layer],
-                                      track.zstrip[layer], 0), ss, phi[layer], z[layer]));
+        void'(map_stub(
+            map,
+            stub_word(
+                track.module_id[layer], track.strip[layer], track.zstrip[layer], 0
+            ),
+            ss,
+            phi[layer],
+            z[layer]
+        ));
       end
     endfunction
 
@@ -152,8 +164,14 @@ package eam_tb_filter_pkg;
 
     function void seed_beats(ref logic [127:0] beats[$]);
       for (int set = 0; set < FIT_SETS; set++) begin
-        beats.push_back(filter_beat(set, FILTER_SEED_ENTRY, filter_seed_data(
-                        env.tables.filter_seed_a[set], env.tables.filter_seed_b[set], enabled[set])));
+        beats.push_back(filter_beat(
+                        set,
+                        FILTER_SEED_ENTRY,
+                        filter_seed_data(
+                            env.tables.filter_seed_a[set],
+                            env.tables.filter_seed_b[set],
+                            enabled[set])
+                        ));
       end
     endfunction
 
@@ -214,8 +232,8 @@ package eam_tb_filter_pkg;
       end
       env.compared++;
       if (longint'(value) < low || longint'(value) > high) begin
-        env.fail($sformatf("%s: event counter 22 is %0d, expected %0d to %0d", what, value, low,
-                           high));
+        env.fail($sformatf(
+                 "%s: event counter 22 is %0d, expected %0d to %0d", what, value, low, high));
       end
     endtask
 
@@ -278,9 +296,12 @@ package eam_tb_filter_pkg;
       tb_event ev = tracks_event(tracks, 8, 0, 4);
       for (int layer = 0; layer < LAYERS; layer++) begin
         for (int bend = 0; bend < SS_CAP + 2; bend++) begin
-          ev.layer[layer].stubs.push_back(stub_word(flood_track.module_id[layer],
-                                                    flood_track.strip[layer],
-                                                    flood_track.zstrip[layer], bend));
+          ev.layer[layer].stubs.push_back(stub_word(
+                                          flood_track.module_id[layer],
+                                          flood_track.strip[layer],
+                                          flood_track.zstrip[layer],
+                                          bend
+                                          ));
         end
         while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
           ev.layer[layer].stubs.push_back(clear_stub(layer));
@@ -379,8 +400,12 @@ package eam_tb_filter_pkg;
       env.compared++;
       if (env.model.event_uncertain[EC_VETOED]) return;
       if (longint'(value) != env.model.event_counter[EC_VETOED]) begin
-        env.fail($sformatf("%s: event counter 22 is %0d, expected %0d", what, value,
-                           env.model.event_counter[EC_VETOED]));
+        env.fail($sformatf(
+                 "%s: event counter 22 is %0d, expected %0d",
+                 what,
+                 value,
+                 env.model.event_counter[EC_VETOED]
+                 ));
       end
     endtask
 
@@ -426,7 +451,8 @@ package eam_tb_filter_pkg;
       foreach (env.model.all_events[k]) begin
         ref_event ev = env.model.all_events[k];
         if (ev.serial < first) continue;
-        if (ev.granted == env.comb_cap && ev.status[ST_COMB_CAP] && ev.status[ST_TRACK_CAP]) capped++;
+        if (ev.granted == env.comb_cap && ev.status[ST_COMB_CAP] && ev.status[ST_TRACK_CAP])
+          capped++;
         else env.fail($sformatf("stimulus: %s missed a cap (status %b)", ev.name(), ev.status));
       end
       check_value("events at the combination and track caps", capped, events);
@@ -501,8 +527,12 @@ package eam_tb_filter_pkg;
         $display("%s: FILTER_CTRL written with effect at %0d (%0d from the opening), %0d to %0d",
                  ev.name(), effect, effect - ev.t_open, old_value, value);
         if (effect - ev.t_open != longint'(offset)) begin
-          env.fail($sformatf("stimulus: %s: write took effect at %0d, planned %0d", ev.name(),
-                             effect, ev.t_open + offset));
+          env.fail($sformatf(
+                   "stimulus: %s: write took effect at %0d, planned %0d",
+                   ev.name(),
+                   effect,
+                   ev.t_open + offset
+                   ));
         end
         check_value($sformatf("%s: model snapshot of FILTER_CTRL", ev.name()),
                     ev.snap.filter_enable, offset < 0 ? value : old_value);
@@ -548,11 +578,13 @@ package eam_tb_filter_pkg;
       env.load(beats);
       check_value("filter beats discarded outside the build",
                   env.model.event_counter[EC_LOADER_DISCARD] - discards, outside);
-      check_value("filter beats written", env.tables.beats_written - written, beats.size() - outside);
+      check_value("filter beats written", env.tables.beats_written - written,
+                  beats.size() - outside);
       env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 16'(outside > 0)},
                       "after the filter load");
       check_filter_entries("after a random load");
-      for (int entry = 0; entry < 16; entry++) readback_check(TARGET_FILTER, (FIT_SETS << 4) | entry);
+      for (int entry = 0; entry < 16; entry++)
+        readback_check(TARGET_FILTER, (FIT_SETS << 4) | entry);
       for (int entry = FILTER_SEED_ENTRY + 1; entry < 16; entry++) begin
         readback_check(TARGET_FILTER, (($urandom % FIT_SETS) << 4) | entry);
       end
@@ -636,7 +668,8 @@ package eam_tb_filter_pkg;
       first = env.model.serial;
       env.send(tracks_event(tracks, 6, 8, 4), env.now + LEAD_IN);
       env.drain();
-      check_value("vetoes with FILTER_CTRL at its reset value", env.model.event_counter[EC_VETOED], 0);
+      check_value("vetoes with FILTER_CTRL at its reset value", env.model.event_counter[EC_VETOED],
+                  0);
       filter_on(1);
       open = env.now + LEAD_IN;
       for (int i = 0; i < 6; i++) env.send(reference_event(tracks, 5, 8), open + i * PERIOD);
@@ -781,8 +814,10 @@ package eam_tb_filter_pkg;
       end while (fives == 0 || fives == FIT_SETS);
       $display("kinds by set %p", kinds);
       for (int set = 0; set < FIT_SETS; set++) begin
-        beats.push_back(const_beat(set, KIND_ROW, FIT_GROUPS - 1, offset_data(
-                        env.tables.offset[set][KIND_ROW], kinds[set])));
+        beats.push_back(
+            const_beat(
+            set, KIND_ROW, FIT_GROUPS - 1, offset_data(env.tables.offset[set][KIND_ROW], kinds[set])
+            ));
       end
       env.load(beats);
       beats.delete();
@@ -836,9 +871,11 @@ package eam_tb_filter_pkg;
       start(8, 0, 0);
       for (int set = 0; set < FIT_SETS; set++) begin
         for (int row = 0; row < FIT_ROWS; row++) begin
-          longint offset = row < FIT_PARAMS ? longint'($signed($urandom % 2001) - 1000) <<< FIT_SHIFT
-              : row == FIT_PARAMS ? chi_value[set] <<< FIT_SHIFT : 0;
-          for (int group = 0; group < FIT_GROUPS - 1; group++) beats.push_back(const_beat(set, row, group, '0));
+          longint offset = row < FIT_PARAMS ? longint'($signed(
+              $urandom % 2001
+          ) - 1000) <<< FIT_SHIFT : row == FIT_PARAMS ? chi_value[set] <<< FIT_SHIFT : 0;
+          for (int group = 0; group < FIT_GROUPS - 1; group++)
+          beats.push_back(const_beat(set, row, group, '0));
           beats.push_back(const_beat(set, row, FIT_GROUPS - 1, offset_data(offset, 0)));
         end
       end
@@ -863,8 +900,10 @@ package eam_tb_filter_pkg;
             center += 5;
             window = 4;
           end
-          if (set == 1 && entry == split_entry) window = (other > center ? other - center : center - other) - 1;
-          beats.push_back(filter_beat(set, entry, filter_entry_data(0, 0, center <<< FIT_SHIFT, window)));
+          if (set == 1 && entry == split_entry)
+            window = (other > center ? other - center : center - other) - 1;
+          beats.push_back(filter_beat(
+                          set, entry, filter_entry_data(0, 0, center <<< FIT_SHIFT, window)));
         end
         beats.push_back(filter_beat(set, FILTER_SEED_ENTRY, filter_seed_data(6, 7, 1)));
       end
@@ -884,7 +923,8 @@ package eam_tb_filter_pkg;
 
       first = env.model.serial;
       open  = env.now + LEAD_IN;
-      for (int i = 0; i < EVENTS; i++) env.send(env.make_event(next_id++, tracks, 0, 2), open + i * PERIOD);
+      for (int i = 0; i < EVENTS; i++)
+        env.send(env.make_event(next_id++, tracks, 0, 2), open + i * PERIOD);
       env.drain();
 
       // Stimulus check: the planned tracks are the ones kept
@@ -895,7 +935,8 @@ package eam_tb_filter_pkg;
         bit vetoed_low = 0;
         if (ev.serial < first) continue;
         foreach (ev.combs[c]) begin
-          if (ev.combs[c].road == road_a[0] && ev.combs[c].veto && ev.combs[c].chi2 <= 1000) vetoed_low = 1;
+          if (ev.combs[c].road == road_a[0] && ev.combs[c].veto && ev.combs[c].chi2 <= 1000)
+            vetoed_low = 1;
         end
         foreach (ev.kept[t]) begin
           if (ev.kept[t].road == road_a[2]) kept_a++;
@@ -936,10 +977,12 @@ package eam_tb_filter_pkg;
         ref_event ev = env.model.all_events[k];
         foreach (ev.combs[c]) begin
           stream_item item = ev.combs[c];
-          filter_verdict verdict = filter_check(env.tables, item.set, item.present, item.phi,
-                                                item.z, 1);
+          filter_verdict verdict = filter_check(
+              env.tables, item.set, item.present, item.phi, item.z, 1
+          );
           would_veto += verdict.veto;
-          if (item.filtered) env.fail({"model filtered a combination with FILTER_CTRL clear in ", ev.name()});
+          if (item.filtered)
+            env.fail({"model filtered a combination with FILTER_CTRL clear in ", ev.name()});
         end
       end
       $display("%0d combinations would have been vetoed with the filter on", would_veto);

@@ -432,9 +432,9 @@ package eam_tb_pkg;
             filter_seed_b[set] = int'(data[5:3]);
             filter_enable[set] = data[6];
           end else begin
-            filter_alpha[set][entry] = sign_extend(64'(data[17:0]), COEF_W);
-            filter_beta[set][entry] = sign_extend(64'(data[35:18]), COEF_W);
-            filter_gamma[set][entry] = sign_extend(64'(data[71:36]), GAMMA_W);
+            filter_alpha[set][entry]  = sign_extend(64'(data[17:0]), COEF_W);
+            filter_beta[set][entry]   = sign_extend(64'(data[35:18]), COEF_W);
+            filter_gamma[set][entry]  = sign_extend(64'(data[71:36]), GAMMA_W);
             filter_window[set][entry] = longint'(data[89:72]);
           end
         end
@@ -495,8 +495,12 @@ package eam_tb_pkg;
           if (entry == FILTER_SEED_ENTRY) begin
             data = filter_seed_data(filter_seed_a[set], filter_seed_b[set], filter_enable[set]);
           end else begin
-            data = filter_entry_data(filter_alpha[set][entry], filter_beta[set][entry],
-                                     filter_gamma[set][entry], filter_window[set][entry]);
+            data = filter_entry_data(
+                filter_alpha[set][entry],
+                filter_beta[set][entry],
+                filter_gamma[set][entry],
+                filter_window[set][entry]
+            );
           end
         end
         default: return 0;

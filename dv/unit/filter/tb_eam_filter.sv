@@ -183,14 +183,13 @@ module tb_eam_filter;
 
   // Ignored data and address bits are random
   function automatic logic [127:0] entry_beat(input int set, input int entry);
-    logic [95:0] data = {$urandom, $urandom, $urandom};
+    logic [ 95:0] data = {$urandom, $urandom, $urandom};
     logic [127:0] beat;
     if (entry == FILTER_SEED_ENTRY) begin
-      data[6:0] = filter_seed_data(seed_a[set], seed_b[set], set_enable[set])[6:0];
+      data[6:0] = filter_seed_data(seed_a[set], seed_b[set], set_enable[set]) [6:0];
     end else begin
-      data[89:0] = filter_entry_data(
-          alpha[set][entry], beta[set][entry], gamma[set][entry], window[set][entry]
-      )[89:0];
+      data[89:0] = filter_entry_data(alpha[set][entry], beta[set][entry], gamma[set][entry],
+                                     window[set][entry]) [89:0];
     end
     beat = filter_beat(set, entry, data);
     beat[96+ADDR_STRAY_LOW+:STRAY_W] = STRAY_W'($urandom);
@@ -215,12 +214,16 @@ module tb_eam_filter;
         for (int group = 0; group < FIT_GROUPS; group++) begin
           logic [95:0] data = '0;
           if (group == FIT_GROUPS - 1) begin
-            longint row_offset = row < param_rows ? random_signed(24)
-                : longint'($urandom_range(0, spread)) <<< 12;
+            longint row_offset = row < param_rows ? random_signed(
+                24
+            ) : longint'($urandom_range(
+                0, spread
+            )) <<< 12;
             data[OFFSET_W-1:0] = OFFSET_W'(row_offset);
             if (row == FIT_KIND_ROW) data[FIT_KIND_BIT] = five;
           end else if (row < param_rows) begin
-            for (int i = 0; i < FIT_GROUP_COEFS; i++) data[COEF_W*i+:COEF_W] = COEF_W'(random_signed(8));
+            for (int i = 0; i < FIT_GROUP_COEFS; i++)
+            data[COEF_W*i+:COEF_W] = COEF_W'(random_signed(8));
           end
           write_beat(const_beat(set, row, group, data));
         end
@@ -233,8 +236,7 @@ module tb_eam_filter;
   // READBACK
   // ==========================================================================
   task automatic check_read(input logic [3:0] target, input logic [23:0] address,
-                            input bit expect_valid, input logic [95:0] expected,
-                            input string what);
+                            input bit expect_valid, input logic [95:0] expected, input string what);
     table_read <= '{valid: 1'b1, target: target, addr: address};
     @(posedge clk);
     table_read <= '0;
@@ -348,7 +350,7 @@ module tb_eam_filter;
   endfunction
 
   // Cover points of one combination, from the model's verdict
-  function automatic void sample(input stream_item item, input bit snapshot_on);
+  function automatic void sample (input stream_item item, input bit snapshot_on);
     filter_verdict verdict = filter_check(tables, item.set, item.present, item.phi, item.z, 1'b1);
     bit failing = 0;
     bit unused_failing = 0;
@@ -370,7 +372,7 @@ module tb_eam_filter;
         if (r == -w - 1) hit_edge[entry][3]++;
       end
       if (verdict.saturated[entry]) begin
-        hit_sat[entry][r < 0]++;
+        hit_sat[entry][r<0]++;
         if (r < 0 && w == -RESIDUAL_MIN) hit_sat_low_window[0]++;
         if (r < 0 && w == -RESIDUAL_MIN - 1) hit_sat_low_window[1]++;
         if (r > 0 && w == RESIDUAL_MAX) hit_sat_high_window[0]++;
@@ -379,7 +381,7 @@ module tb_eam_filter;
       if (alpha[item.set][entry] == 0 && beta[item.set][entry] == 0
           && (gamma[item.set][entry] & (ONE - 1)) == ONE / 2 && !verdict.saturated[entry]
           && (r == w || r == w + 1 || r == -w || r == -w - 1)) begin
-        hit_half[gamma[item.set][entry] < 0]++;
+        hit_half[gamma[item.set][entry]<0]++;
       end
     end
     hit_enable[snapshot_on][set_enable[item.set]] += used_failing;
@@ -409,23 +411,25 @@ module tb_eam_filter;
         if (sign_extend(64'(got.track.param[k]), FIT_W) != item.param[k]) bad = 1;
       end
       if (sign_extend(64'(got.track.param4), FIT_W) != item.param4) bad = 1;
-      if (got.track.five_param !== item.five_param || longint'(got.track.chi2) != item.chi2) bad = 1;
+      if (got.track.five_param !== item.five_param || longint'(got.track.chi2) != item.chi2)
+        bad = 1;
       if (got.track.pass !== item.pass) bad = 1;
     end
     if (bad) begin
       errors++;
-      $error("cycle %0d: fitter track valid %b last %b chi2 %0d pass %b, expected valid %b last %b: %s",
-             cycle, got.valid, got.last, got.track.chi2, got.track.pass, expected.valid,
-             expected.last, expected.valid ? item.track_text() : "");
+      $error(
+          "cycle %0d: fitter track valid %b last %b chi2 %0d pass %b, expected valid %b last %b: %s",
+          cycle, got.valid, got.last, got.track.chi2, got.track.pass, expected.valid,
+          expected.last, expected.valid ? item.track_text() : "");
     end
   endfunction
 
   function automatic expectation expect_beat(input comb_beat_t beat);
     expectation expected = new();
     expected.valid = beat.valid;
-    expected.last = beat.last;
-    expected.slot = int'(beat.comb.slot);
-    expected.item = null;
+    expected.last  = beat.last;
+    expected.slot  = int'(beat.comb.slot);
+    expected.item  = null;
     if (beat.valid) begin
       regs_t snap = slot_regs[beat.comb.slot];
       expected.item = beat_item(beat);
@@ -434,7 +438,7 @@ module tb_eam_filter;
         errors++;
         $error("stimulus: %s", model.problems.pop_front());
       end
-      sample(expected.item, snap.filter_enable);
+      sample (expected.item, snap.filter_enable);
       if (expected.item.veto && expected.item.chi2 <= longint'(expected.item.five_param
           ? snap.chi2_cut_5p : snap.chi2_cut)) begin
         hit_cut_veto++;
@@ -480,8 +484,8 @@ module tb_eam_filter;
   task automatic start_checking();
     expectation idle = new();
     idle.valid = 0;
-    idle.last = 0;
-    idle.slot = 0;
+    idle.last  = 0;
+    idle.slot  = 0;
     track_q.delete();
     veto_q.delete();
     repeat (FIT_LATENCY) track_q.push_back(idle);
@@ -535,7 +539,9 @@ module tb_eam_filter;
   // Idle beats with random payload and event ends between combinations
   task automatic send_gap();
     comb_beat_t beat;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: begin
         beat = '0;
         beat.last = 1'b1;
@@ -543,7 +549,9 @@ module tb_eam_filter;
         send(beat);
       end
       1: begin
-        beat = comb_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+        beat = comb_beat_t'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
         beat.valid = 1'b0;
         beat.last = 1'b0;
         send(beat);
@@ -573,9 +581,11 @@ module tb_eam_filter;
         case (set)
           PLAN_EDGE, PLAN_HALF_POSITIVE: begin
             predicted = phi ? random_range(3000, 60000) : random_range(300, 700);
-            window[set][entry] = entry == 3 ? 0 : phi ? random_range(0, 2000) : random_range(0, 250);
+            window[set][entry] = entry == 3 ? 0 :
+                phi ? random_range(0, 2000) : random_range(0, 250);
             gamma[set][entry] = (predicted <<< 12)
-                + (set == PLAN_HALF_POSITIVE ? delta[entry%4] : longint'($urandom_range(0, 4095)) - 2048);
+                + (set == PLAN_HALF_POSITIVE ? delta[entry%4] : longint'($urandom_range(0, 4095)) -
+                2048);
           end
           PLAN_SAT_HIGH_OK, PLAN_SAT_HIGH_VETO: begin
             predicted = phi ? -100000 : -131000;
@@ -598,7 +608,8 @@ module tb_eam_filter;
   endtask
 
   // Coordinates of the other entries, inside their windows
-  function automatic longint inside_value(input int set, input int entry, input longint x[FIT_COORDS]);
+  function automatic longint inside_value(input int set, input int entry,
+                                          input longint x[FIT_COORDS]);
     longint predicted = predict(set, entry, x);
     case (set)
       PLAN_SAT_HIGH_OK, PLAN_SAT_LOW_OK: return random_range(0, coord_max(entry));
@@ -645,7 +656,8 @@ module tb_eam_filter;
     plan_edges();
     load_filter();
     check_entries("edge constants");
-    for (int s = 0; s < SLOTS; s++) set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
+    for (int s = 0; s < SLOTS; s++)
+      set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
     @(posedge clk);
     for (int set = 0; set < FIT_SETS; set++) begin
       for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
@@ -691,13 +703,13 @@ module tb_eam_filter;
         bit phi = entry % 2 == 0;
         alpha[set][entry] = random_range(0, ONE);
         beta[set][entry] = random_range(0, ONE);
-        gamma[set][entry] = ((phi ? random_range(0, 8000) : random_range(0, 100)) <<< 12)
-            + random_range(0, ONE - 1);
+        gamma[set][entry] = ((phi ? random_range(0, 8000) : random_range(0, 100)) <<< 12) +
+            random_range(0, ONE - 1);
         window[set][entry] = phi ? random_range(0, 1000) : random_range(0, 100);
         if (layer == seed_a[set] || layer == seed_b[set]) begin
-          alpha[set][entry] = layer == seed_a[set] ? ONE : 0;
-          beta[set][entry] = layer == seed_b[set] && layer != seed_a[set] ? ONE : 0;
-          gamma[set][entry] = 0;
+          alpha[set][entry]  = layer == seed_a[set] ? ONE : 0;
+          beta[set][entry]   = layer == seed_b[set] && layer != seed_a[set] ? ONE : 0;
+          gamma[set][entry]  = 0;
           window[set][entry] = $urandom_range(0, 1) ? 0 : window[set][entry];
         end
       end
@@ -720,7 +732,8 @@ module tb_eam_filter;
         x[e] = e % 2 == 0 ? random_range(0, 25000) : random_range(0, 400);
         if (!present[e/2]) x[e] = 0;
       end
-      do target = $urandom_range(0, FIT_COORDS - 1);
+      do
+      target = $urandom_range(0, FIT_COORDS - 1);
       while (target / 2 == seed_a[set] || target / 2 == seed_b[set]);
       for (int e = 0; e < FIT_COORDS; e++) begin
         if (e / 2 == seed_a[set] || e / 2 == seed_b[set] || !present[e/2]) continue;
@@ -749,7 +762,8 @@ module tb_eam_filter;
       plan_seeds(first);
       load_filter();
       check_entries($sformatf("seed load from pair %0d", first));
-      for (int s = 0; s < SLOTS; s++) set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
+      for (int s = 0; s < SLOTS; s++)
+      set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
       @(posedge clk);
       for (int set = 0; set < FIT_SETS; set++) seed_combinations(set, $urandom_range(0, SLOTS - 1));
       drain_pipeline();
@@ -768,21 +782,21 @@ module tb_eam_filter;
       for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
         case (profile)
           0: begin
-            alpha[set][entry] = random_range(-ONE, ONE);
-            beta[set][entry] = random_range(-ONE, ONE);
-            gamma[set][entry] = random_signed(30);
+            alpha[set][entry]  = random_range(-ONE, ONE);
+            beta[set][entry]   = random_range(-ONE, ONE);
+            gamma[set][entry]  = random_signed(30);
             window[set][entry] = random_range(0, 70000);
           end
           1: begin
-            alpha[set][entry] = random_signed(COEF_W);
-            beta[set][entry] = random_signed(COEF_W);
-            gamma[set][entry] = random_signed(FILTER_GAMMA_W);
+            alpha[set][entry]  = random_signed(COEF_W);
+            beta[set][entry]   = random_signed(COEF_W);
+            gamma[set][entry]  = random_signed(FILTER_GAMMA_W);
             window[set][entry] = random_range(0, WINDOW_MAX);
           end
           2: begin
-            alpha[set][entry] = random_range(0, ONE);
-            beta[set][entry] = random_range(0, ONE);
-            gamma[set][entry] = random_signed(16);
+            alpha[set][entry]  = random_range(0, ONE);
+            beta[set][entry]   = random_range(0, ONE);
+            gamma[set][entry]  = random_signed(16);
             window[set][entry] = random_range(0, 20000);
           end
           default: begin
@@ -790,8 +804,8 @@ module tb_eam_filter;
             // wrapped prediction turns the verdict
             alpha[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : RESIDUAL_MIN;
             beta[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : RESIDUAL_MIN;
-            gamma[set][entry] = $urandom_range(0, 1) ? (longint'(1) <<< (FILTER_GAMMA_W - 1)) - 1
-                : -(longint'(1) <<< (FILTER_GAMMA_W - 1));
+            gamma[set][entry] = $urandom_range(0, 1) ? (longint'(1) <<< (FILTER_GAMMA_W - 1)) - 1 :
+                -(longint'(1) <<< (FILTER_GAMMA_W - 1));
             window[set][entry] = $urandom_range(0, 1) ? RESIDUAL_MAX : -RESIDUAL_MIN;
           end
         endcase
@@ -800,11 +814,15 @@ module tb_eam_filter;
   endtask
 
   function automatic comb_beat_t random_beat();
-    comb_beat_t beat = comb_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    comb_beat_t beat = comb_beat_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
     beat.valid = 1'b1;
     beat.last = 1'b0;
     beat.comb.set = SET_W'($urandom_range(0, FIT_SETS - 1));
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: beat.comb.present = '1;
       1: begin
         beat.comb.present = '1;
@@ -813,9 +831,15 @@ module tb_eam_filter;
       default: beat.comb.present = LAYERS'($urandom);
     endcase
     for (int layer = 0; layer < LAYERS; layer++) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: beat.comb.coord[layer] = '{phi: '1, z: '1};
-        1: beat.comb.coord[layer] = '{phi: PHI_COORD_W'($urandom_range(0, 63)), z: Z_COORD_W'($urandom_range(0, 15))};
+        1:
+        beat.comb.coord[layer] = '{
+            phi: PHI_COORD_W'($urandom_range(0, 63)),
+            z: Z_COORD_W'($urandom_range(0, 15))
+        };
         default: ;
       endcase
     end
@@ -827,8 +851,8 @@ module tb_eam_filter;
     load_filter();
     check_entries($sformatf("random round %0d", round));
     for (int s = 0; s < SLOTS; s++) begin
-      set_slot(s, s % 2 == 1 || $urandom_range(0, 2) == 0, $urandom_range(0, 3000),
-               $urandom_range(0, 3000));
+      set_slot(s, s % 2 == 1 || $urandom_range(0, 2) == 0, $urandom_range(0, 3000), $urandom_range(
+               0, 3000));
     end
     @(posedge clk);
     for (int n = 0; n < BEATS_PER_ROUND; n++) begin
@@ -847,9 +871,9 @@ module tb_eam_filter;
     for (int set = 0; set < FIT_SETS; set++) begin
       set_enable[set] = set % 2 == 0;
       for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
-        alpha[set][entry] = 0;
-        beta[set][entry] = 0;
-        gamma[set][entry] = longint'(100000) <<< 12;
+        alpha[set][entry]  = 0;
+        beta[set][entry]   = 0;
+        gamma[set][entry]  = longint'(100000) <<< 12;
         window[set][entry] = 0;
       end
     end
@@ -859,7 +883,7 @@ module tb_eam_filter;
     @(posedge clk);
     for (int n = 0; n < 8 * FIT_SETS * SLOTS; n++) begin
       comb_beat_t beat = random_beat();
-      beat.comb.set = SET_W'(n % FIT_SETS);
+      beat.comb.set  = SET_W'(n % FIT_SETS);
       beat.comb.slot = SLOT_W'((n / FIT_SETS) % SLOTS);
       if (beat.comb.present == '0) beat.comb.present[0] = 1'b1;
       send(beat);
@@ -949,10 +973,12 @@ module tb_eam_filter;
              errors);
     $display("verdicts by coordinate (fail, pass) %p", hit_coord);
     $display("edges by coordinate (w, w+1, -w, -w-1) %p", hit_edge);
-    $display("saturated by coordinate (high, low) %p, low at windows 131072/131071 %p, high at 131071/131070 %p",
-             hit_sat, hit_sat_low_window, hit_sat_high_window);
-    $display("halves at an edge (positive, negative) %p, unused layers failing (missing, left out) %p",
-             hit_half, hit_unchecked);
+    $display(
+        "saturated by coordinate (high, low) %p, low at windows 131072/131071 %p, high at 131071/131070 %p",
+        hit_sat, hit_sat_low_window, hit_sat_high_window);
+    $display(
+        "halves at an edge (positive, negative) %p, unused layers failing (missing, left out) %p",
+        hit_half, hit_unchecked);
     $display("failing coordinates by snapshot and set bit %p", hit_enable);
     $display("seed pairs %p", hit_pair);
     $display("within the cut and vetoed %0d, above the cut and not vetoed %0d, passed %0d",
