@@ -18,6 +18,9 @@ package eam_tb_filter_pkg;
     bit enabled[FIT_SETS];
     bit vetoes[FIT_SETS];  // the set vetoes the reference coordinates
     int flood_shift;
+    bit toggling;
+    bit toggler_done;
+    int toggle_writes;
 
     function new(tb_env env);
       super.new(env);
@@ -34,6 +37,8 @@ package eam_tb_filter_pkg;
         "top_filter_five": five_kinds();
         "top_filter_dup": dup_and_left_out();
         "top_filter_off_random": off_random(env.banks > 2 ? 12 : 40);
+        "top_filter_random": toggled_random(env.banks > 2 ? 12 : 40, 0);
+        "top_filter_errors": toggled_random(env.banks > 2 ? 16 : 60, 45);
         default: begin
           super.run(name);
           return;
@@ -947,6 +952,81 @@ package eam_tb_filter_pkg;
         check_value({ev.name(), ": kept track of set 3 on track A"}, kept_a, 1);
         check_value({ev.name(), ": kept left-out track of set 1 on track B"}, kept_b, 1);
       end
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // RANDOM STREAMS WITH FILTER_CTRL TOGGLED
+    // ------------------------------------------------------------------------
+    // Random lines with most windows open, so that filtered combinations of random tracks both
+    // pass and fail
+    function void loose_beats(ref logic [127:0] beats[$]);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int entry = 0; entry < FIT_COORDS; entry++) begin
+          longint window = $urandom % 8 == 0 ? random_range(0, WINDOW_MAX) : WINDOW_MAX;
+          beats.push_back(filter_beat(
+                          set,
+                          entry,
+                          filter_entry_data(
+                              random_range(
+                                  -ONE, ONE
+                              ),
+                              random_range(
+                                  -ONE, ONE
+                              ),
+                              sign_extend(
+                                  64'({$urandom, $urandom}), 30
+                              ),
+                              window)
+                          ));
+        end
+        beats.push_back(
+            filter_beat(
+            set, FILTER_SEED_ENTRY, filter_seed_data($urandom % 8, $urandom % 8, enabled[set])));
+      end
+    endfunction
+
+    // FILTER_CTRL written at random times once the run bit is set, until stopped
+    task toggle_filter();
+      while (!env.model.regs.run) @(posedge env.vif.clk);
+      while (toggling) begin
+        repeat (50 + $urandom % 250) @(posedge env.vif.clk);
+        if (!toggling) break;
+        filter_on(!env.model.regs.filter_enable);
+        toggle_writes++;
+      end
+      toggler_done = 1;
+    endtask
+
+    // The random stream of top_random_small or top_errors, with FILTER_CTRL toggled under it
+    task toggled_random(int events, int error_percent);
+      logic [127:0] beats[$];
+      int on = 0;
+      int off = 0;
+      env.reset();
+      repeat (4) @(posedge env.vif.clk);
+      // Set 0 takes most combinations of these streams
+      random_enables();
+      enabled[0] = 1;
+      loose_beats(beats);
+      env.load(beats);
+      toggling = 1;
+      toggler_done = 0;
+      toggle_writes = 0;
+      fork
+        toggle_filter();
+      join_none
+      random_stream(events, error_percent, 0);
+      toggling = 0;
+      while (!toggler_done) @(posedge env.vif.clk);
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].snap.filter_enable) on++;
+        else off++;
+      end
+      $display("%0d FILTER_CTRL writes, %0d events filtered and %0d not", toggle_writes, on, off);
+      if (on == 0 || off == 0) env.fail("stimulus: no events with the filter on or off");
+      check_mix("random stream", 0);
+      env.drain(10);
       env.check_counters();
     endtask
 
