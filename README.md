@@ -192,6 +192,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending at 564, 12 cycles before the trailer time, because they start once the previous trailer has left (both simulators) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | five-parameter sets: mixed kinds within events at the caps, every record field at its extremes, `CHI2_CUT_5P` written at T_open - 1, T_open and T_open + 1, kind bits read back and discarded while running, reset in mid-traffic, dup across kinds, cut and flushed events, roads above one bank at 256 patterns per bank | bit-exact, trailers on time | bit-exact and on time in both builds and both simulators | `make test` (`top_five_*`) |
+| fine filter at its unit, with a fitter beside it: every layer and coordinate at its window, one past it, of both signs and saturated (the magnitude of -131,072 taken as 131,072), rounding halves of both signs, every pair of seed fields, unused layers, the snapshot bit and set bit, extreme products, readback of every field, writes outside the build, reset | verdicts of the specification's rule, the veto 7 cycles after the combination and the fitter's pass bit at 8 | equal to the reference model on every cycle, both simulators | `make test` (`filter`) |
+| fine filter at the top: filtered and unfiltered sets at the caps, `FILTER_CTRL` written at T_open - 1, T_open and T_open + 1, readback of every field and filter beats discarded while running, reset in mid-traffic, event counter 22 and its clear, flushed and cut events, five-parameter sets, duplicate removal and the left-out rule with vetoed tracks, a random stream with the filter off, random and error streams with `FILTER_CTRL` toggled under them | bit-exact, trailers on time | bit-exact and on time in both builds and both simulators | `make test` (`top_filter_*`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
