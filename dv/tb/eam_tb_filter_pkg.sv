@@ -399,6 +399,18 @@ package eam_tb_filter_pkg;
       end
     endfunction
 
+    // Every vetoed combination of the model, for a failure of counter 22
+    function void list_vetoes();
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        foreach (ev.combs[c]) begin
+          if (!ev.combs[c].veto) continue;
+          $display("vetoed in %s, trailer %s: lane %0d %s", ev.name(), env.trailer_text(
+                   ev.seen_trailer), ev.combs[c].lane, ev.combs[c].track_text());
+        end
+      end
+    endfunction
+
     task check_vetoed_counter(string what);
       logic [31:0] value;
       env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_VETOED), value);
@@ -854,23 +866,25 @@ package eam_tb_filter_pkg;
     // ------------------------------------------------------------------------
     // DUPLICATE REMOVAL AND THE LEFT-OUT RULE
     // ------------------------------------------------------------------------
-    // Offsets alone give each set one chi-square. Track A has three roads, wild on layers 0,
-    // 1 and 2 (sets 1 to 3), whose tracks share four stubs: set 1 has the lowest chi-square
-    // and is vetoed, set 2 fails the cut and passes the filter, and set 3 is kept. Track B has
-    // an exact road whose full combination (set 0) is vetoed, so its left-out combinations are
-    // considered and the one of set 1, which the filter passes, is kept.
+    // Offsets alone give each set one chi-square. Track A has four roads, wild on layers 0 to
+    // 3 (sets 1 to 4), whose tracks share stubs: set 1 has the lowest chi-square and is
+    // vetoed, set 2 fails the cut and passes the filter, set 3 is kept, and set 4 fails the cut
+    // and is vetoed, which counter 22 counts all the same. Track B has an exact road whose full
+    // combination (set 0) is vetoed, so its left-out combinations are considered and the one of
+    // set 1, which the filter passes, is kept.
     task dup_and_left_out();
       localparam int EVENTS = 3;
-      longint chi_value[FIT_SETS] = '{3, 3, 70, 10, 20, 25, 30};
+      longint chi_value[FIT_SETS] = '{3, 3, 70, 10, 80, 25, 30};
       tb_track tracks[$];
       logic [127:0] beats[$];
-      int road_a[3];
+      int road_a[4];
       int road_b;
       int phi_a[LAYERS];
       int z_a[LAYERS];
       int phi_b[LAYERS];
       int z_b[LAYERS];
       int split_entry = -1;
+      int split_high = -1;  // split coordinate of set 4, off its missing layer 3
       longint open;
       int first;
       start(8, 0, 0);
@@ -895,7 +909,14 @@ package eam_tb_filter_pkg;
         int b = entry % 2 == 0 ? phi_b[entry/2] : z_b[entry/2];
         if (a != b) split_entry = entry;
       end
-      if (split_entry < 0) env.fail("stimulus: tracks A and B have the same coordinates");
+      for (int entry = 0; entry < FIT_COORDS && split_high < 0; entry++) begin
+        int a = entry % 2 == 0 ? phi_a[entry/2] : z_a[entry/2];
+        int b = entry % 2 == 0 ? phi_b[entry/2] : z_b[entry/2];
+        if (a != b && entry / 2 != 3) split_high = entry;
+      end
+      if (split_entry < 0 || split_high < 0) begin
+        env.fail("stimulus: tracks A and B have the same coordinates");
+      end
       for (int set = 0; set < FIT_SETS; set++) begin
         for (int entry = 0; entry < FIT_COORDS; entry++) begin
           longint center = entry % 2 == 0 ? phi_b[entry/2] : z_b[entry/2];
@@ -905,7 +926,7 @@ package eam_tb_filter_pkg;
             center += 5;
             window = 4;
           end
-          if (set == 1 && entry == split_entry)
+          if ((set == 1 && entry == split_entry) || (set == 4 && entry == split_high))
             window = (other > center ? other - center : center - other) - 1;
           beats.push_back(filter_beat(
                           set, entry, filter_entry_data(0, 0, center <<< FIT_SHIFT, window)));
@@ -938,8 +959,11 @@ package eam_tb_filter_pkg;
         int kept_a = 0;
         int kept_b = 0;
         bit vetoed_low = 0;
+        bit vetoed_high = 0;
         if (ev.serial < first) continue;
         foreach (ev.combs[c]) begin
+          if (ev.combs[c].road == road_a[3] && ev.combs[c].veto && ev.combs[c].chi2 > 1000)
+            vetoed_high = 1;
           if (ev.combs[c].road == road_a[0] && ev.combs[c].veto && ev.combs[c].chi2 <= 1000)
             vetoed_low = 1;
         end
@@ -948,6 +972,7 @@ package eam_tb_filter_pkg;
           if (ev.kept[t].road == road_b && ev.kept[t].left_out && ev.kept[t].set == 1) kept_b++;
         end
         if (!vetoed_low) env.fail({"stimulus: no vetoed track within the cut in ", ev.name()});
+        if (!vetoed_high) env.fail({"stimulus: no vetoed track above the cut in ", ev.name()});
         check_value({ev.name(), ": tracks kept"}, ev.kept.size(), 2);
         check_value({ev.name(), ": kept track of set 3 on track A"}, kept_a, 1);
         check_value({ev.name(), ": kept left-out track of set 1 on track B"}, kept_b, 1);
@@ -1026,6 +1051,7 @@ package eam_tb_filter_pkg;
       $display("%0d FILTER_CTRL writes, %0d events filtered and %0d not", toggle_writes, on, off);
       if (on == 0 || off == 0) env.fail("stimulus: no events with the filter on or off");
       check_mix("random stream", 0);
+      list_vetoes();
       env.drain(10);
       env.check_counters();
     endtask
