@@ -8,11 +8,12 @@ four linear fitters, cleaned of duplicates and sent out with one trailer per
 event, at a fixed latency after the event's opening. The block runs on one
 360 MHz clock, accepts one event every 144 cycles and answers within 600
 cycles. Every signal between units leaves a register, apart from the readies
-of valid-ready pairs and RAM read data. Synthesis of the whole large build meets
-2,777 ps at the slow corner with 10 ps to spare by its estimate of the layout
-(`make synth`), and the small build with 17 ps, both before the fine filter was added. The netlist's own timing
-without placement is negative in both, inside the event manager's header rules
-(see the results). This is release 1.0, and the VERSION register reads 1.0.
+of valid-ready pairs and RAM read data. Above the rated rate the deadlines and
+out's cut at each trailer's due cycle keep every trailer on time unless the track
+stream holds it. Synthesis of the whole large build meets 2,777 ps at the slow
+corner with 20 ps to spare by its estimate of the layout (`make synth`), and the
+small build with 10 ps. The netlist's own timing without placement is negative in
+both (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -45,10 +46,16 @@ without placement is negative in both, inside the event manager's header rules
   chi-square cut), duplicate removal with a 64-track cap.
 - Eight events in flight, header resynchronization, stage deadlines, soft
   flush, shadowed thresholds that switch at event boundaries.
+- Trailers at their due cycle at any input rate: records that cannot start by
+  two cycles before it are dropped with the dup or out deadline bit, and
+  trailers due in consecutive cycles leave in consecutive cycles. At most one
+  link token per layer and cycle, whatever a link sends.
 - AXI4-Lite registers, a loader with readback, error and occupancy counters.
 - Per-pattern usage counts in every bank (16-bit, saturating), with freeze and
   clear taken into each event's snapshot, a count of events not scanned and
-  indirect readback by pattern address.
+  indirect readback by pattern address. A copy never waits for a scan: above
+  the rated rate an event still waiting for its scan at the next copy is
+  skipped in every bank and counted as not scanned.
 - Five-parameter constant sets for tracks off the beam line: a kind bit per
   set, loaded and read back with the set, a chi-square cut of their own
   (`CHI2_CUT_5P`) and a two-beat record with parameter 4 (d0), marked by bit
