@@ -150,8 +150,8 @@ that ships.
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        34,021   0       89 x 89    428 / 0     53 / 0    1171 / 0  13 / 0    0    0         169    equal
-eam_cfg            29,812   0       89 x 89    518 / 0     65 / 0    738 / 0   19 / 0    0    0         98     equal
+eam_evt_mgr        34,194   0       90 x 90    493 / 0     54 / 0    1214 / 0  14 / 0    0    0         85     equal
+eam_cfg            30,364   0       90 x 90    673 / 0     69 / 0    808 / 0   21 / 0    0    0         61     equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
 eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         614    equal
@@ -341,12 +341,12 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       389,242    89,778     +288      8       +932           33
-eam_top_small     1,745,815  373,860    +17       44      -910           481
-eam_top_large     1,643,550  295,988    +10       4       -592           581
+eam_top_small     1,833,229  390,553    +11       45      -427           151
+eam_top_large     1,800,581  324,724    +20       55      -244           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          354,397    77,406     +13       12      +10            19
-eam_cfg           23,902     5,105      +93       3       +607           3
-eam_evt_mgr       25,123     3,330      +12       51      +59            10
+eam_comb          353,931    77,467     +17       6       +164           92
+eam_cfg           24,837     5,142      +122      3       +664           2
+eam_evt_mgr       25,367     3,329      +11       51      +34            8
 eam_data_org      118,635    25,112     +641      22      +578           91
 eam_ssid_map      143,301    34,449     +316      2       +951           19
 eam_fit           122,849    13,934     +174      45      +115           62
@@ -359,36 +359,26 @@ eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs. The row of comb predates the snapshot's five-parameter cut, a field that
-comb does not read. The rows of the two whole builds predate the fine filter, the one-hot slots of
-the event manager's header rules, the bank's skip of an event still due at the next copy, out's cut
-at the due cycle and its load of the next trailer as the current one is taken. out was synthesized
-again after that load was added (SYNTH_THREADS=2), with 90 cells more. link_rx, ssid_map and
-data_org were synthesized again once the link tokens carried their ``ends`` bit, which removed 562
-registers of link_rx's token queue and added 36 to ssid_map and 122 to data_org. Two earlier runs of
-the large build were stopped when the machine ran out of memory.
+whole builds by theirs, all on the RTL that ships. The whole builds, comb, cfg, evt_mgr and out
+were run last, after every change of this round (SYNTH_THREADS=3).
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +10 ps, from the reset input to a stub ready (4 levels), and the whole small build's
-+17 ps, inside a fitter's coordinate copies (44 levels). Synthesis trades spare time for area, so
-a unit's estimate near zero (evt_mgr +12 ps, comb +13 ps) says that the unit met the clock, not
-how deep its logic is.
+estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
+count (55 levels), and the whole small build's +11 ps, inside the event manager, from a slot's
+age order to the last opened ID (45 levels). Synthesis trades spare time for area, so a unit's
+estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
+not how deep its logic is.
 
-The netlist's own timing misses in both whole builds. In the large build it missed by 592 ps
-inside the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last
-ID (50 levels), and its 20 worst endpoints all lay there. In the small build it misses by
-910 ps inside comb, from the merge's group register (``group_r``) to a lane's window valid bits
-(20 levels), over two nets of fanout 31 and 34 that the area wire loads take as slow without the
-buffer trees that the estimate adds. On comb's RTL
-before its registered abort, this path led one run of the small build (-1,043 ps) and was not
-among the worst endpoints of another (-182 ps, in the event manager), so it depends on the run
-as much as on the RTL. Both whole-build runs predate the one-hot slots of the event manager's
-header rules. With them the event manager alone had +45 ps in its own timing, from the jump
-slot's one-hot register through the opening to a slot's due level (49 levels), where the RTL
-before gave +23 ps and an earlier run -27 ps. With the count of refused IDs it has +59 ps, from
-the same register to a layer's last ID (46 levels), and +12 ps by the estimate, from a slot's
-flushed bit to its dup done bit (51 levels). The road encoder's mask address, copied for each
-group of four banks, no longer appears among the large build's worst endpoints.
+The netlist's own timing misses in both whole builds, where the area wire loads of a die of
+several square millimetres make every long net slow without the buffer trees that the estimate
+adds. The large build misses by 244 ps on the same dup path as its estimate (57 levels), where
+dup alone has +447 ps, and the small build by 427 ps inside the event manager, from a slot's age
+order (``older_r``) to the last opened ID (48 levels), where the event manager alone has +34 ps.
+Before this round the large build missed by 592 ps inside the event manager's header rules and
+the small build by 910 ps inside comb, from the merge's group register to the lanes' window
+valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took
+both paths out of the worst endpoints. The event manager alone now has +34 ps in its own
+timing, from a slot's busy bit to a layer's last ID (51 levels), and +11 ps by the estimate.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected
@@ -405,9 +395,9 @@ counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the re
 through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
-comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +10 ps in the
-netlist's own timing (inside its count stage, 40 levels), with its abort registered on entry.
-Its run took 19 s. It has 354,397 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
+6 levels) and +164 ps in the netlist's own timing (inside its count stage, 41 levels). It has
+353,931 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

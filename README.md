@@ -196,7 +196,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | a late-closed event at the caps followed by a whole event 144, 152, 168, 184 and 216 cycles later; the same with the heaviest mix next; a stream with every other event late-closed and the usage counts read back | the whole events uncut, bit-exact and on time, every late-closed event's stages ended no earlier than its reserves allow, counts equal to the model | as required in both builds and both simulators | `make test` (`top_late_close_gaps`, `top_late_close_heavy_next`, `top_late_close_counts`) |
 | two late-closed events 100 cycles apart, and a soft flush of the event after a late-closed one | both on time, the next event whole and on time, the flushed event on time with the flushed bit | both on time in both builds and both simulators. The second of the pair keeps 48 tracks in the small build and sends 47 by its due cycle with bit 13 (out's cut). In the large build it sends all 46 that it keeps by 571 in the simulator, and 47 by 574 with bit 13 in Verilator. The flushed event and the events after the flush as required | `make test` (`top_late_close_pair`) |
 | track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records started and trailers held and none of them lost, the records not started by the due cycle less 2 dropped with bit 13, the late bit exactly when the trailer is first presented after its due cycle | as required in both builds (simulator). With ready low from the first record to past the due cycle the held record is completed, the other 63 are dropped and the trailer leaves 18 cycles late, and the events after it are on time | `make test` (`top_late_close_backpressure`) |
-| out's deadline: records started by the trailer's due cycle D less 2, the rest of the event dropped with bit 13, the trailer at D unless the stream or dup holds it, the next event's records after the trailer | always | out's assertions (no record beat after its event's trailer, no first beat presented after D - 2 that the stream did not hold, bit 13 and the track count at every trailer) hold in every top-level test run with the cut (simulator): `top_caps_*`, `top_late_close_*`, `top_deadline*`, `top_dup_flood*`, `top_five_*`, `top_comb_flush*`, `top_fast_frames_no_trailer*`, `top_latency_change`, `top_backpressure`, `top_random_small`, `top_random_large`, `top_errors`, `top_load_in_flight`, `top_fifo_overflow`, `top_snapshot_edge`, `top_count_rate`, `top_count_flush`, `top_comb_deadline`, `top_comb_gaps`, `top_comb_reset`, `top_one_track`. Of the tests against the reference model, only `top_trailer_pairs` opens events faster than one per 144 cycles (pairs a cycle apart) | `make test` |
+| out's deadline: records started by the trailer's due cycle D less 2, the rest of the event dropped with bit 13, the trailer at D unless the stream or dup holds it, the next event's records after the trailer | always | out's assertions (no record beat after its event's trailer, no first beat presented after D - 2 that the stream did not hold, bit 13 and the track count at every trailer) hold in every top-level test, and the reference model checks the cut in the rate tests below | `make test` |
 | out at due cycles one to six cycles apart: trailers with no records due in consecutive cycles, records at ample, short and no time after the previous trailer, one trailer held past the due cycles of the three behind it, a flush while a trailer waits, and 160 random events with random backpressure | every trailer at D without the late bit on a free stream. A trailer whose event has nothing to send at the later of D and the cycle after the previous trailer was taken, with the late bit exactly when after D. Records started by D - 2, bit 13 when cut, and the start, release and strobes a cycle after | as required in both simulators, seeds 1 and 2 (in the simulator at seed 1, 56 trailers due a cycle after the previous one on time, 8 held trailers followed the cycle after, 68 events cut, 200 events). The new assertion (a trailer with nothing to send at the latest in the cycle after the previous trailer) holds there and in `top_caps_stream`, `top_caps_large`, `top_late_close_pair`, `top_late_close_pair_large`, `top_late_close_backpressure`, `top_deadline_cut`, `top_dup_flood`, `top_five_caps_mix`, `top_errors` and `top_random_small` (simulator). At the top level, 8 pairs of events opened a cycle apart by headers on two layers leave both trailers of each pair at their due cycles, a cycle apart, as the reference model expects (both simulators, seeds 1 and 2). The RTL before the change presented such a trailer 3 cycles after the previous one and fails both tests | `make test` (`out`, `top_trailer_pairs`) |
 | comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds (simulator) | `make test` (`top_deadline_cut`) |
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
@@ -215,10 +215,10 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +12 ps, comb +13 ps, dup +28 ps) and in the netlist's own timing (least: comb +10 ps, evt_mgr +59 ps, from its one-hot jump slot through the header rules to a layer's last ID, 46 levels, by `make build/synth/eam_evt_mgr/summary.json`) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes two changes behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing, and one group register fed all lanes). Its layout of the RTL that ships, with its cells spread further, routes without DRC violations but misses WC setup by 42 ps and BC hold by 6 ps (known issue, `make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
 | routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from, and comb's layout of the RTL that ships, which misses timing | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -246,13 +246,13 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +10 | -592 |
-| whole small build | +17 | -910 |
+| whole large build (bank's timing model for its 16 instances) | +20 | -244 |
+| whole small build | +11 | -427 |
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
-| comb | +13 | +10 |
-| cfg | +93 | +607 |
-| evt_mgr | +12 | +59 |
+| comb | +17 | +164 |
+| cfg | +122 | +664 |
+| evt_mgr | +11 | +34 |
 | data_org | +641 | +578 |
 | ssid_map | +316 | +951 |
 | link_rx | +378 | +503 |
@@ -275,8 +275,8 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 34,021 | 89 x 89 | 428 | 53 | 1,171 | 13 | 0 | equal |
-| cfg | 29,812 | 89 x 89 | 518 | 65 | 738 | 19 | 0 | equal |
+| evt_mgr | 34,194 | 90 x 90 | 493 | 54 | 1,214 | 14 | 0 | equal |
+| cfg | 30,364 | 90 x 90 | 673 | 69 | 808 | 21 | 0 | equal |
 | road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
 | link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
 | data_org, one layer lane | 45,128 | 316 x 309 | 632 | 47 | 1,244 | 6 | 0 | equal |
