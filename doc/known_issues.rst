@@ -12,18 +12,16 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
-  +11 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
-  the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
-  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 283 ps
-  in the same rules (52 levels, ``make build/synth/eam_top_small/summary.json``), and its 20
-  worst endpoints lie there too. The event manager alone meets the clock in both timings
-  (``make build/synth/eam_evt_mgr/summary.json``). Two attempts were made at the header rules: the prefix form
-  now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
-  address for each group of four banks took that address, which missed by 362 ps, out of the
-  worst endpoints, and comb's copies of its merge group for each lane took comb's path, which
-  missed by 910 ps in the small build. The next step is a header rule chain that passes one
-  fact per layer rather than the layer's whole decision.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +20 ps large and
+  +11 ps small). The large build misses by 244 ps inside dup, from the fill bank's valid bits to
+  the resolve stage's kept count (57 levels), where dup alone has +447 ps. The small build misses
+  by 427 ps inside the event manager, from a slot's age order (``older_r``) to the last opened
+  ID (48 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
+  both timings. In the whole builds the area wire loads of the large die make each long net
+  slow, which the estimate's buffer trees repair. Before this round the large build missed by
+  592 ps in the event manager's header rules and the small build by 910 ps in comb's merge
+  group. The event manager's one-hot slots and comb's lane copies of its merge group took both
+  paths out of the worst endpoints. No attempt was made at the two paths that lead now.
 - comb's layout of the RTL that ships misses timing (``make build/pnr/eam_comb/layout.json
   build/pnr/eam_comb/equivalence.done``, ``doc/layout.rst``). At a placement density of 0.55 in
   place of 0.60 it routes without DRC violations, where the layout before left 187 violations on
