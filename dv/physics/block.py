@@ -165,6 +165,34 @@ def fit(coordinates, sets, coefficients, offsets, kinds=None):
     return v[:, :5], np.where(five, chi2_five, chi2_four), five, v
 
 
+# FINE FILTER
+def filter_residuals(coordinates, sets, constants):
+    """Residuals r (n, 12) of the fine filter. constants holds alpha, beta, gamma and window
+    (7, 12), seeds (7, 2) and enable (7)."""
+    x = np.asarray(coordinates, dtype=np.int64)
+    rows = np.arange(len(x))[:, None]
+    coordinate = np.arange(12)[None, :] & 1
+
+    # seed fields 6 and 7 read the zero columns past the twelve coordinates
+    padded = np.concatenate([x, np.zeros((len(x), 4), dtype=np.int64)], axis=1)
+    seeds = constants["seeds"][sets]
+    seed_a = padded[rows, 2 * seeds[:, :1] + coordinate]
+    seed_b = padded[rows, 2 * seeds[:, 1:] + coordinate]
+    acc = (constants["alpha"][sets] * seed_a + constants["beta"][sets] * seed_b
+           + constants["gamma"][sets])
+    return np.clip(x - ((acc + 2048) >> 12), FIT_MIN, FIT_MAX)
+
+
+def filter_vetoes(coordinates, sets, used, constants, enabled):
+    """Veto of each combination, with used (n, 6) marking the layers that it uses."""
+    if not enabled:
+        return np.zeros(len(coordinates), dtype=bool)
+    residual = filter_residuals(coordinates, sets, constants)
+    outside = (np.abs(residual) > constants["window"][sets]) & np.repeat(used, 2, axis=1)
+    filtered = np.asarray(constants["enable"], dtype=bool)[sets]
+    return filtered & outside.any(1)
+
+
 # DUPLICATE REMOVAL
 def remove_duplicates(tracks, threshold):
     """tracks in combination order, each a dict with chi2, road, left_out and stubs."""
@@ -197,7 +225,8 @@ def shared_stubs(first, second):
 
 # EVENT
 def run_event(bank, layers, valid, dead, majority, chi2_cut, dup_threshold, comb_cap,
-              coefficients, offsets, kinds=None, chi2_cut_5p=CHI2_MAX):
+              coefficients, offsets, kinds=None, chi2_cut_5p=CHI2_MAX, filter_constants=None,
+              filter_enable=False):
     enabled = np.asarray(valid, dtype=bool) & ~np.asarray(dead, dtype=bool)
     roads, masks, road_capped = bank.match(layers, enabled, majority)
 
@@ -222,7 +251,8 @@ def run_event(bank, layers, valid, dead, majority, chi2_cut, dup_threshold, comb
                                      left_out=left_out, stubs=stubs))
 
     status = dict(roads=len(roads), road_cap=road_capped, road_comb_cap=road_comb_capped,
-                  comb_cap=comb_capped, track_cap=False, unfittable=unfittable)
+                  comb_cap=comb_capped, track_cap=False, unfittable=unfittable, vetoed=0,
+                  passing=0)
     if not combinations:
         return [], combinations, status
 
@@ -233,11 +263,18 @@ def run_event(bank, layers, valid, dead, majority, chi2_cut, dup_threshold, comb
             x[n, 2 * layer + 1] = layers[layer].z[stub]
     sets = np.array([c["set"] for c in combinations])
     params, chi2, five, rows = fit(x, sets, coefficients, offsets, kinds)
+    used = np.array([[layer in c["stubs"] for layer in range(LAYERS)] for c in combinations])
+    vetoed = filter_vetoes(x, sets, used, filter_constants,
+                           filter_enable and filter_constants is not None)
+    status["vetoed"] = int(vetoed.sum())
     for n, comb in enumerate(combinations):
         count = 5 if five[n] else 4
         comb.update(x=x[n], params=params[n, :count], chi2=int(chi2[n]), five=bool(five[n]),
-                    cut=chi2_cut_5p if five[n] else chi2_cut, rows=rows[n])
+                    cut=chi2_cut_5p if five[n] else chi2_cut, rows=rows[n],
+                    vetoed=bool(vetoed[n]))
 
-    passing = [c for c in combinations if c["chi2"] <= c["cut"]]
+    # A vetoed full combination does not count as passed for the left-out ones of its road
+    passing = [c for c in combinations if c["chi2"] <= c["cut"] and not c["vetoed"]]
+    status["passing"] = len(passing)
     kept, status["track_cap"] = remove_duplicates(passing, dup_threshold)
     return kept, combinations, status

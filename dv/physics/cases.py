@@ -10,6 +10,8 @@ PATTERN = 0
 MODULE_MAP = 1
 HOT_STRIPS = 2
 CONSTANTS = 3
+FILTER = 4
+FILTER_SEED_ENTRY = 12
 HOT_WORDS = 16
 KIND_BIT = 36  # of the group-3 beat of row 0
 
@@ -18,6 +20,7 @@ MAJORITY = 0x008
 CHI2_CUT = 0x014
 DUP_THRESHOLD = 0x018
 CHI2_CUT_5P = 0x060
+FILTER_CTRL = 0x064
 
 # BEAT TYPES
 HEADER, STUB, COUNT, CRC = range(4)
@@ -39,9 +42,9 @@ def loader_beat(target, address, data):
     return (target << 124) | (address << 96) | data
 
 
-def loader_beats(bank, patterns, maps, coefficients, offsets, kinds):
-    """Module maps, clear hot-strip masks, fit constants with their kinds and the first patterns
-    of the bank."""
+def loader_beats(bank, patterns, maps, coefficients, offsets, kinds, filter_constants=None):
+    """Module maps, clear hot-strip masks, fit constants with their kinds, the filter constants
+    when given, and the first patterns of the bank."""
     beats = []
     for layer, entries in enumerate(maps):
         for module, word in sorted(entries.items()):
@@ -62,11 +65,28 @@ def loader_beats(bank, patterns, maps, coefficients, offsets, kinds):
             if row == 0:
                 offset |= int(kinds[constant_set]) << KIND_BIT
             beats.append(loader_beat(CONSTANTS, address | 3, offset))
+    if filter_constants is not None:
+        beats.extend(filter_beats(filter_constants))
     for road in np.flatnonzero(bank.loaded[:patterns]):
         data = 1 << 72
         for layer in range(detector.LAYERS):
             data |= int(bank.words[road, layer]) << (12 * layer)
         beats.append(loader_beat(PATTERN, int(road), data))
+    return beats
+
+
+def filter_beats(table):
+    beats = []
+    for constant_set in range(7):
+        for entry in range(12):
+            data = (field(table["alpha"][constant_set, entry], 18)
+                    | (field(table["beta"][constant_set, entry], 18) << 18)
+                    | (field(table["gamma"][constant_set, entry], 36) << 36)
+                    | (field(table["window"][constant_set, entry], 18) << 72))
+            beats.append(loader_beat(FILTER, (constant_set << 4) | entry, data))
+        seed_a, seed_b = (int(seed) for seed in table["seeds"][constant_set])
+        data = seed_a | (seed_b << 3) | (int(table["enable"][constant_set]) << 6)
+        beats.append(loader_beat(FILTER, (constant_set << 4) | FILTER_SEED_ENTRY, data))
     return beats
 
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import itertools
 import sys
 import time
 from pathlib import Path
@@ -41,6 +42,8 @@ PARAM_LSB = np.array([2.0 ** -16, 2.0 ** -17, 2.0 ** -13, 2.0 ** -7])
 DISPLACED_LSB = np.array([2.0 ** -15, 2.0 ** -15, 2.0 ** -13, 2.0 ** -7, 2.0 ** -10])
 PARAM_ORIGIN = np.array([0.0, detector.PHI0_LOW, 0.0, 0.0, 0.0])
 COMPONENT_SCALE = 8.0  # chi-square components in eighths of a standard deviation
+
+FILTER_SPREAD = 5  # window in residual RMS, rounded up
 
 D0_BINS = np.array([0.0, 0.005, 0.01, 0.02, 0.05, 0.1])  # cm, lower edges for the |d0| table
 
@@ -127,8 +130,8 @@ def train_constants(map_table, sample):
     """
     rng = np.random.default_rng(sample.fit_seed)
     params = detector.generate_tracks(rng, FIT_TRACKS, sample.d0_max)
-    _, _, x, accepted = track_stubs(params, map_table)
-    x = x[accepted].astype(float)
+    _, _, coordinates, accepted = track_stubs(params, map_table)
+    x = coordinates[accepted].astype(float)
     count = sample.params
     target = (params[accepted] - PARAM_ORIGIN[:count]) / sample.lsb
 
@@ -168,7 +171,63 @@ def train_constants(map_table, sample):
         raise ValueError("fit constants overflow their fields, so a scale must change")
     kinds = np.full(7, int(count == 5))
     return dict(rows=rows, origins=origins, coefficients=coefficients, offsets=offsets,
-                kinds=kinds, lsb=sample.lsb)
+                kinds=kinds, lsb=sample.lsb,
+                filter=train_filter(coordinates[accepted], enable=count == 4))
+
+
+def train_filter(x, enable):
+    """Seeds, line coefficients and windows of the fine filter for the seven sets.
+
+    Every pair of the set's layers is tried as seeds, and the pair with the least summed
+    residual variance over the set's coordinates is kept.
+    """
+    alpha = np.zeros((7, 12), dtype=np.int64)
+    beta = np.zeros((7, 12), dtype=np.int64)
+    gamma = np.zeros((7, 12), dtype=np.int64)
+    window = np.zeros((7, 12), dtype=np.int64)
+    seeds = np.zeros((7, 2), dtype=np.int64)
+    rms = np.zeros((7, 12))
+    for constant_set in range(7):
+        layers = [layer for layer in range(detector.LAYERS) if layer != constant_set - 1]
+        columns = layer_columns(constant_set)
+        best = None
+        for pair in itertools.combinations(layers, 2):
+            lines = [seed_line(x, pair, column) for column in columns]
+            spread = sum(np.var(residual) for *_, residual in lines)
+            if best is None or spread < best[0]:
+                best = (spread, pair, lines)
+        _, seeds[constant_set], lines = best
+        for column, (a, b, g, _) in zip(columns, lines):
+            alpha[constant_set, column] = a
+            beta[constant_set, column] = b
+            gamma[constant_set, column] = g
+
+    constants = dict(alpha=alpha, beta=beta, gamma=gamma, window=window, seeds=seeds,
+                     enable=np.full(7, int(enable)))
+    for constant_set in range(7):
+        columns = layer_columns(constant_set)
+        residual = block.filter_residuals(x, np.full(len(x), constant_set), constants)[:, columns]
+        rms[constant_set, columns] = np.sqrt((residual.astype(float) ** 2).mean(0))
+        window[constant_set, columns] = np.ceil(FILTER_SPREAD * rms[constant_set, columns])
+    if max(np.abs(alpha).max(), np.abs(beta).max()) > 131071 or np.abs(gamma).max() >= 2 ** 35:
+        raise ValueError("filter constants overflow their fields, so a scale must change")
+    constants["rms"] = rms
+    return constants
+
+
+def seed_line(x, seeds, column):
+    """Quantized alpha, beta and gamma of the line through the seed coordinates that predicts
+    one column, and the float residual of the least-squares line."""
+    coordinate = column & 1
+    seed = x[:, [2 * seeds[0] + coordinate, 2 * seeds[1] + coordinate]].astype(float)
+    target = x[:, column].astype(float)
+    design = np.column_stack([seed, np.ones(len(x))])
+    solution, *_ = np.linalg.lstsq(design, target, rcond=None)
+    residual = target - design @ solution
+    mean = seed.mean(0)
+    pair = quantize_row(solution[:2], np.cov(seed, rowvar=False))
+    error = 4096 * solution[:2] - pair
+    return int(pair[0]), int(pair[1]), int(np.rint(4096 * solution[2] + error @ mean)), residual
 
 
 def quantize_row(row, covariance):
@@ -233,10 +292,23 @@ def generate_events(tables, count, drop=True):
 
 
 def run_model(bank, layers, event, constants, comb_cap=COMB_CAP):
+    """The block on one event. constants with filter_on set run with FILTER_CTRL bit 0 set."""
     dead = np.zeros(detector.LAYERS, dtype=bool)
     return block.run_event(bank, layers, event["valid"], dead, MAJORITY, CHI2_CUT, DUP_THRESHOLD,
                            comb_cap, constants["coefficients"], constants["offsets"],
-                           constants["kinds"], CHI2_CUT_5P)
+                           constants["kinds"], CHI2_CUT_5P, constants.get("filter"),
+                           constants.get("filter_on", False))
+
+
+def with_filter(constants):
+    return dict(constants, filter_on=True)
+
+
+def fakes(kept, truth):
+    """Kept tracks that share fewer than four stubs with every true track."""
+    return sum(1 for track in kept
+               if not any(block.shared_stubs(track, {"stubs": stubs}) >= 4
+                          for stubs in truth.values()))
 
 
 def float_offsets(comb, params, constants):
@@ -253,6 +325,7 @@ def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
     for _ in fits:
         tally = dict(tracks=0, accepted=0, covered=0, found=0, found_any=0, fits=0, within=0,
                      far_off=0, largest=0.0, roads=0, combinations=0, kept=0, caps=0,
+                     passing=0, vetoed=0, fakes=0,
                      d0_covered=np.zeros(len(D0_BINS)), d0_found=np.zeros(len(D0_BINS)))
         results.append((tally, [], [], []))
     bank = tables["bank"]
@@ -279,6 +352,9 @@ def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
             tally["roads"] += status["roads"]
             tally["combinations"] += len(combinations)
             tally["kept"] += len(kept)
+            tally["passing"] += status["passing"]
+            tally["vetoed"] += status["vetoed"]
+            tally["fakes"] += fakes(kept, truth)
             tally["caps"] += int(any(status[k] for k in
                                      ("road_cap", "road_comb_cap", "comb_cap", "track_cap")))
             for track, stubs in truth.items():
@@ -306,6 +382,9 @@ def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
 def reason(bank, layers, valid, stubs, combinations):
     """Why a covered track was lost, for the miss list."""
     mine = [c for c in combinations if c["stubs"] == stubs]
+    if mine and all(c.get("vetoed") for c in mine):
+        return "vetoed by the fine filter"
+    mine = [c for c in mine if not c.get("vetoed")]
     if mine:
         best = min(mine, key=lambda c: c["chi2"])
         if best["chi2"] > best["cut"]:
@@ -325,7 +404,7 @@ def reason(bank, layers, valid, stubs, combinations):
     return f"road {own[0]} cut by the event's combination cap ({granted} granted)"
 
 
-CAUSES = ("above the cut", "duplicate", "road cap", "no road", "its combination cap",
+CAUSES = ("vetoed", "above the cut", "duplicate", "road cap", "no road", "its combination cap",
           "event's combination cap")
 
 
@@ -372,13 +451,17 @@ def write_rtl_cases(directory, note, tables, constants, count, patterns, comb_ca
                  (cases.DUP_THRESHOLD, DUP_THRESHOLD)]
     if constants["kinds"].any():
         registers.append((cases.CHI2_CUT_5P, CHI2_CUT_5P))
+    filtered = constants.get("filter_on", False)
+    if filtered:
+        registers.append((cases.FILTER_CTRL, 1))
     state = None
     if keep_state:
         state = dict(sample=tables["sample"].name, patterns=patterns, comb_cap=comb_cap,
                      constants=constants, comparison=comparison, words=bank.words,
                      loaded=loaded, map_table=tables["map_table"], events=events)
     loader = cases.loader_beats(bank, patterns, tables["maps"], constants["coefficients"],
-                                constants["offsets"], constants["kinds"])
+                                constants["offsets"], constants["kinds"],
+                                constants["filter"] if filtered else None)
     cases.write(directory, note, loader, registers, streams, expected, state)
     print(f"{directory}: {count} events, {int(loaded.sum())} patterns, {len(loader)} loader "
           f"beats, {sum(len(b) for layers in streams for b in layers)} layer beats, "
@@ -404,6 +487,22 @@ def report(title, tally, events):
     print(f"  per event: {tally['roads'] / events:.1f} roads, "
           f"{tally['combinations'] / events:.1f} combinations, {tally['kept'] / events:.2f} tracks "
           f"out, {tally['caps']} events at a cap")
+    print(f"  per event: {tally['passing'] / events:.2f} passing tracks into duplicate removal, "
+          f"{tally['vetoed'] / events:.2f} vetoed combinations, {tally['fakes'] / events:.3f} "
+          f"fake tracks out")
+
+
+def report_filter(constants):
+    """Seeds and windows of the fine filter, and the residual RMS on the training tracks."""
+    table = constants["filter"]
+    state = "enabled" if table["enable"].any() else "not enabled"
+    print(f"  fine filter ({state}), window {FILTER_SPREAD} x residual RMS rounded up")
+    for constant_set in range(7):
+        columns = layer_columns(constant_set)
+        seeds = ", ".join(str(seed) for seed in table["seeds"][constant_set])
+        spread = " ".join(f"{table['rms'][constant_set, column]:.2f}/"
+                          f"{table['window'][constant_set, column]}" for column in columns)
+        print(f"  set {constant_set}: seeds {seeds}, RMS/window by coordinate {spread}")
 
 
 def report_fit(tally, misses, residuals):
@@ -439,6 +538,9 @@ def main():
     parser.add_argument("--rtl", type=Path, help="write the large build's test inputs here")
     parser.add_argument("--displaced-rtl", type=Path,
                         help="write the large build's test inputs of the displaced sample here")
+    parser.add_argument("--filtered-rtl", type=Path,
+                        help="write the large build's test inputs of the prompt sample with the "
+                             "fine filter here")
     parser.add_argument("--rtl-events", type=int, default=RTL_EVENTS)
     parser.add_argument("--smoke", type=Path, help="write the small build's smoke inputs here")
     parser.add_argument("--cases-only", action="store_true", help="skip the NumPy study")
@@ -459,6 +561,12 @@ def main():
                 f"--rtl-events {args.rtl_events}")
         write_rtl_cases(args.displaced_rtl, note, displaced, constants_5p, args.rtl_events,
                         PATTERNS, COMB_CAP, keep_state=True, comparison=constants)
+    if args.filtered_rtl:
+        note = (f"dv/physics/tracker.py --filtered-rtl {args.filtered_rtl} "
+                f"--rtl-events {args.rtl_events}")
+        write_rtl_cases(args.filtered_rtl, note, prompt, with_filter(constants),
+                        args.rtl_events, PATTERNS, COMB_CAP, keep_state=True,
+                        comparison=constants)
     if args.smoke:
         note = f"dv/physics/tracker.py --cases-only --smoke {args.smoke}"
         write_rtl_cases(args.smoke, note, prompt, constants, SMOKE_EVENTS,
@@ -470,18 +578,28 @@ def main():
     [(check, _, _, _)] = evaluate(prompt, [constants], events=CHECK_EVENTS, drop=False)
     report("six layers (no target)", check, CHECK_EVENTS)
 
-    [(tally, misses, far, residuals)] = evaluate(prompt, [constants])
+    unfiltered, filtered = evaluate(prompt, [constants, with_filter(constants)])
+    tally, misses, far, residuals = unfiltered
     report("one layer dropped", tally, TEST_EVENTS)
     report_fit(tally, misses, residuals)
     for event, track, params, why in misses:
         print(f"miss: event {event} track {track} {track_text(params)}: {why}")
     for event, road, index, off in far:
         print(f"far off: event {event} road {road} combination {index} by {off:.2f} LSB")
+    report("one layer dropped, fine filter on", filtered[0], TEST_EVENTS)
+    report_filter(constants)
+    report_fit(filtered[0], filtered[1], filtered[3])
+    for event, track, params, why in filtered[1]:
+        print(f"filtered miss: event {event} track {track} {track_text(params)}: {why}")
+    for event, road, index, off in filtered[2]:
+        print(f"filtered far off: event {event} road {road} combination {index} by "
+              f"{off:.2f} LSB")
 
     # displaced sample, with the prompt sets beside it
     five, four = evaluate(displaced, [constants_5p, constants])
     report("displaced, five-parameter sets, one layer dropped", five[0], TEST_EVENTS)
     report_fit(five[0], five[1], five[3])
+    report_filter(constants_5p)
     report("displaced, four-parameter sets, one layer dropped (no target)", four[0], TEST_EVENTS)
     report_fit(four[0], four[1], four[3])
     for event, track, params, why in five[1]:
@@ -490,7 +608,8 @@ def main():
         print(f"displaced far off: event {event} road {road} combination {index} by "
               f"{off:.2f} LSB")
 
-    results = targets(tally) + targets(five[0], "displaced ")
+    results = (targets(tally) + targets(filtered[0], "filtered ")
+               + targets(five[0], "displaced "))
     for name, value, target, ok in results:
         print(f"{name}: {value} (target {target}) {'PASS' if ok else 'FAIL'}")
     print(f"displaced found of covered with four-parameter sets: "
