@@ -1676,12 +1676,15 @@ package eam_tb_tests_pkg;
 
     // The toy tracker's tables, registers and events from the folder given by +PHYSICS=, one
     // event per period. The taken track beats go to track_beats.txt in the run folder and are
-    // compared with the beats that the tracker's model expects.
+    // compared with the beats that the tracker's model expects. The filter's veto counter goes
+    // to event_counters.txt for the measurement.
     task physics();
+      localparam int VETO_COUNTER = 22;
       string folder;
       string lines[$];
       logic [127:0] beats[$];
       logic [65:0] expected[$];
+      logic [31:0] vetoed;
       int last_event[LAYERS];
       int position[LAYERS];
       int events = 0;
@@ -1754,6 +1757,17 @@ package eam_tb_tests_pkg;
       env.watchdog_limit = open + longint'(events) * PERIOD + 20_000;
       env.drain();
 
+      // Veto counter
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * VETO_COUNTER), vetoed);
+      file = $fopen("event_counters.txt", "w");
+      if (file == 0) begin
+        env.fail("cannot write event_counters.txt");
+        return;
+      end
+      $fdisplay(file, "// event counter value");
+      $fdisplay(file, "%0d %0d", VETO_COUNTER, vetoed);
+      $fclose(file);
+
       // Track beats
       file = $fopen("track_beats.txt", "w");
       if (file == 0) begin
@@ -1795,8 +1809,8 @@ package eam_tb_tests_pkg;
                    ));
         end
       end
-      $display("physics: %0d events, %0d loader beats, %0d track beats taken", events,
-               beats.size(), env.taken_beats.size());
+      $display("physics: %0d events, %0d loader beats, %0d track beats taken, %0d vetoed", events,
+               beats.size(), env.taken_beats.size(), vetoed);
     endtask
 
     // ------------------------------------------------------------------------
