@@ -87,18 +87,19 @@ PHYSICS_OUT := $(OUT)/physics
 PHYSICS_EVENTS ?= 500
 
 # The toy tracker trains its banks and constants and runs its prompt and displaced studies on
-# a NumPy model of the block's rules. It also writes the tables and the first events of each
-# study for the large build, the simulator runs them in top_physics, and measure.py takes the
-# figures from the block's records. A failed step does not stop the later ones, but fails the
-# target.
+# a NumPy model of the block's rules, the prompt one also with the fine filter. It also writes
+# the tables and the first events of each study for the large build, the simulator runs them in
+# top_physics, and measure.py takes the figures from the block's records. A failed step does
+# not stop the later ones, but fails the target.
 .PHONY: physics
 physics:
 	@mkdir -p $(PHYSICS_OUT)
 	@status=0; \
 	$(PYTHON) dv/physics/tracker.py --rtl $(PHYSICS_OUT)/cases \
-	  --displaced-rtl $(PHYSICS_OUT)/cases_displaced --rtl-events $(PHYSICS_EVENTS) \
+	  --displaced-rtl $(PHYSICS_OUT)/cases_displaced \
+	  --filtered-rtl $(PHYSICS_OUT)/cases_filtered --rtl-events $(PHYSICS_EVENTS) \
 	  | tee $(PHYSICS_OUT)/physics.log || status=1; \
-	for sample in '' _displaced; do \
+	for sample in '' _displaced _filtered; do \
 	  echo "top_physics$$sample  dv/tb/top_large.f  tb_eam_top  1  sim  none  timeout=3600" \
 	    "args=+TEST=top_physics,+PHYSICS=$(abspath $(PHYSICS_OUT))/cases$$sample"; \
 	done > $(PHYSICS_OUT)/tests.list; \
@@ -106,7 +107,7 @@ physics:
 	$(PYTHON) dv/run_tests.py --manifest $(PHYSICS_OUT)/tests.list \
 	  --known-issues doc/known_issues.rst --rtl $(RTL) --out $(PHYSICS_OUT)/sim --jobs 1 \
 	  --run sim='$(SIM_TEST)' || status=1; \
-	for sample in '' _displaced; do \
+	for sample in '' _displaced _filtered; do \
 	  $(PYTHON) dv/physics/measure.py --cases $(PHYSICS_OUT)/cases$$sample \
 	    --beats $(PHYSICS_OUT)/sim/top_physics$$sample-sim-1/track_beats.txt \
 	    | tee $(PHYSICS_OUT)/rtl$$sample.log || status=1; \

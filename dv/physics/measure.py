@@ -11,6 +11,7 @@ import cases
 import tracker
 
 MIN_TRACKS = 200
+VETO_COUNTER = 22
 
 
 # TRACK STREAM
@@ -74,6 +75,9 @@ class Tally:
         self.far_off = 0
         self.largest = 0.0
         self.largest_loaded = 0.0
+        self.fakes = 0
+        self.passing = 0
+        self.vetoed = 0
 
     def add_fit(self, off, off_loaded):
         self.params += len(off)
@@ -102,7 +106,7 @@ def measure(state, taken):
     comparison = state["comparison"]
     rtl = Tally()
     model = Tally()
-    four = Tally()
+    compared = Tally()
     lines = []
     disagreements = []
     equal_records = 0
@@ -168,42 +172,68 @@ def measure(state, taken):
         for track in kept:
             model.add_fit(tracker.float_offsets(track, track["params"], constants),
                           loaded_offsets(track, track["params"], constants))
-        kept_four = []
+        model.passing += status["passing"]
+        model.vetoed += status["vetoed"]
+        kept_compared = []
         if comparison is not None:
-            kept_four, _, _ = tracker.run_model(bank, layers, event, comparison,
-                                                state["comb_cap"])
+            kept_compared, _, status_compared = tracker.run_model(bank, layers, event,
+                                                                  comparison, state["comb_cap"])
+            compared.passing += status_compared["passing"]
+            compared.vetoed += status_compared["vetoed"]
 
-        # efficiency
+        # efficiency and fakes
         tracks_in_acceptance += int(event["accepted"].sum())
+        truth = {track: tracker.truth_stubs(layers, event["valid"], track)
+                 for track in np.flatnonzero(event["accepted"])}
+        rtl.fakes += len(records) - len(found_records) + tracker.fakes(found_records, truth)
+        model.fakes += tracker.fakes(kept, truth)
+        compared.fakes += tracker.fakes(kept_compared, truth)
         for track in np.flatnonzero(event["accepted"]):
-            stubs = tracker.truth_stubs(layers, event["valid"], track)
-            truth = {"stubs": stubs}
-            by_rtl = any(block.shared_stubs(r, truth) >= 4 for r in found_records)
-            by_model = any(block.shared_stubs(t, truth) >= 4 for t in kept)
-            by_four = any(block.shared_stubs(t, truth) >= 4 for t in kept_four)
+            stubs = truth[track]
+            true_track = {"stubs": stubs}
+            by_rtl = any(block.shared_stubs(r, true_track) >= 4 for r in found_records)
+            by_model = any(block.shared_stubs(t, true_track) >= 4 for t in kept)
+            by_compared = any(block.shared_stubs(t, true_track) >= 4 for t in kept_compared)
             rtl.found_any += by_rtl
             model.found_any += by_model
-            four.found_any += by_four
+            compared.found_any += by_compared
             if not event["covered"][track]:
                 continue
             rtl.covered += 1
             model.covered += 1
-            four.covered += 1
+            compared.covered += 1
             rtl.found += by_rtl
             model.found += by_model
-            four.found += by_four
+            compared.found += by_compared
             if not by_rtl:
                 why = tracker.reason(bank, layers, event["valid"], stubs, combinations)
                 lines.append(f"miss: event {number} track {track} "
                              f"{tracker.track_text(event['params'][track])}: {why}, "
                              f"{'found' if by_model else 'missed'} by the model")
-    return (rtl, model, four if comparison is not None else None, lines, disagreements,
+    return (rtl, model, compared if comparison is not None else None, lines, disagreements,
             equal_records, records_total, tracks_in_acceptance)
 
 
 # REPORT
 def percent(part, whole):
     return f"{100 * part / whole:.2f}% ({part} of {whole})" if whole else "none"
+
+
+def per_event(count, events):
+    return f"{count / events:.3f} ({count} in {events} events)"
+
+
+def read_counters(path):
+    """Event counters that the test read at the end, by index; raises ValueError on a bad line."""
+    counters = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("//"):
+            continue
+        words = line.split()
+        if len(words) != 2 or not all(word.isdigit() for word in words):
+            raise ValueError(f"{path}:{number}: cannot read '{line}'")
+        counters[int(words[0])] = int(words[1])
+    return counters
 
 
 def main():
@@ -217,14 +247,23 @@ def main():
         with open(args.cases / "state.pkl", "rb") as source:
             state = pickle.load(source)
         taken = split_events(cases.read_track_beats(args.beats))
+        counter_file = args.beats.parent / "event_counters.txt"
+        counters = read_counters(counter_file) if counter_file.exists() else {}
     except (OSError, ValueError, pickle.UnpicklingError, KeyError) as error:
         print(f"physics on the RTL ({args.cases}): no figures, {error}")
         print("found of covered (RTL): none (target >= 0.95) FAIL")
         return 1
 
-    rtl, model, four, lines, disagreements, equal, total, accepted = measure(state, taken)
+    rtl, model, compared, lines, disagreements, equal, total, accepted = measure(state, taken)
     events = len(state["events"])
+    filtered = state["constants"].get("filter_on", False)
     label = "RTL" if state["sample"] == tracker.PROMPT.name else f"RTL, {state['sample']}"
+    if filtered:
+        label += ", filtered"
+    vetoed = counters.get(VETO_COUNTER)
+    if vetoed is not None and vetoed != model.vetoed:
+        disagreements.append(f"event counter {VETO_COUNTER} is {vetoed}, the model vetoes "
+                             f"{model.vetoed}")
     print(f"{label} run: {events} events of {tracker.TRACKS_PER_EVENT} tracks, {accepted} in "
           f"acceptance, {rtl.covered} covered by the {int(state['loaded'].sum())} patterns "
           f"loaded, {total} records in {len(taken)} trailers")
@@ -233,7 +272,7 @@ def main():
     for line in disagreements:
         print(f"disagreement: {line}")
 
-    print(f"{'figure':<34} {'RTL':<30} {'NumPy model, same events':<30}")
+    print(f"{'figure':<40} {'RTL':<30} {'NumPy model, same events':<30}")
     rows = [
         ("covered tracks found", percent(rtl.found, rtl.covered),
          percent(model.found, model.covered)),
@@ -246,11 +285,25 @@ def main():
         ("largest, loaded constants (LSB)", f"{rtl.largest_loaded:.3f}",
          f"{model.largest_loaded:.3f}"),
         ("records equal to the model's", f"{equal} of {total}", ""),
+        ("fake tracks per event", per_event(rtl.fakes, events), per_event(model.fakes, events)),
+        ("passing tracks per event", "", per_event(model.passing, events)),
+        ("vetoed combinations per event",
+         "not read" if vetoed is None else per_event(vetoed, events),
+         per_event(model.vetoed, events)),
     ]
-    if four is not None:
-        rows.append(("covered found, four-parameter sets", "", percent(four.found, four.covered)))
+    if compared is not None and filtered:
+        rows += [
+            ("covered found, filter off", "", percent(compared.found, compared.covered)),
+            ("tracks in acceptance found, filter off", "",
+             percent(compared.found_any, accepted)),
+            ("fake tracks per event, filter off", "", per_event(compared.fakes, events)),
+            ("passing tracks per event, filter off", "", per_event(compared.passing, events)),
+        ]
+    elif compared is not None:
+        rows.append(("covered found, four-parameter sets", "",
+                     percent(compared.found, compared.covered)))
     for name, mine, theirs in rows:
-        print(f"{name:<34} {mine:<30} {theirs:<30}")
+        print(f"{name:<40} {mine:<30} {theirs:<30}")
 
     found = rtl.found / rtl.covered if rtl.covered else None
     within = rtl.within / rtl.params if rtl.params else None

@@ -325,7 +325,7 @@ def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
     for _ in fits:
         tally = dict(tracks=0, accepted=0, covered=0, found=0, found_any=0, fits=0, within=0,
                      far_off=0, largest=0.0, roads=0, combinations=0, kept=0, caps=0,
-                     passing=0, vetoed=0, fakes=0,
+                     passing=0, vetoed=0, vetoed_below_cut=0, fakes=0,
                      d0_covered=np.zeros(len(D0_BINS)), d0_found=np.zeros(len(D0_BINS)))
         results.append((tally, [], [], []))
     bank = tables["bank"]
@@ -354,6 +354,8 @@ def evaluate(tables, fits, events=TEST_EVENTS, drop=True):
             tally["kept"] += len(kept)
             tally["passing"] += status["passing"]
             tally["vetoed"] += status["vetoed"]
+            tally["vetoed_below_cut"] += sum(1 for c in combinations
+                                             if c["vetoed"] and c["chi2"] <= c["cut"])
             tally["fakes"] += fakes(kept, truth)
             tally["caps"] += int(any(status[k] for k in
                                      ("road_cap", "road_comb_cap", "comb_cap", "track_cap")))
@@ -488,8 +490,9 @@ def report(title, tally, events):
           f"{tally['combinations'] / events:.1f} combinations, {tally['kept'] / events:.2f} tracks "
           f"out, {tally['caps']} events at a cap")
     print(f"  per event: {tally['passing'] / events:.2f} passing tracks into duplicate removal, "
-          f"{tally['vetoed'] / events:.2f} vetoed combinations, {tally['fakes'] / events:.3f} "
-          f"fake tracks out")
+          f"{tally['vetoed'] / events:.2f} vetoed combinations "
+          f"({tally['vetoed_below_cut']} in all within the chi-square cut), "
+          f"{tally['fakes'] / events:.3f} fake tracks out")
 
 
 def report_filter(constants):
