@@ -315,6 +315,9 @@ def main():
         (f"parameters over 2 LSB off ({label})", rtl.far_off if rtl.params else None,
          f"<= {tracker.FAR_OFF_TARGET}", rtl.params > 0 and rtl.far_off <= tracker.FAR_OFF_TARGET),
     ]
+    if filtered:
+        results.append((f"vetoed combinations, event counter {VETO_COUNTER} ({label})", vetoed,
+                        f"== {model.vetoed}, the model's", vetoed == model.vetoed))
     for name, value, target, ok in results:
         shown = "none" if value is None else f"{value:.5f}" if isinstance(value, float) else value
         print(f"{name}: {shown} (target {target}) {'PASS' if ok else 'FAIL'}")
