@@ -7,9 +7,10 @@ first events of that study run through the RTL of the large build in the
 simulator. The model follows the superstrip, matching, combination, fit and
 duplicate-removal rules of the interface specification bit for bit, so the two
 must give the same records. The study has a prompt sample, whose tracks come
-from the beam line, and a displaced sample for five-parameter sets.
-``make physics`` runs both samples in both ways on fixed seeds and fails when a
-target is missed on either, or when a figure cannot be computed.
+from the beam line, and a displaced sample for five-parameter sets. The prompt
+sample also runs with the fine filter on.
+``make physics`` runs every sample in both ways on fixed seeds and fails when a
+target is missed on any, or when a figure cannot be computed.
 
 Toy detector
 ------------
@@ -141,6 +142,69 @@ floor and ceiling choice of its coefficients and keeping the one with the
 least error over the covariance of the training coordinates, and the mean of
 the remaining error is folded into the offset.
 
+Fine filter constants
+---------------------
+
+The filter constants come from the same 400,000 tracks as the fit constants,
+in the block's integer coordinates. For each set we try every pair of the
+set's layers as seeds. For each pair, a least-squares line predicts every phi
+coordinate of the set's layers from the two seed phi coordinates, and every z
+coordinate from the two seed z coordinates, and we keep the pair whose
+residuals have the least summed variance. Alpha and beta are rounded to 12
+fraction bits by trying the floor and ceiling of each, as for the fit rows,
+and the mean of the remaining error is folded into gamma. A seed layer
+predicts itself with alpha 1, beta 0 and gamma 0, so its residual is zero and
+so is its window. The layer that a set leaves out has zero constants, because
+it is never checked.
+
+Each window is five times the RMS of the block's integer residual over the
+training tracks, rounded up. A prompt track crosses the layers close to a
+straight line in phi and in z against the radius, so the residuals are about
+half a strip and come from the digitization of the three stubs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - seed layers
+     - phi windows, layers 0 to 5 (strips)
+     - z windows, layers 0 to 5 (z strips)
+   * - 0
+     - 1, 5
+     - 3, 0, 3, 4, 4, 0
+     - 3, 0, 3, 2, 3, 0
+   * - 1
+     - 2, 5
+     - −, 3, 0, 3, 3, 0
+     - −, 3, 0, 2, 3, 0
+   * - 2
+     - 2, 5
+     - 3, −, 0, 3, 3, 0
+     - 4, −, 0, 2, 3, 0
+   * - 3
+     - 1, 5
+     - 3, 0, −, 4, 4, 0
+     - 3, 0, −, 2, 3, 0
+   * - 4
+     - 1, 5
+     - 3, 0, 3, −, 4, 0
+     - 3, 0, 3, −, 3, 0
+   * - 5
+     - 1, 5
+     - 3, 0, 3, 4, −, 0
+     - 3, 0, 3, 2, −, 0
+   * - 6
+     - 1, 4
+     - 3, 0, 3, 3, 0, −
+     - 3, 0, 3, 3, 0, −
+
+The filter is enabled for the seven prompt sets. The displaced sample's
+five-parameter sets are loaded with the filter disabled. A displaced track's
+phi at a layer carries a term in d0/r, which a line through two stubs does not
+follow, so on the displaced training tracks the same rule gives phi windows of
+9 to 28 strips against 3 or 4 for prompt tracks. The displaced sample was not
+run with the filter.
+
 Results on the NumPy model
 --------------------------
 
@@ -187,6 +251,45 @@ gives 232 roads and 510 combinations per event and every event reaches the
 combination cap. This run has no target. It exercises the left-out
 combinations, and it shows that a sector with this noise should run at 6/6
 while all its layers are valid.
+
+The acceptance run is repeated on the same events with ``FILTER_CTRL`` bit 0
+set. Only the first two rows have targets. A fake track is a track that
+leaves the block and shares fewer than four stubs with every true track.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make physics``)
+     - target
+     - filter on
+     - filter off
+   * - covered tracks found
+     - at least 95%
+     - 97.69% (8,964 of 9,176)
+     - 97.69% (8,964 of 9,176)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%, none more than 2 LSB off
+     - 100% of 2,823,616 (largest 0.685 LSB)
+     - 100% of 2,823,616 (largest 0.685 LSB)
+   * - fake tracks per event
+     - 
+     - 0
+     - 0
+   * - passing tracks into duplicate removal per event
+     - 
+     - 6.14
+     - 6.14
+   * - vetoed combinations per event
+     - 
+     - 229.0
+     - 0
+
+The filter vetoes 229 of the 235 combinations of an event, but every vetoed
+combination is also above the chi-square cut. The passing tracks, the kept
+tracks and the 212 misses are therefore the same with the filter on and off.
+At this noise the chi-square cut alone
+leaves no fake track, so the filter gains nothing here. The six-layer run was
+not repeated with the filter.
 
 Displaced sample
 ----------------
@@ -346,8 +449,14 @@ For the displaced sample the tracker writes the same files into
 ``build/physics/cases_displaced/``, with the displaced bank and the
 five-parameter constants. The group-3 beat of row 0 of every set carries kind 1
 in bit 36, and ``registers.txt`` also sets ``CHI2_CUT_5P`` (0x060) to 1,536.
-``make physics`` runs the test on both folders, one after the other, as
-``top_physics`` and ``top_physics_displaced`` in ``build/physics/tests.list``.
+For the filtered prompt run the tracker writes ``build/physics/cases_filtered/``
+with the prompt bank and constants. Its loader file also holds the 91 filter
+beats (target 4, entries 0 to 12 of the seven sets) after the fit constants,
+and ``registers.txt`` also sets ``FILTER_CTRL`` (0x064) to 1. ``make physics``
+runs the test on the three folders, one after the other, as ``top_physics``,
+``top_physics_displaced`` and ``top_physics_filtered`` in
+``build/physics/tests.list``. At the end of every run the test reads event
+counter 22 and writes it to ``event_counters.txt`` in the run folder.
 
 ``dv/physics/measure.py`` splits the beats into events at the trailers. A
 record carries its road ID and combination index, but not its stubs, so we take
@@ -365,7 +474,9 @@ five parameters, but of the constant set only whether it is not 0, so for
 these records we compare that bit in place of the set. For the displaced
 sample the measurement also runs the model with the four-parameter sets on the
 same events and gives the share found beside the RTL's figures. The RTL does
-not run the four-parameter sets on this sample.
+not run the four-parameter sets on this sample. For the filtered run it runs
+the model with the filter off in the same way, and it compares event counter
+22 with the combinations that the model vetoes.
 
 Results on the RTL
 ------------------
