@@ -578,8 +578,10 @@ def main():
         return 0
 
     # all six layers, which also runs the left-out combinations
-    [(check, _, _, _)] = evaluate(prompt, [constants], events=CHECK_EVENTS, drop=False)
-    report("six layers (no target)", check, CHECK_EVENTS)
+    check, filtered_check = evaluate(prompt, [constants, with_filter(constants)],
+                                     events=CHECK_EVENTS, drop=False)
+    report("six layers (no target)", check[0], CHECK_EVENTS)
+    report("six layers, fine filter on (no target)", filtered_check[0], CHECK_EVENTS)
 
     unfiltered, filtered = evaluate(prompt, [constants, with_filter(constants)])
     tally, misses, far, residuals = unfiltered
