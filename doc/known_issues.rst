@@ -275,3 +275,8 @@ Weaknesses found by reasoning or in review
   count module alone.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the
   runner's 120 s cut. Such a run counts as killed by its first logged failure, not by the cut.
+- The filtered physics runs (``make physics``) drop one layer in every event, so on the RTL the
+  fine filter never sees a left-out combination or a seed layer that the combination does not
+  use. The model's six-layer run has left-out combinations and is not run on the RTL. At 40
+  noise stubs per layer every combination that the filter vetoes is also above the chi-square
+  cut, so the physics runs cannot show that a veto removes a track.

@@ -567,6 +567,60 @@ Against the loaded constants no parameter is more than 0.500 LSB off here
 either. The 25 misses are misses of the model too. 15 lost their road's
 combinations to its cap of 16 and 10 to the event's cap of 512.
 
+The filtered run takes the same 500 events as the prompt run, with the
+filter constants loaded and ``FILTER_CTRL`` set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure (``make physics``)
+     - target
+     - RTL, filter on
+     - NumPy model, filter on
+     - NumPy model, filter off
+   * - covered tracks found
+     - at least 95%
+     - 97.92% (1,510 of 1,542)
+     - 97.92% (1,510 of 1,542)
+     - 97.92% (1,510 of 1,542)
+   * - fitted parameters within 1 LSB
+     - at least 99.9%
+     - 100% of 6,524 (largest 0.555 LSB)
+     - 100% of 6,524 (largest 0.555 LSB)
+     - 
+   * - fitted parameters more than 2 LSB off
+     - none
+     - none
+     - none
+     - 
+   * - records equal to the model's
+     - all
+     - 1,631 of 1,631, and all 500 trailers
+     - 
+     - 
+   * - vetoed combinations per event
+     - 
+     - 224.4 (event counter 22, 112,205)
+     - 224.4 (112,205)
+     - 0
+   * - fake tracks per event
+     - 
+     - 0
+     - 0
+     - 0
+   * - passing tracks into duplicate removal per event
+     - 
+     - 
+     - 6.18
+     - 6.18
+
+The block's veto counter equals the number of combinations that the model
+vetoes, and its records are those of the unfiltered run. The 32 misses are
+those of the prompt run. Every event has one layer dropped, so neither the
+study nor these runs contain left-out combinations or a seed layer that the
+combination does not use. The six-layer run of the model has left-out
+combinations, with no target, and the RTL does not run it.
+
 Smoke test
 ----------
 

@@ -93,7 +93,7 @@ make lint test elab
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
 | `make equiv` | the equivalence check of each routed netlist against its RTL |
 | `make gates` | the small build at 64 patterns per bank, synthesized and run through `top_one_track` from unknown state |
-| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) on a prompt sample and on a displaced sample with five-parameter sets, and the first 500 events of each through the large build in the simulator (`PHYSICS_EVENTS`) |
+| `make physics` | the NumPy toy tracker (bank training, fit constants by principal components, a 3,000-event study) on a prompt sample, also with the fine filter on, and on a displaced sample with five-parameter sets, and the first 500 events of each through the large build in the simulator (`PHYSICS_EVENTS`) |
 
 `.ci/run` installs what the checks need and runs lint, test, elab, mutants, formal and
 coverage. Verilator runs each test once, built with coverage, and `make coverage` reads those
@@ -212,6 +212,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
+| tracks covered by the bank found on the RTL with the fine filter on, the same conditions and events, and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 97.9% (1,510 of 1,542), and 100% of 6,524 (largest 0.56 LSB), as the NumPy model and as with the filter off; 224.4 vetoed combinations per event, event counter 22 equal to the model's; no fake tracks and 6.18 passing tracks into duplicate removal per event with the filter on and off (no target) | `make physics` |
+| the same two figures with the fine filter on, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.69% (8,964 of 9,176), and 100% of 2,823,616 (largest 0.69 LSB), as with the filter off; 229.0 of 235.3 combinations per event vetoed, none of them within the chi-square cut, so the fake tracks (none) and passing tracks (6.14 per event) do not change (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found on the RTL with five-parameter sets, the same conditions (500 events, 1,503 covered tracks), and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 98.3% (1,478 of 1,503), and 100% of 7,940 (largest 0.55 LSB), as the NumPy model; 19.2% found by the NumPy model with four-parameter sets (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
