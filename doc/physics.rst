@@ -287,11 +287,10 @@ leaves the block and shares fewer than four stubs with every true track.
 The filter vetoes 229 of the 235 combinations of an event, but every vetoed
 combination is also above the chi-square cut. The passing tracks, the kept
 tracks and the 212 misses are therefore the same with the filter on and off.
-At this noise the chi-square cut alone
-leaves no fake track, so the filter gains nothing here. In the six-layer run,
-which has left-out combinations, the filter vetoes 491 of the 510 combinations
-of an event, again none within the chi-square cut, and the tracks found do not
-change.
+At this noise the chi-square cut alone leaves no fake track, so the filter
+gains nothing here. In the six-layer run, which has left-out combinations, the
+filter vetoes 491 of the 510 combinations of an event, again none within the
+chi-square cut, and the tracks found do not change.
 
 Displaced sample
 ----------------
@@ -619,8 +618,8 @@ filter constants loaded and ``FILTER_CTRL`` set.
 The block's veto counter equals the number of combinations that the model
 vetoes, and its records are those of the unfiltered run. The 32 misses are
 those of the prompt run. Every event has one layer dropped, so neither the
-study nor these runs contain left-out combinations or a seed layer that the
-combination does not use. The RTL does not run the six-layer sample.
+acceptance run nor the RTL runs contain left-out combinations or a seed layer
+that the combination does not use. The RTL does not run the six-layer sample.
 
 Smoke test
 ----------
