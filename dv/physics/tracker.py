@@ -523,6 +523,14 @@ def report_fit(tally, misses, residuals):
         print(f"  found of covered by |d0|: {', '.join(shares)}")
 
 
+def print_misses(prefix, misses, far):
+    for event, track, params, why in misses:
+        print(f"{prefix}miss: event {event} track {track} {track_text(params)}: {why}")
+    for event, road, index, off in far:
+        print(f"{prefix}far off: event {event} road {road} combination {index} by "
+              f"{off:.2f} LSB")
+
+
 def targets(tally, prefix=""):
     found = tally["found"] / max(tally["covered"], 1)
     within = tally["within"] / max(tally["fits"], 1)
@@ -587,18 +595,11 @@ def main():
     tally, misses, far, residuals = unfiltered
     report("one layer dropped", tally, TEST_EVENTS)
     report_fit(tally, misses, residuals)
-    for event, track, params, why in misses:
-        print(f"miss: event {event} track {track} {track_text(params)}: {why}")
-    for event, road, index, off in far:
-        print(f"far off: event {event} road {road} combination {index} by {off:.2f} LSB")
+    print_misses("", misses, far)
     report("one layer dropped, fine filter on", filtered[0], TEST_EVENTS)
     report_filter(constants)
     report_fit(filtered[0], filtered[1], filtered[3])
-    for event, track, params, why in filtered[1]:
-        print(f"filtered miss: event {event} track {track} {track_text(params)}: {why}")
-    for event, road, index, off in filtered[2]:
-        print(f"filtered far off: event {event} road {road} combination {index} by "
-              f"{off:.2f} LSB")
+    print_misses("filtered ", filtered[1], filtered[2])
 
     # displaced sample, with the prompt sets beside it
     five, four = evaluate(displaced, [constants_5p, constants])
@@ -607,11 +608,7 @@ def main():
     report_filter(constants_5p)
     report("displaced, four-parameter sets, one layer dropped (no target)", four[0], TEST_EVENTS)
     report_fit(four[0], four[1], four[3])
-    for event, track, params, why in five[1]:
-        print(f"displaced miss: event {event} track {track} {track_text(params)}: {why}")
-    for event, road, index, off in five[2]:
-        print(f"displaced far off: event {event} road {road} combination {index} by "
-              f"{off:.2f} LSB")
+    print_misses("displaced ", five[1], five[2])
 
     results = (targets(tally) + targets(filtered[0], "filtered ")
                + targets(five[0], "displaced "))
