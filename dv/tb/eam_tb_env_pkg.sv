@@ -457,6 +457,7 @@ package eam_tb_env_pkg;
     stream_item road_obs[SLOTS][$];
     stream_item comb_obs[SLOTS][$];
     stream_item track_obs[SLOTS][$];
+    stream_item verdict_obs[SLOTS][$];
 
     function new(virtual eam_tb_if vif, int banks, int patterns_per_bank, int lanes, int comb_cap,
                  string test_name);
@@ -688,8 +689,10 @@ package eam_tb_env_pkg;
         road_obs[slot].delete();
         comb_obs[slot].delete();
         track_obs[slot].delete();
+        verdict_obs[slot].delete();
       end
       stream_sink::roads.delete();
+      stream_sink::verdicts.delete();
       stream_sink::combs.delete();
       stream_sink::tracks.delete();
     endfunction
@@ -1009,9 +1012,11 @@ package eam_tb_env_pkg;
                ));
         end
       end
+      if (!ev.flushed && internal_streams) compare_verdicts(ev);
       road_obs[ev.slot].delete();
       comb_obs[ev.slot].delete();
       track_obs[ev.slot].delete();
+      verdict_obs[ev.slot].delete();
       model.release_oldest();
     endfunction
 
@@ -1041,10 +1046,55 @@ package eam_tb_env_pkg;
         if (!item.last) comb_obs[item.slot].push_back(item);
         else check_combs(item.slot, 0);
       end
+      while (stream_sink::verdicts.size() > 0) begin
+        stream_item item = stream_sink::verdicts.pop_front();
+        verdict_obs[item.slot].push_back(item);
+      end
       while (stream_sink::tracks.size() > 0) begin
         stream_item item = stream_sink::tracks.pop_front();
         if (!item.last) track_obs[item.slot].push_back(item);
         else check_combs(item.slot, 1);
+      end
+    endfunction
+
+    // Each combination that reached a filter against the model's veto, whatever its chi-square.
+    // An event cut at the comb deadline may have fewer.
+    function void compare_verdicts(ref_event ev);
+      stream_item seen[$] = verdict_obs[ev.slot];
+      bit used[int];
+      bit cut = ev.seen_trailer[48+ST_COMB_DEADLINE];
+      compared++;
+      if (seen.size() > ev.combs.size() || (!cut && seen.size() != ev.combs.size())) begin
+        fail($sformatf(
+             "%s: %0d combinations through the filters, expected %0d",
+             ev.name(),
+             seen.size(),
+             ev.combs.size()
+             ));
+      end
+      foreach (seen[i]) begin
+        int match = -1;
+        foreach (ev.combs[c]) begin
+          if (!used.exists(c) && same_combo(seen[i], ev.combs[c], 0, 1)) begin
+            match = c;
+            break;
+          end
+        end
+        if (match < 0) begin
+          fail($sformatf(
+               "%s: filtered combination of no expected one: %s", ev.name(), seen[i].combo_text()));
+          continue;
+        end
+        used[match] = 1;
+        if (seen[i].veto != ev.combs[match].veto) begin
+          fail($sformatf(
+               "%s: veto %0d, expected %0d for %s",
+               ev.name(),
+               seen[i].veto,
+               ev.combs[match].veto,
+               ev.combs[match].track_text()
+               ));
+        end
       end
     endfunction
 
@@ -1083,7 +1133,8 @@ package eam_tb_env_pkg;
       end
     endfunction
 
-    function bit same_combo(stream_item seen, stream_item expected, bit with_fit);
+    function bit same_combo(stream_item seen, stream_item expected, bit with_fit,
+                            bit stubs_only = 0);
       if (seen.road != expected.road || seen.index != expected.index || seen.set != expected.set
           || seen.left_out != expected.left_out || seen.present !== expected.present) begin
         return 0;
@@ -1091,7 +1142,7 @@ package eam_tb_env_pkg;
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (!expected.present[layer]) continue;
         if (seen.stub[layer] != expected.stub[layer]) return 0;
-        if (!with_fit && (seen.phi[layer] != expected.phi[layer]
+        if (!with_fit && !stubs_only && (seen.phi[layer] != expected.phi[layer]
             || seen.z[layer] != expected.z[layer])) begin
           return 0;
         end

@@ -699,6 +699,7 @@ package eam_tb_pkg;
     static stream_item roads[$];
     static stream_item combs[$];
     static stream_item tracks[$];
+    static stream_item verdicts[$];  // combinations with their filter veto
     static int assertion_failures = 0;
   endclass
 

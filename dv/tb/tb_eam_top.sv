@@ -117,6 +117,13 @@ module tb_eam_top;
       .i_out_ready(i_track_ready)
   );
 
+  bind eam_filter eam_tb_filter_monitor u_filter_monitor (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_comb (i_comb),
+      .i_veto (o_veto)
+  );
+
   bind eam_road_enc eam_tb_road_side_monitor #(
       .COMB_SIDE(0)
   ) u_road_side_monitor (
