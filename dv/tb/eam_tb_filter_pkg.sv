@@ -984,11 +984,12 @@ package eam_tb_filter_pkg;
     // RANDOM STREAMS WITH FILTER_CTRL TOGGLED
     // ------------------------------------------------------------------------
     // Random lines with most windows open, so that filtered combinations of random tracks both
-    // pass and fail
-    function void loose_beats(ref logic [127:0] beats[$]);
+    // pass and fail, and every window of the closed set shut
+    function void loose_beats(int closed, ref logic [127:0] beats[$]);
       for (int set = 0; set < FIT_SETS; set++) begin
         for (int entry = 0; entry < FIT_COORDS; entry++) begin
           longint window = $urandom % 8 == 0 ? random_range(0, WINDOW_MAX) : WINDOW_MAX;
+          if (set == closed) window = 0;
           beats.push_back(filter_beat(
                           set,
                           entry,
@@ -1011,13 +1012,16 @@ package eam_tb_filter_pkg;
       end
     endfunction
 
-    // FILTER_CTRL written at random times once the run bit is set, until stopped
+    // FILTER_CTRL written at random times once the run bit is set, until stopped. The model
+    // takes each write after the cycle's openings, as the block does.
     task toggle_filter();
+      longint effect;
       while (!env.model.regs.run) @(posedge env.vif.clk);
       while (toggling) begin
         repeat (50 + $urandom % 250) @(posedge env.vif.clk);
         if (!toggling) break;
-        filter_on(!env.model.regs.filter_enable);
+        setting_write(REG_FILTER_CTRL, {31'd0, !env.model.regs.filter_enable}, effect);
+        $display("%0d: FILTER_CTRL %0d", effect, env.model.regs.filter_enable);
         toggle_writes++;
       end
       toggler_done = 1;
@@ -1026,14 +1030,18 @@ package eam_tb_filter_pkg;
     // The random stream of top_random_small or top_errors, with FILTER_CTRL toggled under it
     task toggled_random(int events, int error_percent);
       logic [127:0] beats[$];
+      int closed;
       int on = 0;
       int off = 0;
       env.reset();
       repeat (4) @(posedge env.vif.clk);
-      // Set 0 takes most combinations of these streams
+      // Set 0 takes most combinations of these streams, the left-out combinations of another
+      // enabled set are vetoed
       random_enables();
       enabled[0] = 1;
-      loose_beats(beats);
+      closed = 1 + $urandom % (FIT_SETS - 1);
+      enabled[closed] = 1;
+      loose_beats(closed, beats);
       env.load(beats);
       toggling = 1;
       toggler_done = 0;
