@@ -198,6 +198,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | track ready held low on late-closed events: 12 cycles from the first record, from the first record to past the due cycle, and from the due cycle | records started and trailers held and none of them lost, the records not started by the due cycle less 2 dropped with bit 13, the late bit exactly when the trailer is first presented after its due cycle | as required in both builds (simulator). With ready low from the first record to past the due cycle the held record is completed, the other 63 are dropped and the trailer leaves 18 cycles late, and the events after it are on time | `make test` (`top_late_close_backpressure`) |
 | out's deadline: records started by the trailer's due cycle D less 2, the rest of the event dropped with bit 13, the trailer at D unless the stream or dup holds it, the next event's records after the trailer | always | out's assertions (no record beat after its event's trailer, no first beat presented after D - 2 that the stream did not hold, bit 13 and the track count at every trailer) hold in every top-level test, and the reference model checks the cut in the rate tests below | `make test` |
 | out at due cycles one to six cycles apart: trailers with no records due in consecutive cycles, records at ample, short and no time after the previous trailer, one trailer held past the due cycles of the three behind it, a flush while a trailer waits, and 160 random events with random backpressure | every trailer at D without the late bit on a free stream. A trailer whose event has nothing to send at the later of D and the cycle after the previous trailer was taken, with the late bit exactly when after D. Records started by D - 2, bit 13 when cut, and the start, release and strobes a cycle after | as required in both simulators, seeds 1 and 2 (in the simulator at seed 1, 56 trailers due a cycle after the previous one on time, 8 held trailers followed the cycle after, 68 events cut, 200 events). The new assertion (a trailer with nothing to send at the latest in the cycle after the previous trailer) holds there and in `top_caps_stream`, `top_caps_large`, `top_late_close_pair`, `top_late_close_pair_large`, `top_late_close_backpressure`, `top_deadline_cut`, `top_dup_flood`, `top_five_caps_mix`, `top_errors` and `top_random_small` (simulator). At the top level, 8 pairs of events opened a cycle apart by headers on two layers leave both trailers of each pair at their due cycles, a cycle apart, as the reference model expects (both simulators, seeds 1 and 2). The RTL before the change presented such a trailer 3 cycles after the previous one and fails both tests | `make test` (`out`, `top_trailer_pairs`) |
+| streams above the rated rate, both builds: complete frames every 72 and every 100 cycles on all layers with 64 kept tracks per event, headers on every beat on one layer and on all six, 40 frames of a header and 127 stubs without trailers and frames of 0 to 8 stubs without trailers on one layer and on all six, the track stream held for 300 cycles in a 72-cycle stream | every event bit-exact against the model (records that fit, counts, status), every trailer on time unless the stream holds it, the all-wildcard pattern's usage count plus event counter 21 equal to the events accepted | as required in both simulators | `make test` (`top_rate_*`, `top_fast_frames_no_trailer`) |
+| usage counts at one event per 144 cycles with inputs closed within 137 cycles: a full event then one of 10 stubs per layer 144 cycles later, random close times, and a skipped event carrying the clear | counts exact and event counter 21 zero; after a skipped clear the counts restart with the next event counted | as required in both simulators | `make test` (`top_rate_usage_ab`, `top_rate_usage_random`, `top_rate_skip_clear`, `am_bank_count_skip`, `am_bank_count_rate`) |
 | comb and dup deadlines lowered under a heavy event at the caps, among its roads, after its last road, while comb sends and before dup's last input | only that stage's bit, records as the cut rules allow, the next event whole, every trailer at 576 | as required in both builds (simulator) | `make test` (`top_deadline_cut`) |
 | empty events, events of wildcard or unfittable roads, comb deadline below the roads' arrival, soft flush and reset under comb traffic | one record per accepted event, next event bit-exact | as required, both builds | `make test` (`top_comb_gaps`, `top_comb_deadline`, `top_comb_flush`, `top_comb_reset`, `comb_end`, `comb_abort`) |
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
