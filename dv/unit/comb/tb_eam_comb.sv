@@ -427,13 +427,18 @@ module tb_eam_comb
   int strobe_truncated;
   int strobe_comb_cap;
   bit in_reset_r;
+  bit in_reset_before_r;
   bit reset_rule;  // checks the outputs in reset, in the reset test
 
-  always @(posedge clk) in_reset_r <= !rst_n;
-
-  // A synchronous reset clears the outputs from its second cycle on
   always @(posedge clk) begin
-    if (reset_rule && !rst_n && in_reset_r) begin
+    in_reset_r <= !rst_n;
+    in_reset_before_r <= in_reset_r;
+  end
+
+  // comb registers its reset, so its outputs are clear from the third cycle of a reset through
+  // the first cycle after it
+  always @(posedge clk) begin
+    if (reset_rule && in_reset_r && in_reset_before_r) begin
       if (road_ready) fail("road ready in reset");
       if (report.valid) fail("report in reset");
       for (int lane = 0; lane < LANES; lane++) begin
@@ -1859,9 +1864,12 @@ module tb_eam_comb
       rst_n <= 1'b1;
       @(posedge clk);
       checks++;
+      if (road_ready) fail("road ready in the first cycle after reset");
+      @(posedge clk);
+      checks++;
       if (!road_valid || !road_ready) begin
         fail($sformatf(
-             "road beat not taken in the first cycle after reset (valid %0d ready %0d)",
+             "road beat not taken in the second cycle after reset (valid %0d ready %0d)",
              road_valid,
              road_ready
              ));
