@@ -6,53 +6,37 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-=====================================  ================================================================
-Test                                   Reason
-=====================================  ================================================================
-``top_rate_short_frames_one``          Back-to-back frames of a header and 0 to 8 stubs open events a
-                                       few cycles apart, so their trailers fall due a few cycles
-                                       apart. A trailer is presented no earlier than 3 cycles after
-                                       the previous trailer was taken, so a trailer due 1 or 2
-                                       cycles after the previous one leaves late with the late bit
-                                       while the track stream is never held (both simulators,
-                                       every seed). The specification has every trailer at its due
-                                       cycle unless the stream holds it.
-``top_rate_short_frames_one_large``    As ``top_rate_short_frames_one``, in the large build.
-``top_rate_short_frames_all``          As ``top_rate_short_frames_one``, with the frames on all six
-                                       layers.
-``top_rate_short_frames_all_large``    As ``top_rate_short_frames_all``, in the large build.
-``top_rate_headers_one``               Headers on every cycle of one layer open events a cycle or
-                                       two apart, and their trailers leave late as in
-                                       ``top_rate_short_frames_one`` (both simulators, every seed).
-``top_rate_headers_one_large``         As ``top_rate_headers_one``, in the large build.
-``top_rate_headers_all``               As ``top_rate_headers_one``, with headers on all six layers.
-``top_rate_headers_all_large``         As ``top_rate_headers_all``, in the large build.
-=====================================  ================================================================
+No test of ``dv/tests.list`` is listed as known to fail.
 
 Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +10 ps large and
-  +17 ps small). In the large build it missed by 592 ps inside the event manager's header
-  rules, from the jump slot (``jump_slot_r``) to a layer's last ID (50 levels), and the 20 worst
-  endpoints all lay there. That run predates the one-hot slots of the header rules (see the
-  header-rule notes below), and the whole builds have not been synthesized since. In the small
-  build it misses by 910 ps inside comb, from the merge's group register to a lane's window
-  valid bits (20 levels), over two nets of fanout 31 and 34 that take about 800 ps each without
-  buffer trees. The event manager alone now meets the clock in both timings. The road
-  encoder's copy of the mask address for each group of four banks took that address, which
-  missed by 362 ps, out of the worst endpoints. No attempt was made at comb's path. The next
-  steps are buffered copies of comb's merge group for each lane, a new run of the large build,
-  and a header rule chain that passes one fact per layer rather than the layer's whole
-  decision.
-- comb's layout of the RTL that ships did not route (``make build/pnr/eam_comb/layout.json``,
-  ``doc/layout.rst``): 187 violations were left after detailed routing, most of them shorts and
-  end-of-line faults on M6 in one spot with more nets than tracks. Its passing layout (+126 ps
-  WC setup, +7 ps BC hold, proved equal) is of the RTL one change before, which also took the
-  merge's deadline bit from the abort at the end's decision, a term that added nothing under
-  the event manager's abort. Two layouts of comb were made in this round. The next step is a
-  third from the same config, with a lower placement density to spread the congested spot.
+  +11 ps small), and in the event manager alone. In the large build it misses by 592 ps inside
+  the event manager's header rules, from the jump slot (``jump_slot_r``) to a layer's last ID
+  (50 levels), and the 20 worst endpoints all lie there. In the small build it misses by 283 ps
+  in the same rules (52 levels, ``make build/synth/eam_top_small/summary.json``), and its 20
+  worst endpoints lie there too. The event manager alone meets the clock in both timings
+  (``make build/synth/eam_evt_mgr/summary.json``). Two attempts were made at the header rules: the prefix form
+  now in the RTL, and a first form that failed lint. The road encoder's copy of the mask
+  address for each group of four banks took that address, which missed by 362 ps, out of the
+  worst endpoints, and comb's copies of its merge group for each lane took comb's path, which
+  missed by 910 ps in the small build. The next step is a header rule chain that passes one
+  fact per layer rather than the layer's whole decision.
+- comb's layout of the RTL that ships misses timing (``make build/pnr/eam_comb/layout.json
+  build/pnr/eam_comb/equivalence.done``, ``doc/layout.rst``). At a placement density of 0.55 in
+  place of 0.60 it routes without DRC violations, where the layout before left 187 violations on
+  M6 in one congested spot, and is proved equal to its RTL. It misses WC setup by 42 ps (-76 ps
+  in total), from the reset input through five hold buffers and the reset's buffer tree to the
+  count stage's ``read_empty_r``, and BC hold by 6 ps (-15 ps in total), from a road buffer's
+  address register to the write clock of its register file. A first attempt at 0.50 was stopped
+  in hold repair after global routing with hold missed by up to 784 ps, because its clock tree reached the
+  registers about 100 ps later and hold repair ran out of room beside the macros. comb's passing
+  layout (+126 ps WC setup, +7 ps BC hold, proved equal) is of the RTL two changes before, which
+  also took the merge's deadline bit from the abort at the end's decision and fed every lane
+  from one group register. Two attempts were made in this round. The next step is a third layout
+  at 0.55 once the reset's paths into the count stage are shortened in the RTL.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,931
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+164 ps).
@@ -119,6 +103,16 @@ Weaknesses found by reasoning or in review
   accept a rise of zero or one for every loaded pattern of an enabled bank in such an event,
   so they cannot show that a flush during a scan leaves that event's counts whole. Events cut by
   the comb or dup deadline are counted exactly.
+- Saturation of event counter 22 is not tested. It needs 2\ :sup:`32` vetoed combinations,
+  over a billion cycles at four lanes, and no register presets the counter.
+- The top-level model counts a vetoed combination when its event's trailer is taken, while
+  the block counts it in the fit. ``top_filter_counter`` therefore reads counter 22 exactly
+  only with no event busy, and while events are busy against a range, from the vetoes of
+  every trailer taken to those of the busy events as well. A counter clear in the same cycle as
+  a veto is not tested at the top. The counter is not checked for events with the flushed or
+  comb deadline bit, whose fitted combinations the specification leaves open.
+- A readback of the filter constants in the cycle a loader write changes the same entry is
+  tested only at the constant store (``filter``), not through the registers.
 - Usage reads while events are in the block are checked against a range, from the counts of
   every trailer taken before the read to those of every busy event as well. Only reads with no
   slot busy are exact.

@@ -182,7 +182,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | stub input backpressure | never | never (checked in every top-level test) | `make test` |
 | road output rate | 2 roads per cycle | 256 roads in 128 consecutive cycles | `make test` (`road_enc`) |
 | comb cycles per event, heavy and light roads, in a stream | 144 | 144.0 in both orders | `make test` (`comb_throughput`) |
-| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
+| comb cycles per event on the design review's road mixes, in a stream at the caps, both builds | 144 | 143.6 to 144.3 at comb's ports on every mix (two lists of eight, such a road first and last, 4 x 4, one list among singles, cuts at the grant, leave-one-out, the deal's mixes, random at the caps); at the top level in the large build 144.0 to 144.3 on light and heavy roads in both orders, a road of 16 among 14 single roads, roads of 16 on two lists and the deal's mixes, and 144.5 on the deal's mix of a single road, a road of 16 and 4 roads without combinations (simulator) | `make test` (`comb_*`, `top_comb_light_heavy_large`, `top_comb_pairs_large`, `top_comb_deal_large`) |
 | an event closed by the input deadline with its heavy roads last and 64 kept tracks | trailer on time, cut by a stage deadline | on time without the late bit in both builds, all 64 records sent between 440 and 569 and the trailer at 576, cut by comb and dup (small build) and by the encoder (large); the events after it uncut and on time (both simulators) | `make test` (`top_comb_late_close`, `top_comb_late_close_large`) |
 | events closed by the input deadline at 0, 1, 32, 63 and 64 kept tracks, heavy roads last or first or light roads only, each followed by a whole event after the input deadline, both builds | trailer at exactly 576 without the late bit, cut by a stage deadline if need be, the next event whole and on time | as required at every count and mix in both builds (simulator) | `make test` (`top_late_close_tracks`) |
 | the same in a stream of one event per 144 cycles, the whole event after each late-closed one with its lost layer dead or joining after the input deadline | as above | every trailer at 576 without the late bit. With the encoder and comb reserves (240 and 212 cycles) and comb's deadline at 416 the whole event after each late-closed one ends in comb by 375 in the small build and by 408 in the large build, uncut (both simulators) | `make test` (`top_late_close_stream`, `top_late_close_join`, `top_late_close_stream_large`, `top_late_close_join_large`) |
@@ -196,6 +196,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | dup cycles per group of four, every track replacing kept ones at a full list | 1 | 1.0 in steady state (135 cycles for 128 groups) | `make test` (`dup_flood`) |
 | road floods at the track cap, each followed by a good event | good events bit-exact and on time | bit-exact and on time in both builds, the large build's records ending at 564, 12 cycles before the trailer time, because they start once the previous trailer has left (both simulators) | `make test` (`top_dup_flood`, `top_dup_flood_large`) |
 | five-parameter sets: mixed kinds within events at the caps, every record field at its extremes, `CHI2_CUT_5P` written at T_open - 1, T_open and T_open + 1, kind bits read back and discarded while running, reset in mid-traffic, dup across kinds, cut and flushed events, roads above one bank at 256 patterns per bank | bit-exact, trailers on time | bit-exact and on time in both builds and both simulators | `make test` (`top_five_*`) |
+| fine filter at its unit, with a fitter beside it: every layer and coordinate at its window, one past it, of both signs and saturated (the magnitude of -131,072 taken as 131,072), rounding halves of both signs, every pair of seed fields, unused layers, the snapshot bit and set bit, extreme products, readback of every field, writes outside the build, reset | verdicts of the specification's rule, the veto 7 cycles after the combination and the fitter's pass bit at 8 | equal to the reference model on every cycle, both simulators | `make test` (`filter`) |
+| fine filter at the top: filtered and unfiltered sets at the caps, `FILTER_CTRL` written at T_open - 1, T_open and T_open + 1, readback of every field and filter beats discarded while running, reset in mid-traffic, event counter 22 and its clear, flushed and cut events, five-parameter sets, duplicate removal and the left-out rule with vetoed tracks, a random stream with the filter off, random and error streams with `FILTER_CTRL` toggled under them | bit-exact, trailers on time | bit-exact and on time in both builds and both simulators | `make test` (`top_filter_*`) |
 | full readback of every table after a random load, small build | equal | equal, 27,056 entries | `make test` (`top_readback_full`) |
 | full readback of every table after a random load, large build | equal | equal, in the simulator (623 s); not run in Verilator | `make test TAGS=long` (`top_readback_full_large`) |
 | threshold write takes effect at the next event boundary | exactly | exactly, also for writes one cycle before, in and after an opening cycle | `make test` (`top_threshold_switch`, `top_snapshot_edge`) |
@@ -210,8 +212,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes one change behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing) and its layout of the RTL that ships left 187 router violations (known issue). comb's passing layout predates the snapshot's five-parameter cut, a field that comb does not read. link_rx, ssid_map and the data organizer's lane were laid out again on the ends bit of the link tokens (`make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`) | `make pnr` |
-| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes two changes behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing, and one group register fed all lanes). Its layout of the RTL that ships, with its cells spread further, routes without DRC violations but misses WC setup by 42 ps and BC hold by 6 ps (known issue, `make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
+| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from, and comb's layout of the RTL that ships, which misses timing | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -259,10 +261,10 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all but comb were made on the RTL that
-ships. comb's layout predates the snapshot's five-parameter cut, which comb does not read, and
-the change of its deadline bit. A layout of
-comb on the RTL that ships did not route (187 violations). Sizes, total slack, run times and reasons are in `doc/layout.rst`.
+has every net routed and no router DRC violation, and all but comb's passing layout were made on
+the RTL that ships. That one predates the snapshot's five-parameter cut, which comb does not
+read, the change of its deadline bit and its lane copies of the merge group. comb's layout of the RTL that ships misses timing.
+Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
@@ -278,14 +280,18 @@ comb on the RTL that ships did not route (187 violations). Sizes, total slack, r
 | filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
 | filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
-| comb | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
+| comb, two changes behind | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
+| comb, RTL that ships | 466,623 | 671 x 671 | -42 | 21 | 535 | -6 | 0 | equal |
 | am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
 | am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
 
-comb passes, one change behind the RTL that ships, since it registers its abort on entry and its
+comb passes, two changes behind the RTL that ships, since it registers its abort on entry and its
 clock tree is held to 5% skew. Without them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
-(BC) from its windows' register files to the merge. ssid_map passes with the usual
+(BC) from its windows' register files to the merge. Its layout of the RTL that ships, at a
+placement density of 0.55 in place of 0.60, routes clean where the previous one left 187
+violations in one congested spot, but misses WC setup by 42 ps on the reset input and BC hold
+by 6 ps at a road buffer's register file. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
