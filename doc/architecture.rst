@@ -554,9 +554,10 @@ comb takes its reset from a register on entry (``rst_n_r``), because the reset
 input's path through the reset's buffer tree missed setup at the slow corner in
 comb's layout. comb therefore leaves reset one cycle after the rest of the
 block. In that cycle its road ready is low, its outputs keep their reset
-values, and no other input can carry a transfer: the event manager's aborts,
-the loader's table writes and cfg's readback requests come from registers that
-were held in reset, and no head row is read. comb asserts both rules.
+values. No other input can carry a transfer then, because the event manager's
+aborts, the loader's table writes and cfg's readback requests come from
+registers held in reset, and comb has read no head row. comb asserts both
+rules.
 
 Grants against the event cap happen in road order. Combinations are numbered
 by a running index of ``INDEX_W`` (12) bits that runs on across events and
