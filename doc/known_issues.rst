@@ -37,9 +37,9 @@ Missed targets
   also took the merge's deadline bit from the abort at the end's decision and fed every lane
   from one group register. Two attempts were made in this round. The next step is a third layout
   at 0.55 once the reset's paths into the count stage are shortened in the RTL.
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,931
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,703
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+164 ps).
+  synthesis meets 2,777 ps by the estimate (+10 ps) and in the netlist's own timing (+176 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
   comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,

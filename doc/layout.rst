@@ -344,7 +344,7 @@ eam_am_bank       389,242    89,778     +288      8       +932           33
 eam_top_small     1,745,815  373,860    +17       44      -910           481
 eam_top_large     1,643,550  295,988    +10       4       -592           581
 eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          354,397    77,406     +13       12      +10            19
+eam_comb          353,703    77,468     +10       28      +176           50
 eam_cfg           23,902     5,105      +93       3       +607           3
 eam_evt_mgr       25,123     3,330      +12       51      +59            10
 eam_data_org      118,635    25,112     +641      22      +578           91
@@ -359,8 +359,8 @@ eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs. The row of comb predates the snapshot's five-parameter cut, a field that
-comb does not read. The rows of the two whole builds predate the fine filter, the one-hot slots of
+whole builds by theirs. comb was synthesized again after it took its reset from a register on
+entry (SYNTH_THREADS=2). The rows of the two whole builds predate the fine filter, the one-hot slots of
 the event manager's header rules, the bank's skip of an event still due at the next copy, out's cut
 at the due cycle and its load of the next trailer as the current one is taken. out was synthesized
 again after that load was added (SYNTH_THREADS=2), with 90 cells more. link_rx, ssid_map and
@@ -405,9 +405,10 @@ counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the re
 through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
-comb is +13 ps by the estimate (from ``i_road`` to ``pending_r``, 12 levels) and +10 ps in the
-netlist's own timing (inside its count stage, 40 levels), with its abort registered on entry.
-Its run took 19 s. It has 354,397 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +10 ps by the estimate (from the registered abort ``abort_r`` to the queue's
+``skid_count_r``, 28 levels) and +176 ps in the netlist's own timing (inside its count stage, from
+``pair_r`` to ``others_r``, 38 levels), with its abort and its reset registered on entry. Its run
+took 50 s. It has 353,703 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

@@ -208,7 +208,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +12 ps, comb +13 ps, dup +28 ps) and in the netlist's own timing (least: comb +10 ps, evt_mgr +59 ps, from its one-hot jump slot through the header rules to a layer's last ID, 46 levels, by `make build/synth/eam_evt_mgr/summary.json`) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +10 ps, evt_mgr +12 ps, dup +28 ps) and in the netlist's own timing (least: evt_mgr +59 ps, from its one-hot jump slot through the header rules to a layer's last ID, 46 levels, by `make build/synth/eam_evt_mgr/summary.json`) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
@@ -235,7 +235,8 @@ timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, l
 times. The two whole builds were last run before the event manager's header rules took their
 slots one-hot and before event counter 2 took the number of refused IDs. evt_mgr and cfg were
 run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
-`make build/synth/eam_cfg/summary.json`.
+`make build/synth/eam_cfg/summary.json`, and comb once it took its reset from a register by
+`make build/synth/eam_comb/summary.json`.
 
 | run | estimate | netlist's own |
 |---|---|---|
@@ -243,7 +244,7 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 | whole small build | +17 | -910 |
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
-| comb | +13 | +10 |
+| comb | +10 | +176 |
 | cfg | +93 | +607 |
 | evt_mgr | +12 | +59 |
 | data_org | +641 | +578 |
