@@ -344,7 +344,7 @@ eam_am_bank       389,242    89,778     +288      8       +932           33
 eam_top_small     1,833,229  390,553    +11       45      -427           151
 eam_top_large     1,800,581  324,724    +20       55      -244           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          353,931    77,467     +17       6       +164           92
+eam_comb          353,703    77,468     +10       28      +176           50
 eam_cfg           24,837     5,142      +122      3       +664           2
 eam_evt_mgr       25,367     3,329      +11       51      +34            8
 eam_data_org      118,635    25,112     +641      22      +578           91
@@ -359,8 +359,8 @@ eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs, all on the RTL that ships. The whole builds, comb, cfg, evt_mgr and out
-were run last, after every change of this round (SYNTH_THREADS=3).
+whole builds by theirs. The whole builds, cfg, evt_mgr and out were run after every change of
+this round but comb's registered reset (SYNTH_THREADS=3), and comb again after it.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
@@ -395,9 +395,10 @@ counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the re
 through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
-comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
-6 levels) and +164 ps in the netlist's own timing (inside its count stage, 41 levels). It has
-353,931 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +10 ps by the estimate (from the registered abort ``abort_r`` to the queue's
+``skid_count_r``, 28 levels) and +176 ps in the netlist's own timing (inside its count stage, from
+``pair_r`` to ``others_r``, 38 levels), with its abort and its reset registered on entry. Its run
+took 50 s. It has 353,703 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

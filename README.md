@@ -217,7 +217,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +10 ps, evt_mgr +11 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
@@ -246,7 +246,8 @@ timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, l
 times. The two whole builds were last run before the event manager's header rules took their
 slots one-hot and before event counter 2 took the number of refused IDs. evt_mgr and cfg were
 run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
-`make build/synth/eam_cfg/summary.json`.
+`make build/synth/eam_cfg/summary.json`, and comb once it took its reset from a register by
+`make build/synth/eam_comb/summary.json`.
 
 | run | estimate | netlist's own |
 |---|---|---|
@@ -254,7 +255,7 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 | whole small build | +11 | -427 |
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
-| comb | +17 | +164 |
+| comb | +10 | +176 |
 | cfg | +122 | +664 |
 | evt_mgr | +11 | +34 |
 | data_org | +641 | +578 |
