@@ -366,7 +366,7 @@ Levels are those of the estimate's worst path. The whole large build's least sla
 estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
 count (55 levels), and the whole small build's +11 ps, inside the event manager, from a slot's
 age order to the last opened ID (45 levels). Synthesis trades spare time for area, so a unit's
-estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
+estimate near zero (comb +10 ps, evt_mgr +11 ps, dup +17 ps) says that the unit met the clock,
 not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
