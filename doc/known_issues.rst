@@ -24,19 +24,6 @@ Missed targets
   worst endpoints, and comb's copies of its merge group for each lane took comb's path, which
   missed by 910 ps in the small build. The next step is a header rule chain that passes one
   fact per layer rather than the layer's whole decision.
-- comb's layout of the RTL that ships misses timing (``make build/pnr/eam_comb/layout.json
-  build/pnr/eam_comb/equivalence.done``, ``doc/layout.rst``). At a placement density of 0.55 in
-  place of 0.60 it routes without DRC violations, where the layout before left 187 violations on
-  M6 in one congested spot, and is proved equal to its RTL. It misses WC setup by 42 ps (-76 ps
-  in total), from the reset input through five hold buffers and the reset's buffer tree to the
-  count stage's ``read_empty_r``, and BC hold by 6 ps (-15 ps in total), from a road buffer's
-  address register to the write clock of its register file. A first attempt at 0.50 was stopped
-  in hold repair after global routing with hold missed by up to 784 ps, because its clock tree reached the
-  registers about 100 ps later and hold repair ran out of room beside the macros. comb's passing
-  layout (+126 ps WC setup, +7 ps BC hold, proved equal) is of the RTL two changes before, which
-  also took the merge's deadline bit from the abort at the end's decision and fed every lane
-  from one group register. Two attempts were made in this round. The next step is a third layout
-  at 0.55 once the reset's paths into the count stage are shortened in the RTL.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,703
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+10 ps) and in the netlist's own timing (+176 ps).

@@ -99,9 +99,7 @@ fewer, before buffering, hold repair and the clock tree). Slack is worst and tot
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
 other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships, apart from comb, whose snapshot port predates
-the five-parameter cut and whose passing layout also predates the change of its deadline bit
-(see below). The five-parameter sets
+The layouts below were made on the RTL that ships. The five-parameter sets
 and the registered abort changed most units, so most layouts were made again by their own
 targets:
 
@@ -126,8 +124,8 @@ targets:
   and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). Each passed at its first attempt
   on two threads, the full bank in 992 s of flow. The checks of the three layouts took 11 s,
   144 s and 236 s.
-- comb with its registered abort, again after its deadline bit changed, and on the RTL that
-  ships (below).
+- comb with its registered abort, again after its deadline bit changed, at a lower placement
+  density, and once it took its reset from a register on entry (below).
 - the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
   their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
   one entry. Each passed on its first attempt (PNR_THREADS=2), the lane and the stub mapper side
@@ -143,9 +141,7 @@ targets:
 The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
 top reads apart from package types and constants that it does not use. The layouts other than
 evt_mgr and cfg were made before the package gained the width of the refused-ID count, a
-constant that their tops do not read. comb's passing layout was made before the snapshot type gained the five-parameter cut. comb
-does not read that field, so its snapshot port is 144 unused input bits narrower than in the RTL
-that ships.
+constant that their tops do not read.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -227,7 +223,7 @@ its clock tree to 5% skew (``CTS_ARGS``). The layout with the registered abort (
 build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, PNR_THREADS=2) routed
 without DRC violations, meets setup and hold at both corners and was proved equal (382 s).
 
-That passing layout is two changes behind the RTL that ships. The merge then set its deadline
+That passing layout (``eam_comb, registered abort``) is three changes behind the RTL that ships. The merge then set its deadline
 bit from the abort both at the end's decision and at the marker. Under the event manager's
 abort, which stays high until comb reports, the first term added nothing (a planted fault that
 cleared it survived), so comb now takes the bit from the abort at the marker alone and asserts
@@ -238,9 +234,8 @@ did not route: 187 violations were left after detailed routing, 68 of them short
 spot near (60, 560) um with more nets than tracks, and extraction then found 122 nets touching
 others. Its flow took 2,374 s.
 
-comb was then laid out on the RTL that ships with its cells spread further (``eam_comb,
-shipped``), by ``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on
-three threads. At a placement density of 0.55 in place of 0.60 it routed without DRC
+comb was then laid out with its cells spread further (``eam_comb, reset from input``), by
+``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads. At a placement density of 0.55 in place of 0.60 it routed without DRC
 violations and was proved equal to its RTL (256 s), but it missed setup at the slow corner by
 42 ps and hold at the fast corner by 6 ps:
 
@@ -262,17 +257,38 @@ A first attempt at a density of 0.50 was stopped during hold repair after global
 100 ps later than at 0.60, and 8,840 endpoints missed hold after it. Hold repair stopped at
 -703 ps after 44,528 buffers, because the rows beside the macros, where the fixes on the
 inputs' paths want their cells, were full, and after global routing 6,674 endpoints still
-missed hold, by up to 784 ps. Two attempts were made in this round, and no third.
+missed hold, by up to 784 ps.
 
-========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-Layout                    Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
-========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb, shipped         466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
-eam_comb                  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
-eam_comb, deadline bit    -        232     671 x 671  -           -            -         -           187  -         2374   -
-eam_comb, earlier         547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
-eam_comb, first rebuild   383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
-========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+For the third and last attempt of this round comb takes its reset from a register on entry
+(``rst_n_r``), so that no path runs from the reset input through the reset's buffer tree within
+one cycle. The hold miss at the road buffer's register file was left to hold repair, because
+the wrapper's address register already feeds the tile's pins straight from a flop, and staging
+it again would only move the same short path. From
+the same config at 0.55, by ``make build/pnr/eam_comb/layout.json
+build/pnr/eam_comb/equivalence.done`` on four threads (``eam_comb``), comb routed without DRC
+violations, meets setup and hold at both corners and was proved equal to its RTL (699 s):
+
+- The least setup slack at the slow corner (+55 ps) lies on the path from the table write
+  input (``i_table_write``) to a pattern copy's staged write data (``group_wdata_r``). The
+  least hold slack (+1 ps at the fast corner) lies on that staged data into its
+  ``fakeram7_2048x39`` macro. Hold repair closed the road buffers' write addresses.
+- The tree reached its 77,900 sinks at 654 to 752 ps at the slow corner (99 ps of skew). After
+  the tree 5,671 endpoints missed hold, and hold repair closed them with 47,319 buffers, and
+  7,293 more after global routing.
+- The flow took 1,515 s (clock-tree synthesis 212 s, detailed routing 445 s) and peaked at
+  6.4 GB in detailed routing. The router reported 28 faults among cells, supplies and
+  blockages that it does not count, the first a short on M5, and the DRC report lists none.
+
+==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+Layout                      Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
+==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb                    462,423  232     671 x 671  55 / 0      25 / 0       1065 / 0  1 / 0       0    0         1515   equal
+eam_comb, reset from input  466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
+eam_comb, registered abort  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
+eam_comb, deadline bit      -        232     671 x 671  -           -            -         -           187  -         2374   -
+eam_comb, earlier           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
+eam_comb, first rebuild     383,591  80      601 x 601  -57 / -775  31 / 0       504 / 0   1 / 0       0    0         2971   equal
+==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 
 - Without the register, setup missed by 49 ps on paths from the abort input (``i_abort``, with
   the constraints' 900 ps input delay) through each lane's decode of its slot's abort to the

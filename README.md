@@ -212,8 +212,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +17 ps by the synthesis estimate (a fitter's coordinate copies, 44 levels); the netlist's own timing -910 ps (inside comb, from its merge group to a lane's window valid bits over nets without buffer trees, 20 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +10 ps by the synthesis estimate (the reset input to a stub ready, 4 levels); the netlist's own timing -592 ps inside the event manager's header rules (its jump slot to a layer's last ID, 50 levels, known issue). The road encoder's mask address, copied for each group of four banks, is not among the 20 worst endpoints | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 13 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes two changes behind it (its deadline bit was then also taken from the abort at the end's decision, a term that added nothing, and one group register fed all lanes). Its layout of the RTL that ships, with its cells spread further, routes without DRC violations but misses WC setup by 42 ps and BC hold by 6 ps (known issue, `make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). comb's passing layout and the data organizer's lane predate the snapshot's five-parameter cut, a field that neither reads | `make pnr` |
-| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from, and comb's layout of the RTL that ships, which misses timing | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 14 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes once it takes its reset from a register on entry, with +55 ps WC setup and +1 ps BC hold (`make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). The data organizer's lane predates the snapshot's five-parameter cut, a field that it does not read | `make pnr` |
+| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -262,9 +262,7 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all but comb's passing layout were made on
-the RTL that ships. That one predates the snapshot's five-parameter cut, which comb does not
-read, the change of its deadline bit and its lane copies of the merge group. comb's layout of the RTL that ships misses timing.
+has every net routed and no router DRC violation, and all were made on the RTL that ships.
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -281,18 +279,17 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
 | filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
-| comb, two changes behind | 500,980 | 671 x 671 | 126 | 35 | 573 | 7 | 0 | equal |
-| comb, RTL that ships | 466,623 | 671 x 671 | -42 | 21 | 535 | -6 | 0 | equal |
+| comb | 462,423 | 671 x 671 | 55 | 25 | 1,065 | 1 | 0 | equal |
 | am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
 | am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
 
-comb passes, two changes behind the RTL that ships, since it registers its abort on entry and its
-clock tree is held to 5% skew. Without them it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
-(BC) from its windows' register files to the merge. Its layout of the RTL that ships, at a
-placement density of 0.55 in place of 0.60, routes clean where the previous one left 187
-violations in one congested spot, but misses WC setup by 42 ps on the reset input and BC hold
-by 6 ps at a road buffer's register file. ssid_map passes with the usual
+comb passes since it registers its abort and its reset on entry, its clock tree is held to 5%
+skew and its cells are placed at a density of 0.55. Without the abort register and the skew
+limit it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
+(BC) from its windows' register files to the merge. At a density of 0.60 it left 187 router
+violations in one congested spot, and with its reset taken straight from the input it missed
+WC setup by 42 ps. ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
