@@ -99,49 +99,27 @@ fewer, before buffering, hold repair and the clock tree). Slack is worst and tot
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
 other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships. The five-parameter sets
-and the registered abort changed most units, so most layouts were made again by their own
-targets:
+The layouts below were made on the RTL that ships, each by its own target
+(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``, PNR_THREADS=2 to 4).
+Several were made on a unit's own change before the package gained constants and types of
+other units (the ends bit of the link tokens, the refused-ID count's width, the due level's
+lead, the filter's counter index), none of which their tops read. In this round:
 
-- evt_mgr after its header rules took their slots one-hot and the release and flush from one
-  register per slot. Its flow took 609 s while the machine was loaded past 60, and its
-  equivalence check 97 s. An assertion added after it leaves the netlist unchanged.
-- fit and cfg again once the fine filter's veto reached the fitter and its register and
-  counter reached cfg, and the filter and its constant store when they were added (below).
-- evt_mgr and cfg once event counter 2 took the number of refused IDs of each cycle from the
-  event manager (``make build/pnr/eam_evt_mgr/layout.json
-  build/pnr/eam_evt_mgr/equivalence.done PNR_THREADS=2``, and the same for ``eam_cfg``). Each
-  passed on its first attempt, with flows of 169 s and 98 s and equivalence checks of 17 s and
-  10 s. Before, evt_mgr had 473 ps of WC setup slack and cfg 679 ps.
-- fit, fit_const, dup and out once they carried the five-parameter sets. dup ran while the
-  machine was loaded past 40, so its flow took 2,997 s against 531 s before. Their equivalence
-  checks took 918 s, 237 s, 442 s and 6 s.
-- the road encoder at two banks after it took a copy of the mask address for each group of four
-  banks (one copy per lane at two banks). Its equivalence check took 61 s.
-- the bank at 64 and 256 patterns, and at its full 1,024 patterns (below), after its copy
-  stopped waiting for the usage scan and skips an event still due instead
-  (``make build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done``
-  and the same for ``eam_am_bank_p64`` and ``eam_am_bank``). Each passed at its first attempt
-  on two threads, the full bank in 992 s of flow. The checks of the three layouts took 11 s,
-  144 s and 236 s.
-- comb with its registered abort, again after its deadline bit changed, at a lower placement
-  density, and once it took its reset from a register on entry (below).
+- evt_mgr and cfg on the final RTL, after the one-hot slots of the header rules, the count of
+  refused IDs, the due level's lead and the filter's register and counter. Flows of 85 s and
+  61 s, equivalence checks of 17 s and 10 s.
+- the filter and its constant store when they were added, and fit once its pass bit took the
+  veto. Equivalence checks of 24 s, 87 s and 93 s.
 - the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
-  their ``ends`` bit, which took the link receiver to one token per cycle and a token queue of
-  one entry. Each passed on its first attempt (PNR_THREADS=2), the lane and the stub mapper side
-  by side. Their equivalence checks took 12 s, 67 s and 20 s.
-- out after it took the trailer's due cycle as its deadline, dup after its drain list took
-  out's discard, and evt_mgr after its due level's lead and its strobe of event counter 9
-  changed with them (PNR_THREADS=2, on a machine loaded past 100). Their equivalence checks took
-  16 s, 382 s and 22 s.
-- out again once it loads the next event's trailer in the cycle in which the current trailer is
-  taken (``make build/pnr/eam_out/layout.json build/pnr/eam_out/equivalence.done``,
-  PNR_THREADS=2). It passed at its first attempt, and its equivalence check took 4 s.
+  their ``ends`` bit. Equivalence checks of 12 s, 67 s and 20 s.
+- the bank at 64, 256 and 1,024 patterns once its copy stopped waiting for the usage scan, the
+  full bank in 992 s of flow. Equivalence checks of 11 s, 144 s and 236 s.
+- dup once its drain list took out's discard, and out once it loads the next event's trailer as
+  the current one is taken. Equivalence checks of 382 s and 4 s.
+- comb at a lower placement density and with its reset registered on entry (below).
 
-The bank at 64 and 256 patterns was laid out earlier, from sources equal in every file that its
-top reads apart from package types and constants that it does not use. The layouts other than
-evt_mgr and cfg were made before the package gained the width of the refused-ID count, a
-constant that their tops do not read.
+Each passed on its first attempt but comb. The road encoder and fit_const were laid out in an
+earlier round on sources equal in every file that their tops read.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence

@@ -221,8 +221,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 14 of 14 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes once it takes its reset from a register on entry, with +55 ps WC setup and +1 ps BC hold (`make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). The data organizer's lane predates the snapshot's five-parameter cut, a field that it does not read | `make pnr` |
-| routed netlists equal to their RTL | proved | all 14 passing layouts proved equal to the RTL they were made from | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes once it takes its reset from a register on entry, with +55 ps WC setup and +1 ps BC hold (`make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). Some layouts were made before the package gained constants that their tops do not read (`doc/layout.rst`) | `make pnr` |
+| routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
