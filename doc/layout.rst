@@ -119,7 +119,8 @@ lead, the filter's counter index), none of which their tops read. In this round:
 - comb at a lower placement density and with its reset registered on entry (below).
 
 Each passed on its first attempt but comb. The road encoder and fit_const were laid out in an
-earlier round on sources equal in every file that their tops read.
+earlier round on sources equal in every file that their tops read, apart from package
+constants that they do not use.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
