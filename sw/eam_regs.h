@@ -207,7 +207,7 @@ enum eam_event_counter {
   EAM_EV_TRACK_CAP        = 6,
   EAM_EV_ENC_DEADLINE     = 7,
   EAM_EV_COMB_DEADLINE    = 8,
-  EAM_EV_DUP_DEADLINE     = 9,
+  EAM_EV_DUP_DEADLINE     = 9,  /* trailers cut by dup or at their due cycle */
   EAM_EV_INPUT_DEADLINE   = 10,
   EAM_EV_LATE             = 11,
   EAM_EV_FLUSHED          = 12,
@@ -219,7 +219,7 @@ enum eam_event_counter {
   EAM_HWM_ROADS           = 18,
   EAM_HWM_COMBS           = 19,
   EAM_HWM_LATENCY         = 20,
-  EAM_EV_NOT_SCANNED      = 21,
+  EAM_EV_NOT_SCANNED      = 21, /* usage counts frozen or skipped */
   EAM_EV_VETOED           = 22, /* combinations vetoed by the fine filters */
   EAM_EVENT_COUNTERS      = 23
 };
