@@ -12,11 +12,11 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +20 ps large and
-  +11 ps small). The large build misses by 244 ps inside dup, from the fill bank's valid bits to
-  the resolve stage's kept count (57 levels), where dup alone has +447 ps. The small build misses
-  by 427 ps inside the event manager, from a slot's age order (``older_r``) to the last opened
-  ID (48 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +18 ps large and
+  +6 ps small). The large build misses by 222 ps inside dup, from the fill bank's valid bits to
+  the resolve stage's kept count (55 levels), where dup alone has +447 ps. The small build misses
+  by 213 ps inside the event manager, from a slot's age order (``older_r``) to the compare's
+  agreed-ID hit (43 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
   both timings. In the whole builds the area wire loads of the large die make each long net
   slow, which the estimate's buffer trees repair. Before this round the large build missed by
   592 ps in the event manager's header rules and the small build by 910 ps in comb's merge

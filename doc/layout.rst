@@ -336,8 +336,8 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       389,242    89,778     +288      8       +932           33
-eam_top_small     1,833,229  390,553    +11       45      -427           151
-eam_top_large     1,800,581  324,724    +20       55      -244           372
+eam_top_small     1,837,679  390,564    +6        33      -213           386
+eam_top_large     1,801,583  324,729    +18       54      -222           450
 eam_road_enc      134,728    24,378     +133      1       +493           18
 eam_comb          353,703    77,468     +10       28      +176           50
 eam_cfg           24,837     5,142      +122      3       +664           2
@@ -354,21 +354,21 @@ eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs. The whole builds, cfg, evt_mgr and out were run after every change of
-this round but comb's registered reset (SYNTH_THREADS=3), and comb again after it.
+whole builds by theirs, on the RTL that ships (SYNTH_THREADS=2 or 3).
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
-count (55 levels), and the whole small build's +11 ps, inside the event manager, from a slot's
-age order to the last opened ID (45 levels). Synthesis trades spare time for area, so a unit's
+estimate is +18 ps, inside dup, from its duplicate tests to the resolve stage's kept count
+(54 levels), and the whole small build's +6 ps, inside the event manager, from its one-hot next
+slot to a layer's last ID (33 levels). Synthesis trades spare time for area, so a unit's
 estimate near zero (comb +10 ps, evt_mgr +11 ps, dup +17 ps) says that the unit met the clock,
 not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
 several square millimetres make every long net slow without the buffer trees that the estimate
-adds. The large build misses by 244 ps on the same dup path as its estimate (57 levels), where
-dup alone has +447 ps, and the small build by 427 ps inside the event manager, from a slot's age
-order (``older_r``) to the last opened ID (48 levels), where the event manager alone has +34 ps.
+adds. The large build misses by 222 ps inside dup, from the fill bank's valid bits to the kept
+count (55 levels), where dup alone has +447 ps, and the small build by 213 ps inside the event
+manager, from a slot's age order (``older_r``) to the compare's agreed-ID hit (43 levels), where
+the event manager alone has +34 ps.
 Before this round the large build missed by 592 ps inside the event manager's header rules and
 the small build by 910 ps inside comb, from the merge's group register to the lanes' window
 valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took

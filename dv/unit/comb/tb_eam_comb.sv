@@ -90,6 +90,14 @@ module tb_eam_comb
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // its assertions start after the second edge
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+
   int cycle;
   int checks;
   int errors;

@@ -11,8 +11,8 @@ cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Above the rated rate the deadlines and
 out's cut at each trailer's due cycle keep every trailer on time unless the track
 stream holds it. Synthesis of the whole large build meets 2,777 ps at the slow
-corner with 20 ps to spare by its estimate of the layout (`make synth`), and the
-small build with 10 ps. The netlist's own timing without placement is negative in
+corner with 18 ps to spare by its estimate of the layout (`make synth`), and the
+small build with 6 ps. The netlist's own timing without placement is negative in
 both (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
@@ -219,8 +219,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +10 ps, evt_mgr +11 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
+| clock at the slow corner, whole small build | 2,777 ps | +6 ps by the synthesis estimate (inside the event manager, 33 levels); the netlist's own timing -213 ps (inside the event manager, from a slot's age order to the agreed-ID hit, 43 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +18 ps by the synthesis estimate (inside dup, 54 levels); the netlist's own timing -222 ps (inside dup, from the fill bank's valid bits to the kept count, 55 levels, known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes once it takes its reset from a register on entry, with +55 ps WC setup and +1 ps BC hold (`make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). Some layouts were made before the package gained constants that their tops do not read (`doc/layout.rst`) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -251,8 +251,8 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +20 | -244 |
-| whole small build | +11 | -427 |
+| whole large build (bank's timing model for its 16 instances) | +18 | -222 |
+| whole small build | +6 | -213 |
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
 | comb | +10 | +176 |
