@@ -180,17 +180,18 @@ Weaknesses found by reasoning or in review
   snapshot's filter-enable bit, the RTL before this change gave +5 ps by the estimate and
   +23 ps in the netlist's own timing (from the next slot through the header rules to a layer's
   last ID, 43 levels), and -27 ps had been measured in its own timing one snapshot field
-  earlier. The RTL that ships gives +4 ps by the estimate (50 levels, from a slot's busy bit to
-  a slot's due level in the release logic) and +45 ps in the netlist's own timing (49 levels,
-  from the jump slot's one-hot register through the opening to the same register)
-  (``make build/synth/eam_evt_mgr/summary.json``). The deepest logic is still the pass through
+  earlier. With the one-hot slots, the count of refused IDs and out's due lead, the RTL that
+  ships gives +11 ps by the estimate (51 levels, from the jump slot's one-hot register to a
+  layer's last ID) and +34 ps in the netlist's own timing (51 levels, from a slot's busy bit to
+  the same register) (``make build/synth/eam_evt_mgr/summary.json``). The deepest logic is still the pass through
   the six layers, and the worst paths now end in the opening's writes of the slot table and
   the release logic, over a net of fanout 60. A second copy of the one-hot slots for the
   compare and the layer logic gave the same netlist, because synthesis merged the two copies.
-  The layout has 473 ps of WC setup slack, against 511 ps before (``doc/layout.rst``).
+  The layout has 493 ps of WC setup slack, against 511 ps before (``doc/layout.rst``).
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
-  duplicate test against the entries left and the lane chain to the kept count. It has +28 ps
-  by the synthesis estimate (47 levels) and +473 ps in the netlist's own timing at 2,777 ps.
+  duplicate test against the entries left and the lane chain to the kept count. It has +17 ps
+  by the synthesis estimate and +447 ps in the netlist's own timing at 2,777 ps, and this path
+  leads the whole large build's own timing (-222 ps).
   Most of the estimate's loss is in the high fanout of the valid bits and of the lane
   decisions. The estimate was +52 ps before each entry grew by the track's kind and
   parameter 4 (19 bits, which the rules do not read), and +5 ps with the wider entries until
