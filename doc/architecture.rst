@@ -550,15 +550,6 @@ still in the count stage and the grant plus that one, and holds its road ready
 low in reset. Up to 14 beats are in flight between the road port and the queue
 write, and comb asserts that bound.
 
-comb takes its reset from a register on entry (``rst_n_r``), because the reset
-input's path through the reset's buffer tree missed setup at the slow corner in
-comb's layout. comb therefore leaves reset one cycle after the rest of the
-block. In that cycle its road ready is low, its outputs keep their reset
-values. No other input can carry a transfer then, because the event manager's
-aborts, the loader's table writes and cfg's readback requests come from
-registers held in reset, and comb has read no head row. comb asserts both
-rules.
-
 Grants against the event cap happen in road order. Combinations are numbered
 by a running index of ``INDEX_W`` (12) bits that runs on across events and
 wraps. Each event starts at the group of ``LANES`` after the previous event's

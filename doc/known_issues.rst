@@ -12,16 +12,29 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +18 ps large and
-  +6 ps small). The large build misses by 222 ps inside dup, from the fill bank's valid bits to
-  the resolve stage's kept count (55 levels), where dup alone has +447 ps. The small build misses
-  by 213 ps inside the event manager, from a slot's age order (``older_r``) to the compare's
-  agreed-ID hit (43 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +20 ps large and
+  +11 ps small). The large build misses by 244 ps inside dup, from the fill bank's valid bits to
+  the resolve stage's kept count (57 levels), where dup alone has +447 ps. The small build misses
+  by 427 ps inside the event manager, from a slot's age order (``older_r``) to the last opened
+  ID (48 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
   both timings. In the whole builds the area wire loads of the large die make each long net
   slow, which the estimate's buffer trees repair. Before this round the large build missed by
   592 ps in the event manager's header rules and the small build by 910 ps in comb's merge
   group. The event manager's one-hot slots and comb's lane copies of its merge group took both
   paths out of the worst endpoints. No attempt was made at the two paths that lead now.
+- comb's layout of the RTL that ships misses timing (``make build/pnr/eam_comb/layout.json
+  build/pnr/eam_comb/equivalence.done``, ``doc/layout.rst``). At a placement density of 0.55 in
+  place of 0.60 it routes without DRC violations, where the layout before left 187 violations on
+  M6 in one congested spot, and is proved equal to its RTL. It misses WC setup by 42 ps (-76 ps
+  in total), from the reset input through five hold buffers and the reset's buffer tree to the
+  count stage's ``read_empty_r``, and BC hold by 6 ps (-15 ps in total), from a road buffer's
+  address register to the write clock of its register file. Three attempts were made in this
+  round. The first, at 0.50, was stopped in hold repair with hold missed by up to 784 ps. The
+  third took comb's reset from a register on entry and passed at both corners (+55 ps WC setup,
+  +1 ps BC hold, proved equal), but that RTL lets comb's outputs of the cycle before a one-cycle
+  reset live on into the block's first cycle after it, which ``top_sweep_reset_large`` caught,
+  so it does not ship. The next step is a registered reset whose first cycle also clears comb's
+  output registers, or a reset tree placed for the input's delay.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,703
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+10 ps) and in the netlist's own timing (+176 ps).
@@ -191,7 +204,7 @@ Weaknesses found by reasoning or in review
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left and the lane chain to the kept count. It has +17 ps
   by the synthesis estimate and +447 ps in the netlist's own timing at 2,777 ps, and this path
-  leads the whole large build's own timing (-222 ps).
+  leads the whole large build's own timing (-244 ps).
   Most of the estimate's loss is in the high fanout of the valid bits and of the lane
   decisions. The estimate was +52 ps before each entry grew by the track's kind and
   parameter 4 (19 bits, which the rules do not read), and +5 ps with the wider entries until

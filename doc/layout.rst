@@ -116,7 +116,7 @@ lead, the filter's counter index), none of which their tops read. In this round:
   full bank in 992 s of flow. Equivalence checks of 11 s, 144 s and 236 s.
 - dup once its drain list took out's discard, and out once it loads the next event's trailer as
   the current one is taken. Equivalence checks of 382 s and 4 s.
-- comb at a lower placement density and with its reset registered on entry (below).
+- comb at a lower placement density, and once with its reset registered on entry (below).
 
 Each passed on its first attempt but comb. The road encoder and fit_const were laid out in an
 earlier round on sources equal in every file that their tops read, apart from package
@@ -213,7 +213,7 @@ did not route: 187 violations were left after detailed routing, 68 of them short
 spot near (60, 560) um with more nets than tracks, and extraction then found 122 nets touching
 others. Its flow took 2,374 s.
 
-comb was then laid out with its cells spread further (``eam_comb, reset from input``), by
+comb was then laid out with its cells spread further (``eam_comb``), by
 ``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads. At a placement density of 0.55 in place of 0.60 it routed without DRC
 violations and was proved equal to its RTL (256 s), but it missed setup at the slow corner by
 42 ps and hold at the fast corner by 6 ps:
@@ -238,31 +238,21 @@ A first attempt at a density of 0.50 was stopped during hold repair after global
 inputs' paths want their cells, were full, and after global routing 6,674 endpoints still
 missed hold, by up to 784 ps.
 
-For the third and last attempt of this round comb takes its reset from a register on entry
-(``rst_n_r``), so that no path runs from the reset input through the reset's buffer tree within
-one cycle. The hold miss at the road buffer's register file was left to hold repair, because
-the wrapper's address register already feeds the tile's pins straight from a flop, and staging
-it again would only move the same short path. From
-the same config at 0.55, by ``make build/pnr/eam_comb/layout.json
-build/pnr/eam_comb/equivalence.done`` on four threads (``eam_comb``), comb routed without DRC
-violations, meets setup and hold at both corners and was proved equal to its RTL (699 s):
-
-- The least setup slack at the slow corner (+55 ps) lies on the path from the table write
-  input (``i_table_write``) to a pattern copy's staged write data (``group_wdata_r``). The
-  least hold slack (+1 ps at the fast corner) lies on that staged data into its
-  ``fakeram7_2048x39`` macro. Hold repair closed the road buffers' write addresses.
-- The tree reached its 77,900 sinks at 654 to 752 ps at the slow corner (99 ps of skew). After
-  the tree 5,671 endpoints missed hold, and hold repair closed them with 47,319 buffers, and
-  7,293 more after global routing.
-- The flow took 1,515 s (clock-tree synthesis 212 s, detailed routing 445 s) and peaked at
-  6.4 GB in detailed routing. The router reported 28 faults among cells, supplies and
-  blockages that it does not count, the first a short on M5, and the DRC report lists none.
+A third attempt took comb's reset from a register on entry, so that no path ran from the reset
+input through the reset's buffer tree within one cycle. From the same config at 0.55 on four
+threads it routed without DRC violations, met setup and hold at both corners (+55 ps WC setup,
++1 ps BC hold) and was proved equal to its RTL (``eam_comb, registered reset``, flow 1,515 s).
+That RTL does not ship. With the reset registered, comb leaves reset a cycle after the rest of
+the block, and a reset of one cycle leaves comb's outputs of the cycle before the reset live in
+the block's first cycle after it: the top-level test ``top_sweep_reset_large`` (a one-cycle
+reset during a usage scan) then failed the event manager's and the banks' assertions. The RTL
+that ships takes its reset from the input, and its layout is the second attempt.
 
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                      Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb                    462,423  232     671 x 671  55 / 0      25 / 0       1065 / 0  1 / 0       0    0         1515   equal
-eam_comb, reset from input  466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
+eam_comb                    466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
+eam_comb, registered reset  462,423  232     671 x 671  55 / 0      25 / 0       1065 / 0  1 / 0       0    0         1515   equal
 eam_comb, registered abort  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
 eam_comb, deadline bit      -        232     671 x 671  -           -            -         -           187  -         2374   -
 eam_comb, earlier           547,106  232     671 x 671  -49 / -187  -11 / -174   557 / 0   -9 / -33    0    0         1433   equal
@@ -336,10 +326,10 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       389,242    89,778     +288      8       +932           33
-eam_top_small     1,837,679  390,564    +6        33      -213           386
-eam_top_large     1,801,583  324,729    +18       54      -222           450
+eam_top_small     1,833,229  390,553    +11       45      -427           151
+eam_top_large     1,800,581  324,724    +20       55      -244           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          353,703    77,468     +10       28      +176           50
+eam_comb          353,931    77,467     +17       6       +164           92
 eam_cfg           24,837     5,142      +122      3       +664           2
 eam_evt_mgr       25,367     3,329      +11       51      +34            8
 eam_data_org      118,635    25,112     +641      22      +578           91
@@ -357,18 +347,17 @@ The units were each taken by their own target (``make build/synth/<unit>/summary
 whole builds by theirs, on the RTL that ships (SYNTH_THREADS=2 or 3).
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +18 ps, inside dup, from its duplicate tests to the resolve stage's kept count
-(54 levels), and the whole small build's +6 ps, inside the event manager, from its one-hot next
-slot to a layer's last ID (33 levels). Synthesis trades spare time for area, so a unit's
-estimate near zero (comb +10 ps, evt_mgr +11 ps, dup +17 ps) says that the unit met the clock,
+estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
+count (55 levels), and the whole small build's +11 ps, inside the event manager, from a slot's
+age order to the last opened ID (45 levels). Synthesis trades spare time for area, so a unit's
+estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
 not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
 several square millimetres make every long net slow without the buffer trees that the estimate
-adds. The large build misses by 222 ps inside dup, from the fill bank's valid bits to the kept
-count (55 levels), where dup alone has +447 ps, and the small build by 213 ps inside the event
-manager, from a slot's age order (``older_r``) to the compare's agreed-ID hit (43 levels), where
-the event manager alone has +34 ps.
+adds. The large build misses by 244 ps on the same dup path as its estimate (57 levels), where
+dup alone has +447 ps, and the small build by 427 ps inside the event manager, from a slot's age
+order (``older_r``) to the last opened ID (48 levels), where the event manager alone has +34 ps.
 Before this round the large build missed by 592 ps inside the event manager's header rules and
 the small build by 910 ps inside comb, from the merge's group register to the lanes' window
 valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took
@@ -390,10 +379,10 @@ counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the re
 through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
-comb is +10 ps by the estimate (from the registered abort ``abort_r`` to the queue's
-``skid_count_r``, 28 levels) and +176 ps in the netlist's own timing (inside its count stage, from
-``pair_r`` to ``others_r``, 38 levels), with its abort and its reset registered on entry. Its run
-took 50 s. It has 353,703 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
+6 levels) and +164 ps in the netlist's own timing (inside its count stage, from ``pair_r`` to
+``others_r``, 41 levels), with its abort registered on entry. Its run took 92 s. It has 353,931
+cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved

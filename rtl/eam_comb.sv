@@ -33,18 +33,6 @@ module eam_comb
   localparam int INFLIGHT_MAX = 14;  // beats between the road port and the queue write
 
   // ==========================================================================
-  // RESET
-  // ==========================================================================
-  // The reset port has a long input delay and fans out to every flop of comb, so comb takes its
-  // reset from this register and leaves reset one cycle after the rest of the block. Its ready
-  // is low in that cycle, and no other input can carry a transfer then.
-  logic rst_n_r;
-
-  always_ff @(posedge i_clk) begin
-    rst_n_r <= i_rst_n;
-  end
-
-  // ==========================================================================
   // ROAD INPUT
   // ==========================================================================
   // A beat is taken only when the road queue can hold every beat still in the
@@ -54,12 +42,12 @@ module eam_comb
   logic [INFLIGHT_W-1:0] inflight_r;
   logic [QUEUE_W-1:0] queue_free;
 
-  assign o_road_ready = rst_n_r && (QUEUE_W + 1)'(queue_free)
+  assign o_road_ready = i_rst_n && (QUEUE_W + 1)'(queue_free)
       >= (QUEUE_W + 1)'(ROADS_PER_CYCLE) * ((QUEUE_W + 1)'(inflight_r) + 1'b1);
   assign accept = i_road_valid && o_road_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!i_rst_n) begin
       inflight_r <= '0;
     end else begin
       inflight_r <= inflight_r + INFLIGHT_W'(accept) - INFLIGHT_W'(beat_done);
@@ -75,7 +63,7 @@ module eam_comb
   logic [SLOTS-1:0] abort_r;
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n_r) begin
+    if (!i_rst_n) begin
       abort_r <= '0;
     end else begin
       abort_r <= i_abort;
@@ -93,7 +81,7 @@ module eam_comb
       .PATTERNS(PATTERNS)
   ) u_count (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_road(i_road),
       .i_accept(accept),
       .i_snapshot(i_snapshot),
@@ -111,7 +99,7 @@ module eam_comb
       .COMB_CAP(COMB_CAP)
   ) u_grant (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_counted(counted),
       .i_abort(abort_r),
       .o_push(push),
@@ -131,7 +119,7 @@ module eam_comb
 
   eam_comb_queue u_queue (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_push(push),
       .i_push_desc(push_desc),
       .o_free(queue_free),
@@ -157,7 +145,7 @@ module eam_comb
       .LANES(LANES)
   ) u_deal (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_head_valid(head_valid),
       .i_head(head),
       .o_pop(pop),
@@ -182,7 +170,7 @@ module eam_comb
 
   eam_comb_ends u_ends (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_write(end_write),
       .i_write_entry(end_write_entry),
       .o_free(end_free),
@@ -215,7 +203,7 @@ module eam_comb
         .LANES(LANES)
     ) u_lane (
         .i_clk(i_clk),
-        .i_rst_n(rst_n_r),
+        .i_rst_n(i_rst_n),
         .i_push(lane_push[lane]),
         .i_road(lane_road[lane]),
         .o_ready(lane_ready[lane]),
@@ -241,7 +229,7 @@ module eam_comb
       .COMB_CAP(COMB_CAP)
   ) u_merge (
       .i_clk(i_clk),
-      .i_rst_n(rst_n_r),
+      .i_rst_n(i_rst_n),
       .i_end_valid(end_valid),
       .i_end(end_head),
       .o_end_pop(end_pop),
@@ -265,43 +253,22 @@ module eam_comb
   // ==========================================================================
 `ifndef SYNTHESIS
   a_road_ready_reset :
-  assert property (@(posedge i_clk) !rst_n_r |-> !o_road_ready)
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_road_ready)
   else $error("road ready in reset");
 
-  // Inputs and outputs in the cycle after the block's reset, while comb is still in reset
-  logic late_reset;
-  logic [LANES-1:0] comb_valid;
-
-  assign late_reset = i_rst_n && !rst_n_r;
-
-  for (genvar position = 0; position < LANES; position++) begin : g_comb_valid
-    assign comb_valid[position] = o_comb[position].valid;
-  end
-
-  a_late_reset_inputs :
-  assert property (@(posedge i_clk) late_reset |-> i_abort == '0 && !i_table_write.valid
-       && !i_table_read.valid)
-  else $error("transfer into comb in its last reset cycle");
-
-  a_late_reset_outputs :
-  assert property (@(posedge i_clk) late_reset && $past(
-      !rst_n_r
-  ) |-> !o_road_ready && comb_valid == '0 && !o_table_rdata.valid && o_event_strobe == '0)
-  else $error("comb output active in its last reset cycle");
-
   a_road_stable :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_road_valid && !o_road_ready |=> i_road_valid && $stable(
       i_road
   ))
   else $error("road beat changed while waiting");
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
   else $error("count pipeline holds more beats than it has stages");
 
   a_beat_done_inflight :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) beat_done |-> inflight_r != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_done |-> inflight_r != '0)
   else $error("count pipeline produced a beat it never took");
 
   // A group leaves comb two cycles after its decision, so nothing of a slot leaves two cycles or
@@ -314,7 +281,7 @@ module eam_comb
 
   for (genvar position = 0; position < LANES; position++) begin : g_assert_position
     a_not_aborted_at_port :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_comb[position].valid |-> !port_abort_before_r[o_comb[position].comb.slot])
     else
       $error("combination of slot %0d sent two cycles after its abort", o_comb[position].comb.slot);

@@ -90,14 +90,6 @@ module tb_eam_comb
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // comb takes its reset from a register, which holds any value until the first clock edge, so
-  // its assertions start after the second edge
-  initial begin
-    $assertoff(0, u_dut);
-    repeat (2) @(posedge clk);
-    $asserton(0, u_dut);
-  end
-
   int cycle;
   int checks;
   int errors;
@@ -435,18 +427,13 @@ module tb_eam_comb
   int strobe_truncated;
   int strobe_comb_cap;
   bit in_reset_r;
-  bit in_reset_before_r;
   bit reset_rule;  // checks the outputs in reset, in the reset test
 
-  always @(posedge clk) begin
-    in_reset_r <= !rst_n;
-    in_reset_before_r <= in_reset_r;
-  end
+  always @(posedge clk) in_reset_r <= !rst_n;
 
-  // comb registers its reset, so its outputs are clear from the third cycle of a reset through
-  // the first cycle after it
+  // A synchronous reset clears the outputs from its second cycle on
   always @(posedge clk) begin
-    if (reset_rule && in_reset_r && in_reset_before_r) begin
+    if (reset_rule && !rst_n && in_reset_r) begin
       if (road_ready) fail("road ready in reset");
       if (report.valid) fail("report in reset");
       for (int lane = 0; lane < LANES; lane++) begin
@@ -1872,12 +1859,9 @@ module tb_eam_comb
       rst_n <= 1'b1;
       @(posedge clk);
       checks++;
-      if (road_ready) fail("road ready in the first cycle after reset");
-      @(posedge clk);
-      checks++;
       if (!road_valid || !road_ready) begin
         fail($sformatf(
-             "road beat not taken in the second cycle after reset (valid %0d ready %0d)",
+             "road beat not taken in the first cycle after reset (valid %0d ready %0d)",
              road_valid,
              road_ready
              ));

@@ -11,8 +11,8 @@ cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Above the rated rate the deadlines and
 out's cut at each trailer's due cycle keep every trailer on time unless the track
 stream holds it. Synthesis of the whole large build meets 2,777 ps at the slow
-corner with 18 ps to spare by its estimate of the layout (`make synth`), and the
-small build with 6 ps. The netlist's own timing without placement is negative in
+corner with 20 ps to spare by its estimate of the layout (`make synth`), and the
+small build with 11 ps. The netlist's own timing without placement is negative in
 both (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
@@ -217,12 +217,12 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: comb +10 ps, evt_mgr +11 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +6 ps by the synthesis estimate (inside the event manager, 33 levels); the netlist's own timing -213 ps (inside the event manager, from a slot's age order to the agreed-ID hit, 43 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +18 ps by the synthesis estimate (inside dup, 54 levels); the netlist's own timing -222 ps (inside dup, from the fill bank's valid bits to the kept count, 55 levels, known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb passes once it takes its reset from a register on entry, with +55 ps WC setup and +1 ps BC hold (`make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). Some layouts were made before the package gained constants that their tops do not read (`doc/layout.rst`) | `make pnr` |
-| routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from | `make equiv` |
+| clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb's layout routes without DRC violations but misses WC setup by 42 ps and BC hold by 6 ps, after three attempts, the third of which passed on an RTL that does not ship (known issue, `make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). Some layouts were made before the package gained constants that their tops do not read (`doc/layout.rst`) | `make pnr` |
+| routed netlists equal to their RTL | proved | all 16 layouts, comb's among them, proved equal to the RTL they were made from | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -243,19 +243,16 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 two whole builds, which predate the fine filter. The estimate
 places the cells, adds the clock tree and buffers wide nets, and decides. The netlist's own
 timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, levels and run
-times. The two whole builds were last run before the event manager's header rules took their
-slots one-hot and before event counter 2 took the number of refused IDs. evt_mgr and cfg were
-run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
-`make build/synth/eam_cfg/summary.json`, and comb once it took its reset from a register by
-`make build/synth/eam_comb/summary.json`.
+times. Every row was taken on the RTL that ships, the units by their own targets
+(`make build/synth/<unit>/summary.json`).
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +18 | -222 |
-| whole small build | +6 | -213 |
+| whole large build (bank's timing model for its 16 instances) | +20 | -244 |
+| whole small build | +11 | -427 |
 | am_bank (1,024 patterns) | +288 | +932 |
 | road_enc | +133 | +493 |
-| comb | +10 | +176 |
+| comb | +17 | +164 |
 | cfg | +122 | +664 |
 | evt_mgr | +11 | +34 |
 | data_org | +641 | +578 |
@@ -274,6 +271,7 @@ run again on that change by `make build/synth/eam_evt_mgr/summary.json` and
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
 has every net routed and no router DRC violation, and all were made on the RTL that ships.
+comb's misses setup at WC and hold at BC (known issue).
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -290,7 +288,7 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
 | filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
-| comb | 462,423 | 671 x 671 | 55 | 25 | 1,065 | 1 | 0 | equal |
+| comb | 466,623 | 671 x 671 | -42 | 21 | 535 | -6 | 0 | equal |
 | am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
 | am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
 | am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
