@@ -214,7 +214,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.8% of lines (839 of 841), 98.9% of branches (1,143 of 1,156), all 304 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
-| planted faults caught | 30, at most 2 waived | 36 rows: 32 caught, 2 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, drawn from its new lines, are all caught | `make mutants` |
+| planted faults caught | 30, at most 2 waived | 42 rows: 37 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows and the fine filter's 6, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
