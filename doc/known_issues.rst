@@ -272,9 +272,10 @@ Weaknesses found by reasoning or in review
   of ``top_errors`` hit, so that seed runs in CI again, and the next run hit every bin.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
-- No mutant row falls in fit, ssid_map or out: the draws did not land there, and both rows
-  drawn in out did not build. The bank's two rows are the usage counts' share, drawn from the
-  count module alone.
+- No mutant row falls in ssid_map or in the filter's datapath (``eam_filter.sv``): the draws
+  did not land there. The fine filter's six rows fell in cfg and the filter's constant store.
+  The bank's two rows are the usage counts' share, drawn from the count module alone. out's
+  cut and the bank's skip got no rows of their own.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the
   runner's 120 s cut. Such a run counts as killed by its first logged failure, not by the cut.
 - The filtered physics runs (``make physics``) drop one layer in every event, so on the RTL the
