@@ -259,7 +259,7 @@ Weaknesses found by reasoning or in review
 - dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
   because each takes its width from its own ``LANES`` parameter.
 - ``make coverage`` in the last CI run read every Verilator run of ``make test`` on the RTL
-  that ships: 99.8% of lines (839 of 841), 98.9% of branches (1,143 of 1,156) and all 304 bins
+  that ships: 99.7% of lines (908 of 911), 99.0% of branches (1,220 of 1,232) and all 357 bins
   of the top-level testbench, one more ignored.
 - On two cores CI has not been run on this tree, which has 609 runs in CI against 283 in the
   tree that passed on two cores in 3,524 s. It would likely take well over an hour there.

@@ -151,12 +151,8 @@ the other tests that `make mutants` uses.
 ### CI time
 
 On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
-1,401 s on the RTL that ships (609 runs: 599 passed, 2 of them runs of tests listed in
-`doc/known_issues.rst`, and the 10 other runs of the 4 listed tests failed as known), while a
-layout of comb ran beside it on four threads. The run before the seeds above moved to the long
-tag and the runner started the longest builds and runs first took 58 minutes under a heavier
-load, of which `make test` took 2,864 s for 653 runs. Verilator builds comb's unit testbench
-without optimization (`dv/tests.list` gives the reason).
+1,906 s on the RTL that ships (789 runs, all passed, no test listed as known to fail). Verilator
+builds comb's unit testbench without optimization (`dv/tests.list` gives the reason).
 
 On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
 `JOBS=2`), on a clean clone of the tree before the rebuild of comb and the registers between
@@ -169,11 +165,11 @@ files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 26 | 60 |
-| `make test` | 1,174 | 2,797 |
-| `make elab` | 12 | 35 |
-| `make mutants`, with `make formal` beside it | 78 and 181 | 450 and 625 |
-| `make coverage` | 8 | 6 |
+| `make lint` | 42 | 60 |
+| `make test` | 1,745 | 2,797 |
+| `make elab` | 15 | 35 |
+| `make mutants`, with `make formal` beside it | 88 and 198 | 450 and 625 |
+| `make coverage` | 16 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -213,7 +209,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles); the test of each setting on each kind of event in both simulators on the small build and in the simulator alone on the large build (known issue) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.8% of lines (839 of 841), 98.9% of branches (1,143 of 1,156), all 304 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.7% of lines (908 of 911), 99.0% of branches (1,220 of 1,232), all 357 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 42 rows: 37 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows and the fine filter's 6, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
