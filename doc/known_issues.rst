@@ -261,10 +261,11 @@ Weaknesses found by reasoning or in review
 - ``make coverage`` in the last CI run read every Verilator run of ``make test`` on the RTL
   that ships: 99.7% of lines (908 of 911), 99.0% of branches (1,220 of 1,232) and all 357 bins
   of the top-level testbench, one more ignored.
-- On two cores CI has not been run on this tree, which has 609 runs in CI against 283 in the
-  tree that passed on two cores in 3,524 s. It would likely take well over an hour there.
-- CI on 8 cores took 1,401 s on a clean clone (README, CI time) while a layout shared the
-  machine, and is bound by the work of ``make test``. Moving the second seed of the small
+- On two cores CI has not been run on this tree, which has 789 runs in CI against 283 in the
+  tree that passed on two cores in 3,524 s. It would likely take well over an hour there, and
+  its 7,200 s limit is at risk.
+- CI on 8 cores took 1,906 s on a clean clone (README, CI time), above the half hour it aims at,
+  and is bound by the work of ``make test``, which grew by the rate and filter tests. Moving the second seed of the small
   build's top-level tests to the long tag would take off about 15% of that work, but we have not
   shown that every cover point of the testbench stays hit without those seeds. After seeds 3 and
   4 of the small build's random, error, mix and count-settings tests moved to the long tag,
