@@ -61,6 +61,10 @@ Ports
      - in
      - 1
      - synchronous reset, active low
+   * - ``i_test_mode``
+     - in
+     - 1
+     - opens every clock gate of the banks (scan test), held low in operation
    * - ``i_stub_tvalid``, ``o_stub_tready``
      - in, out
      - 6
@@ -1171,6 +1175,65 @@ of its combinations reached the fit is not specified.
    * - 22
      - combinations vetoed by the fine filter
 
+Clock gating
+------------
+
+The banks hold nearly all of the block's flops, and most of them can change
+only in a few cycles: the patterns when the loader writes them, the match
+latches while an event's beats are broadcast, the flags and masks at the
+event's copy. Each bank therefore clocks these registers through clock gates,
+and a gate passes the clock only in the cycles in which its registers can
+change. Gating changes nothing seen at the ports. Every record, trailer,
+counter, register read, usage count and latency is the same as without the
+gates, in both builds and for every value of ``i_test_mode``.
+
+The gates of a bank, per group of 64 patterns (``min(64, PATTERNS_PER_BANK)``,
+group ``g`` holds patterns ``64g`` to ``64g + 63`` of the bank), are listed
+below. A gate is open at a clock edge when its registers take that edge. Every
+other register of the block takes every edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gate (instance in ``eam_am_bank``)
+     - registers behind it
+     - flops (group of 64)
+     - open at the edges
+   * - ``g_group[g].u_gate_pattern``
+     - the group's pattern words and loaded bits
+     - 64 x 73
+     - of a loader write into one of the group's patterns
+   * - ``g_group[g].u_gate_copy``
+     - the superstrips of the group's copy of the six broadcast buses
+     - 6 x 10
+     - at which the copy takes a beat that is valid in the bank, on any layer
+   * - ``g_group[g].u_gate_latch``
+     - the group's match latches
+     - 64 x 6
+     - at which the group's bus copy holds a beat that is valid in the bank, and of the copy
+   * - ``g_group[g].u_gate_flag``
+     - the group's road flags and matched-layer masks
+     - 64 x 7
+     - of the copy
+   * - ``u_count.u_gate_scan``
+     - the bank's scan buffer (one flag per pattern)
+     - ``PATTERNS_PER_BANK``
+     - of the scan's take
+
+Every gate is also open at every edge while ``i_rst_n`` is low, and at every
+edge while ``i_test_mode`` is high. A beat of an event whose snapshot leaves
+the bank out of the bank mask is not valid in that bank. So a bank outside
+an event's mask opens its latch and flag gates only at that event's copy, its
+copy gates not at all, and its scan gate at the scan's take, which every bank
+makes for every scanned event. A pattern group's gate opens only for loader
+writes into the group. The usage count RAM of a bank outside an event's mask is
+read and written for that event only when the event's scan clears the counts
+(by the event's own clear or by one passed on from a skipped event), and its
+scan keeps time with the other banks' scans.
+
+``i_test_mode`` may change in any cycle. It is meant for scan test, where it
+lets every flop take the shift clock, and it is held low in operation.
+
 Reset
 -----
 
@@ -1240,3 +1303,17 @@ Requests that meet
      - the record is completed, later records of the event are dropped, and the trailer follows with the late bit
    * - an event's copy due while an earlier event still waits for its counts to be updated
      - the waiting event is skipped and counted in event counter 21
+   * - a BANK_ENABLE write that leaves a bank out or lets it join, in the cycle before, of or after an opening
+     - the event keeps the mask of its snapshot, and each bank takes part in exactly the events whose snapshot enables it, whatever the gates
+   * - the first beat of an event in the cycle of the previous event's copy, with the two events' masks differing
+     - each beat takes part in the match of its own event in exactly the banks of its own event's mask
+   * - a loader write of a pattern in a bank outside the current events' masks
+     - the pattern is written and reads back, and matches from the next event that enables its bank
+   * - a clear (own or passed on from a skipped event) carried by an event that leaves a bank out
+     - the bank's counts restart with that event, in which the bank counts nothing, so they read zero after it
+   * - a usage read or a clear sweep of a bank outside the current events' masks
+     - the same as for any other bank
+   * - a reset while gates are closed
+     - every gate opens for the reset, which has its usual effect
+   * - ``i_test_mode`` changed in mid-traffic
+     - no change at the ports

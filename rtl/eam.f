@@ -5,6 +5,7 @@ eam_dup_pkg.sv
 eam_ram_pkg.sv
 eam_ram_1p.sv
 eam_ram_1r1w.sv
+eam_clock_gate.sv
 eam_link_rx_crc.sv
 eam_link_rx_frame.sv
 eam_link_rx_fifo.sv
