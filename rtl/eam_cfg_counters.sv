@@ -78,6 +78,13 @@ module eam_cfg_counters
   logic [VETO_COUNT_W-1:0] vetoes;
   logic [COUNT_W:0] veto_sum;
   logic [COUNT_W:0] refused_sum;
+  logic [COUNT_W:0] not_scanned_sum;
+
+  // Zero on a clear, else the sum saturated on its carry
+  function automatic count_t saturated(input logic [COUNT_W:0] sum, input logic clear);
+    if (clear) return '0;
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
 
   // Refused IDs come as a count of the cycle, not as a strobe
   logic unused_refused_strobe;
@@ -105,13 +112,7 @@ module eam_cfg_counters
     end
 
     refused_sum = {1'b0, event_count_r[EV_REFUSED]} + (COUNT_W + 1)'(refused_count_r);
-    if (clear_r) begin
-      event_count_nxt[EV_REFUSED] = '0;
-    end else if (refused_sum[COUNT_W]) begin
-      event_count_nxt[EV_REFUSED] = '1;
-    end else begin
-      event_count_nxt[EV_REFUSED] = refused_sum[COUNT_W-1:0];
-    end
+    event_count_nxt[EV_REFUSED] = saturated(refused_sum, clear_r);
 
     for (int mark = 0; mark < HWM_COUNT; mark++) begin
       hwm_count_nxt[mark] = hwm_count_r[mark];
@@ -122,12 +123,8 @@ module eam_cfg_counters
       end
     end
 
-    not_scanned_count_nxt = not_scanned_count_r;
-    if (clear_r) begin
-      not_scanned_count_nxt = '0;
-    end else if (not_scanned_r && !(&not_scanned_count_r)) begin
-      not_scanned_count_nxt = not_scanned_count_r + 1'b1;
-    end
+    not_scanned_sum = {1'b0, not_scanned_count_r} + (COUNT_W + 1)'(not_scanned_r);
+    not_scanned_count_nxt = saturated(not_scanned_sum, clear_r);
 
     // Up to one veto per lane and cycle, so the count saturates on the carry of the sum
     vetoes = '0;
@@ -135,10 +132,7 @@ module eam_cfg_counters
       vetoes = vetoes + VETO_COUNT_W'(veto_r[lane]);
     end
     veto_sum = {1'b0, veto_count_r} + (COUNT_W + 1)'(vetoes);
-    veto_count_nxt = veto_sum[COUNT_W] ? '1 : veto_sum[COUNT_W-1:0];
-    if (clear_r) begin
-      veto_count_nxt = '0;
-    end
+    veto_count_nxt = saturated(veto_sum, clear_r);
   end
 
   always_ff @(posedge i_clk) begin
