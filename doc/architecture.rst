@@ -1214,7 +1214,9 @@ reset, like the fit constants, and the four filters of the large build share
 it. Loader target 4 writes one entry, or the seeds and enable, of one set, and
 the readback answers one cycle after the request with zero for an address
 outside the table. ``eam_cfg_table_range`` refuses set 7 and entries 13 to 15,
-so those beats are discarded and counted like other out-of-range beats.
+so those beats are discarded and counted like other out-of-range beats. Both
+constant stores answer through one readback register (``eam_table_readback``),
+whose data is zero in every cycle without an answer.
 
 ``FILTER_CTRL`` is a control register of cfg and is taken into the snapshot at
 the opening like the thresholds. cfg counts the vetoes (event counter

@@ -43,6 +43,7 @@ eam_comb_merge.sv
 eam_comb_walk.sv
 eam_comb_window.sv
 eam_comb.sv
+eam_table_readback.sv
 eam_fit_const.sv
 eam_fit.sv
 eam_filter_const.sv

@@ -31,8 +31,7 @@ module eam_filter_const
   filter_coef_t [FIT_SETS-1:0][FILTER_ENTRIES-1:0] coef_r;
   filter_seeds_t [FIT_SETS-1:0] seeds_r;
   logic [LOADER_DATA_W-1:0] read_data;
-  table_rdata_t rdata_r;
-  table_rdata_t rdata_nxt;
+  table_rdata_t rdata_r;  // registered in the readback
 
   // ==========================================================================
   // ADDRESS DECODE
@@ -89,18 +88,13 @@ module eam_filter_const
     end
   end
 
-  always_comb begin
-    rdata_nxt.valid = read_hit;
-    rdata_nxt.data  = read_hit ? read_data : '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rdata_r <= '0;
-    end else begin
-      rdata_r <= rdata_nxt;
-    end
-  end
+  eam_table_readback u_readback (
+      .i_clk,
+      .i_rst_n,
+      .i_read_hit   (read_hit),
+      .i_read_data  (read_data),
+      .o_table_rdata(rdata_r)
+  );
 
   assign o_table_rdata = rdata_r;
 
@@ -109,24 +103,5 @@ module eam_filter_const
   assign unused_addr = ^{
     i_table_write.addr[LOADER_ADDR_W-1:SET_LSB+SET_W], i_table_read.addr[LOADER_ADDR_W-1:SET_LSB+SET_W]
   };
-
-  // ==========================================================================
-  // ASSERTIONS
-  // ==========================================================================
-`ifndef SYNTHESIS
-  a_rdata_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_hit |=> o_table_rdata.valid)
-  else $error("readback of a filter constant gave no data");
-
-  a_rdata_only_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_hit |=> !o_table_rdata.valid)
-  else $error("readback data without a read");
-
-  a_rdata_zero_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_table_rdata.valid |-> o_table_rdata.data == '0)
-  else $error("readback data driven while not valid");
-
-`endif
 
 endmodule

@@ -36,8 +36,7 @@ module eam_fit_const
   logic [FIT_SETS-1:0][FIT_ROWS-1:0][OFFSET_W-1:0] offset_r;
   logic [FIT_SETS-1:0] kind_r;  // 1 for a five-parameter set
   logic [LOADER_DATA_W-1:0] read_data;
-  table_rdata_t rdata_r;
-  table_rdata_t rdata_nxt;
+  table_rdata_t rdata_r;  // registered in the readback
 
   // ==========================================================================
   // ADDRESS DECODE
@@ -102,37 +101,14 @@ module eam_fit_const
     end
   end
 
-  always_comb begin
-    rdata_nxt.valid = read_hit;
-    rdata_nxt.data  = read_hit ? read_data : '0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rdata_r <= '0;
-    end else begin
-      rdata_r <= rdata_nxt;
-    end
-  end
+  eam_table_readback u_readback (
+      .i_clk,
+      .i_rst_n,
+      .i_read_hit   (read_hit),
+      .i_read_data  (read_data),
+      .o_table_rdata(rdata_r)
+  );
 
   assign o_table_rdata = rdata_r;
-
-  // ==========================================================================
-  // ASSERTIONS
-  // ==========================================================================
-`ifndef SYNTHESIS
-  a_rdata_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_hit |=> o_table_rdata.valid)
-  else $error("readback of a fit constant gave no data");
-
-  a_rdata_only_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_hit |=> !o_table_rdata.valid)
-  else $error("readback data without a read");
-
-  a_rdata_zero_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_table_rdata.valid |-> o_table_rdata.data == '0)
-  else $error("readback data driven while not valid");
-`endif
 
 endmodule

@@ -1,4 +1,5 @@
 ../../../rtl/eam_pkg.sv
+../../../rtl/eam_table_readback.sv
 ../../../rtl/eam_fit_const.sv
 ../../../rtl/eam_fit.sv
 ../../../rtl/eam_filter_const.sv
