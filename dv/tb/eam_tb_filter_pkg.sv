@@ -275,15 +275,7 @@ package eam_tb_filter_pkg;
       env.load(beats);
     endtask
 
-    // Stubs and tracks kept out of the flood track's groups of four superstrips, so that every
-    // flood combination has the flood track's coordinates and its planned verdict
-    function logic [31:0] clear_stub(int layer);
-      int ss;
-      logic [31:0] word;
-      do word = env.geometry.random_stub(layer, ss); while (ss / 4 == flood_track.ss[layer] / 4);
-      return word;
-    endfunction
-
+    // Tracks kept out of the flood track's groups of four superstrips
     function void clear_tracks(int count, ref tb_track tracks[$]);
       tracks.delete();
       while (tracks.size() < count) begin
@@ -315,35 +307,6 @@ package eam_tb_filter_pkg;
       ev.shuffle_stubs();
       return ev;
     endfunction
-
-    function tb_event clear_busy_event(tb_track tracks[$]);
-      tb_event ev = tracks_event(tracks, 8, 0, 4);
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        for (int i = 0; i < 20; i++) ev.layer[layer].stubs.push_back(clear_stub(layer));
-      end
-      add_flood(ev, 3);
-      return ev;
-    endfunction
-
-    // As send_lowered, with the noise kept clear of the flood
-    task send_lowered_clear(tb_track tracks[$], int lowered_stage[], logic [11:0] address[],
-                            int low[], int standard[]);
-      int events = lowered_stage.size();
-      longint open = env.now + LEAD_IN;
-      for (int i = 0; i < events; i++) begin
-        env.send(clear_busy_event(tracks), open + i * PERIOD);
-        if (i + 1 < events && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
-                       32'(low[lowered_stage[i+1]]));
-        end else if (lowered_stage[i] >= 0 && (i + 1 == events || lowered_stage[i+1] < 0)) begin
-          write_midway(open + i * PERIOD, address[lowered_stage[i]],
-                       32'(standard[lowered_stage[i]]));
-        end else begin
-          env.wait_until(open + i * PERIOD + MIDWAY);
-        end
-      end
-      env.drain();
-    endtask
 
     // Tracks at one stub per layer on superstrips apart from each other
     function void apart_tracks(int count, ref tb_track tracks[$]);
@@ -738,20 +701,8 @@ package eam_tb_filter_pkg;
     // Filtered busy events with the comb and then the dup deadline lowered for two events each,
     // then a soft flush on a full event
     task filter_flush_cuts();
-      localparam int STAGES = 2;
-      localparam int PER_STAGE = 2;
-      localparam int EVENTS = 1 + STAGES * (PER_STAGE + 1);
-      localparam int FLUSH_EVENT = 2;
-      localparam int FLUSH_EVENTS = 5;
-      logic [11:0] address[STAGES] = '{REG_COMB_DEADLINE, REG_DUP_DEADLINE};
-      int standard[STAGES] = '{defaults.comb_deadline, defaults.dup_deadline};
-      int low[STAGES] = '{COMB_LOW, DUP_LOW};
-      int lowered_stage[];
       tb_track tracks[$];
       int roads[$];
-      longint open;
-      int first;
-      int flushed = 0;
       start(16, 0, 0);
       load_set_flood(300);
       clear_tracks(60, tracks);
@@ -761,43 +712,16 @@ package eam_tb_filter_pkg;
       env.axil_write(REG_DUP_THRESHOLD, 32'd6);
       filter_on(1);
       env.set_run(1);
-      env.loose_stages = 1;
-
-      plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
-      first = env.model.serial;
-      send_lowered_clear(tracks, lowered_stage, address, low, standard);
-      check_lowered(first, lowered_stage, ST_COMB_DEADLINE, STAGES);
-      check_mix("events with lowered deadlines", first);
-
-      env.loose_stages = 0;
-      first = env.model.serial;
-      open = env.now + LEAD_IN;
-      for (int i = 0; i < FLUSH_EVENTS; i++) begin
-        tb_event ev = clear_busy_event(tracks);
-        if (i == FLUSH_EVENT) begin
-          for (int layer = 0; layer < LAYERS; layer++) begin
-            while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
-              ev.layer[layer].stubs.push_back(clear_stub(layer));
-            end
-          end
-        end
-        env.send(ev, open + i * PERIOD);
-        if (i == FLUSH_EVENT) begin
-          env.wait_until(open + i * PERIOD + 100);
-          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
-        end else begin
-          env.wait_until(open + i * PERIOD + MIDWAY);
-        end
-      end
-      env.drain();
-      foreach (env.model.all_events[k]) begin
-        if (env.model.all_events[k].serial >= first && env.model.all_events[k].flushed) flushed++;
-      end
-      $display("%0d events flushed", flushed);
-      if (flushed == 0) env.fail("stimulus: no event flushed");
-      check_mix("events around the flush", first);
-      env.check_counters();
+      cuts_and_flush(tracks, 1);
     endtask
+
+    virtual function void check_cut_stream(int first, int lowered_stage[]);
+      check_mix("events with lowered deadlines", first);
+    endfunction
+
+    virtual function void check_flush_stream(int first, int flush_event);
+      check_mix("events around the flush", first);
+    endfunction
 
     // ------------------------------------------------------------------------
     // FIVE-PARAMETER SETS

@@ -1415,14 +1415,15 @@ package eam_tb_tests_pkg;
       end
     endfunction
 
-    // Sends a busy event every period. A stage deadline is lowered halfway through the event
-    // before the first event marked with that stage and restored halfway through the last one.
+    // Sends a busy event every period, with its noise clear of the flood when clear is set. A
+    // stage deadline is lowered halfway through the event before the first event marked with
+    // that stage and restored halfway through the last one.
     task send_lowered(tb_track tracks[$], int lowered_stage[], logic [11:0] address[], int low[],
-                      int standard[]);
+                      int standard[], bit clear = 0);
       int events = lowered_stage.size();
       longint open = env.now + LEAD_IN;
       for (int i = 0; i < events; i++) begin
-        env.send(busy_event(tracks), open + i * PERIOD);
+        env.send(clear ? clear_busy_event(tracks) : busy_event(tracks), open + i * PERIOD);
         if (i + 1 < events && lowered_stage[i+1] >= 0 && lowered_stage[i] < 0) begin
           write_midway(open + i * PERIOD, address[lowered_stage[i+1]],
                        32'(low[lowered_stage[i+1]]));
@@ -1438,6 +1439,25 @@ package eam_tb_tests_pkg;
 
     function tb_event busy_event(tb_track tracks[$]);
       tb_event ev = tracks_event(tracks, 8, 20, 4);
+      add_flood(ev, 3);
+      return ev;
+    endfunction
+
+    // Stubs and busy events kept out of the flood track's groups of four superstrips, so that every
+    // flood combination has the flood track's coordinates and its planned verdict
+    function logic [31:0] clear_stub(int layer);
+      int ss;
+      logic [31:0] word;
+      do word = env.geometry.random_stub(layer, ss); while (ss / 4 == flood_track.ss[layer] / 4);
+      return word;
+    endfunction
+
+    // As busy_event, with the noise kept clear of the flood
+    function tb_event clear_busy_event(tb_track tracks[$]);
+      tb_event ev = tracks_event(tracks, 8, 0, 4);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int i = 0; i < 20; i++) ev.layer[layer].stubs.push_back(clear_stub(layer));
+      end
       add_flood(ev, 3);
       return ev;
     endfunction
@@ -3981,8 +4001,8 @@ package eam_tb_tests_pkg;
         check_value({what, ": model count"}, low, expected);
         check_value({what, ": model count range"}, high, expected);
       end else if (expected < low || expected > high) begin
-        env.fail($sformatf("%s: count %0d outside the model's range %0d to %0d", what, expected,
-                           low, high));
+        env.fail($sformatf(
+                 "%s: count %0d outside the model's range %0d to %0d", what, expected, low, high));
       end
       check_usage(road, what);
     endtask
@@ -4786,8 +4806,14 @@ package eam_tb_tests_pkg;
           check_value({what, ": model count, least"}, model_low, low[b]);
           check_value({what, ": model count, most"}, model_high, high[b]);
         end else if (model_low < low[b] || model_high > high[b]) begin
-          env.fail($sformatf("%s: model range %0d to %0d outside %0d to %0d", what, model_low,
-                             model_high, low[b], high[b]));
+          env.fail($sformatf(
+                   "%s: model range %0d to %0d outside %0d to %0d",
+                   what,
+                   model_low,
+                   model_high,
+                   low[b],
+                   high[b]
+                   ));
         end
         check_usage(wildcards[b], what);
       end
@@ -5558,6 +5584,71 @@ package eam_tb_tests_pkg;
       if (on_time != pairs) env.fail("stimulus: not every pair was due a cycle apart and on time");
       env.axil_write(REG_DEAD_LAYERS, 32'd0);
     endtask
+
+    // ------------------------------------------------------------------------
+    // CUTS AND A FLUSH
+    // ------------------------------------------------------------------------
+    // Stimulus checks of the two streams of cuts_and_flush, given by the test that runs it
+    virtual function void check_cut_stream(int first, int lowered_stage[]);
+    endfunction
+
+    virtual function void check_flush_stream(int first, int flush_event);
+    endfunction
+
+    // Busy events with the comb and then the dup deadline lowered for two events each, then a
+    // soft flush on a full event. With clear set, every noise stub keeps clear of the flood.
+    task cuts_and_flush(tb_track tracks[$], bit clear);
+      localparam int STAGES = 2;
+      localparam int PER_STAGE = 2;
+      localparam int EVENTS = 1 + STAGES * (PER_STAGE + 1);
+      localparam int FLUSH_EVENT = 2;
+      localparam int FLUSH_EVENTS = 5;
+      logic [11:0] address[STAGES] = '{REG_COMB_DEADLINE, REG_DUP_DEADLINE};
+      int standard[STAGES] = '{defaults.comb_deadline, defaults.dup_deadline};
+      int low[STAGES] = '{COMB_LOW, DUP_LOW};
+      int lowered_stage[];
+      longint open;
+      int first;
+      int flushed = 0;
+      env.loose_stages = 1;
+      plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
+      first = env.model.serial;
+      send_lowered(tracks, lowered_stage, address, low, standard, clear);
+      check_lowered(first, lowered_stage, ST_COMB_DEADLINE, STAGES);
+      check_cut_stream(first, lowered_stage);
+
+      // Soft flush while a full event is in the pipeline, events after it compared whole
+      env.loose_stages = 0;
+      first = env.model.serial;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < FLUSH_EVENTS; i++) begin
+        tb_event ev = clear ? clear_busy_event(tracks) : busy_event(tracks);
+        if (i == FLUSH_EVENT) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
+              int ss;
+              ev.layer[layer].stubs.push_back(clear ? clear_stub(layer) : env.geometry.random_stub(
+                                              layer, ss));
+            end
+          end
+        end
+        env.send(ev, open + i * PERIOD);
+        if (i == FLUSH_EVENT) begin
+          env.wait_until(open + i * PERIOD + 100);
+          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
+        end else begin
+          env.wait_until(open + i * PERIOD + MIDWAY);
+        end
+      end
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].serial >= first && env.model.all_events[k].flushed) flushed++;
+      end
+      $display("%0d events flushed", flushed);
+      if (flushed == 0) env.fail("stimulus: no event flushed");
+      check_flush_stream(first, FLUSH_EVENT);
+      env.check_counters();
+    endtask
   endclass
 
   // ==========================================================================
@@ -6228,20 +6319,8 @@ package eam_tb_tests_pkg;
     // Busy events of both kinds, set 0 a five-parameter set. The comb deadline and then the dup
     // deadline are lowered for two events each, then a soft flush falls on a full event.
     task flush_and_cuts();
-      localparam int STAGES = 2;
-      localparam int PER_STAGE = 2;
-      localparam int EVENTS = 1 + STAGES * (PER_STAGE + 1);
-      localparam int FLUSH_EVENT = 2;
-      localparam int FLUSH_EVENTS = 5;
-      logic [11:0] address[STAGES] = '{REG_COMB_DEADLINE, REG_DUP_DEADLINE};
-      int standard[STAGES] = '{defaults.comb_deadline, defaults.dup_deadline};
-      int low[STAGES] = '{COMB_LOW, DUP_LOW};
-      int lowered_stage[];
       tb_track tracks[$];
       int roads[$];
-      longint open;
-      int first;
-      int flushed = 0;
       start(16, 0, 0);
       random_tracks(60, tracks);
       env.load_patterns(tracks, roads, 10);
@@ -6255,13 +6334,10 @@ package eam_tb_tests_pkg;
       load_kinds();
       env.axil_write(REG_DUP_THRESHOLD, 32'd6);
       env.set_run(1);
-      env.loose_stages = 1;
+      cuts_and_flush(tracks, 0);
+    endtask
 
-      plan_lowered(STAGES, PER_STAGE, EVENTS, lowered_stage);
-      first = env.model.serial;
-      send_lowered(tracks, lowered_stage, address, low, standard);
-
-      check_lowered(first, lowered_stage, ST_COMB_DEADLINE, STAGES);
+    virtual function void check_cut_stream(int first, int lowered_stage[]);
       foreach (env.model.all_events[k]) begin
         ref_event ev = env.model.all_events[k];
         int index = ev.serial - first;
@@ -6272,42 +6348,17 @@ package eam_tb_tests_pkg;
           env.fail({"stimulus: no five-parameter track kept in the cut ", ev.name()});
         end
       end
+    endfunction
 
-      // Soft flush while a full event is in the pipeline, events after it compared whole
-      env.loose_stages = 0;
-      first = env.model.serial;
-      open = env.now + LEAD_IN;
-      for (int i = 0; i < FLUSH_EVENTS; i++) begin
-        tb_event ev = busy_event(tracks);
-        if (i == FLUSH_EVENT) begin
-          for (int layer = 0; layer < LAYERS; layer++) begin
-            while (ev.layer[layer].stubs.size() < MAX_STUBS) begin
-              int ss;
-              ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
-            end
-          end
-        end
-        env.send(ev, open + i * PERIOD);
-        if (i == FLUSH_EVENT) begin
-          env.wait_until(open + i * PERIOD + 100);
-          env.axil_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH));
-        end else begin
-          env.wait_until(open + i * PERIOD + MIDWAY);
-        end
-      end
-      env.drain();
+    virtual function void check_flush_stream(int first, int flush_event);
       foreach (env.model.all_events[k]) begin
         ref_event ev = env.model.all_events[k];
-        if (ev.serial < first) continue;
-        if (ev.flushed) flushed++;
-        else if (ev.serial - first > FLUSH_EVENT && count_five(ev) == 0) begin
+        if (ev.serial < first || ev.flushed) continue;
+        if (ev.serial - first > flush_event && count_five(ev) == 0) begin
           env.fail({"stimulus: no five-parameter track kept in ", ev.name()});
         end
       end
-      $display("%0d events flushed", flushed);
-      if (flushed == 0) env.fail("stimulus: no event flushed");
-      env.check_counters();
-    endtask
+    endfunction
 
     // ------------------------------------------------------------------------
     // ROAD IDS OF OTHER BANKS
