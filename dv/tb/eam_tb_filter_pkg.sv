@@ -17,7 +17,6 @@ package eam_tb_filter_pkg;
 
     bit enabled[FIT_SETS];
     bit vetoes[FIT_SETS];  // the set vetoes the reference coordinates
-    int flood_shift;
     bit toggling;
     bit toggler_done;
     int toggle_writes;
@@ -249,32 +248,6 @@ package eam_tb_filter_pkg;
     // ------------------------------------------------------------------------
     // STIMULUS
     // ------------------------------------------------------------------------
-    function int free_road();
-      int road;
-      do road = env.random_road(); while (env.road_taken.exists(road));
-      env.road_taken[road] = 1;
-      return road;
-    endfunction
-
-    // Flood patterns around one track, ranked by road ID, rank r missing layer
-    // (r + shift) mod 7 - 1, so that the granted roads take the sets in turn
-    task load_set_flood(int count);
-      logic [127:0] beats[$];
-      int flood_roads[$];
-      int code[LAYERS];
-      flood_shift = $urandom % FIT_SETS;
-      flood_track = env.geometry.random_track();
-      have_flood  = 1;
-      for (int i = 0; i < count; i++) flood_roads.push_back(free_road());
-      flood_roads.sort();
-      foreach (flood_roads[rank]) begin
-        int set = (rank + flood_shift) % FIT_SETS;
-        foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 2;
-        beats.push_back(pattern_beat(flood_roads[rank], flood_track.words(code), 1'b1));
-      end
-      env.load(beats);
-    endtask
-
     // Tracks kept out of the flood track's groups of four superstrips
     function void clear_tracks(int count, ref tb_track tracks[$]);
       tracks.delete();
@@ -306,22 +279,6 @@ package eam_tb_filter_pkg;
       end
       ev.shuffle_stubs();
       return ev;
-    endfunction
-
-    // Tracks at one stub per layer on superstrips apart from each other
-    function void apart_tracks(int count, ref tb_track tracks[$]);
-      tracks.delete();
-      while (tracks.size() < count) begin
-        tb_track track = env.geometry.random_track();
-        bit clash = 0;
-        foreach (tracks[i]) begin
-          for (int layer = 0; layer < LAYERS; layer++) begin
-            if (tracks[i].ss[layer] == track.ss[layer]) clash = 1;
-          end
-        end
-        for (int layer = 0; layer < LAYERS; layer++) if (env.hot(layer, track.ss[layer])) clash = 1;
-        if (!clash) tracks.push_back(track);
-      end
     endfunction
 
     // Combinations of the events from serial first on: vetoed, filtered and passed, unfiltered
@@ -413,7 +370,7 @@ package eam_tb_filter_pkg;
       int first;
       int capped = 0;
       start(16, 0, 0);
-      load_set_flood(300);
+      load_flood_sets(300);
       clear_tracks(60, tracks);
       env.load_patterns(tracks, roads, 10);
       random_enables();
@@ -704,7 +661,7 @@ package eam_tb_filter_pkg;
       tb_track tracks[$];
       int roads[$];
       start(16, 0, 0);
-      load_set_flood(300);
+      load_flood_sets(300);
       clear_tracks(60, tracks);
       env.load_patterns(tracks, roads, 10);
       random_enables();

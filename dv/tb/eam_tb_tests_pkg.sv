@@ -4904,6 +4904,7 @@ package eam_tb_tests_pkg;
     int phi_pos[LAYERS];
     int z_pos[LAYERS];
     int calib_serial[MIXES];
+    int flood_shift;  // set of the lowest flood road
     regs_t defaults;
 
     function new(tb_env env);
@@ -5586,6 +5587,52 @@ package eam_tb_tests_pkg;
     endtask
 
     // ------------------------------------------------------------------------
+    // FLOOD SETS AND SPREAD TRACKS
+    // ------------------------------------------------------------------------
+    function int free_road(int low = 0, int high = -1);
+      int road;
+      if (high < 0) high = env.banks * env.patterns_per_bank - 1;
+      do road = low + $urandom % (high - low + 1); while (env.road_taken.exists(road));
+      env.road_taken[road] = 1;
+      return road;
+    endfunction
+
+    // Flood patterns around one track, ranked by road ID, rank r missing layer
+    // (r + shift) mod 7 - 1, so that the granted roads take the sets in turn
+    task load_flood_sets(int count);
+      logic [127:0] beats[$];
+      int flood_roads[$];
+      int code[LAYERS];
+      flood_shift = $urandom % FIT_SETS;
+      flood_track = env.geometry.random_track();
+      have_flood  = 1;
+      for (int i = 0; i < count; i++) flood_roads.push_back(free_road());
+      flood_roads.sort();
+      foreach (flood_roads[rank]) begin
+        int set = (rank + flood_shift) % FIT_SETS;
+        foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 2;
+        beats.push_back(pattern_beat(flood_roads[rank], flood_track.words(code), 1'b1));
+      end
+      env.load(beats);
+    endtask
+
+    // Tracks at one stub per layer, on superstrips apart from each other
+    function void apart_tracks(int count, ref tb_track tracks[$]);
+      tracks.delete();
+      while (tracks.size() < count) begin
+        tb_track track = env.geometry.random_track();
+        bit clash = 0;
+        foreach (tracks[i]) begin
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            if (tracks[i].ss[layer] == track.ss[layer]) clash = 1;
+          end
+        end
+        for (int layer = 0; layer < LAYERS; layer++) if (env.hot(layer, track.ss[layer])) clash = 1;
+        if (!clash) tracks.push_back(track);
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
     // CUTS AND A FLUSH
     // ------------------------------------------------------------------------
     // Stimulus checks of the two streams of cuts_and_flush, given by the test that runs it
@@ -5662,7 +5709,6 @@ package eam_tb_tests_pkg;
     localparam int HIGH_ROAD = 300;  // above one bank at 256 patterns per bank
 
     bit kinds[FIT_SETS];
-    int flood_shift;  // set of the lowest flood road
 
     function new(tb_env env);
       super.new(env);
@@ -5743,53 +5789,11 @@ package eam_tb_tests_pkg;
     // ------------------------------------------------------------------------
     // STIMULUS
     // ------------------------------------------------------------------------
-    function int free_road(int low = 0, int high = -1);
-      int road;
-      if (high < 0) high = env.banks * env.patterns_per_bank - 1;
-      do road = low + $urandom % (high - low + 1); while (env.road_taken.exists(road));
-      env.road_taken[road] = 1;
-      return road;
-    endfunction
-
     // A track's pattern, with a wildcard on one layer when set is above 0
     function logic [127:0] set_pattern(tb_track track, int road, int set);
       int code[LAYERS];
       foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 0;
       return pattern_beat(road, track.words(code), 1'b1);
-    endfunction
-
-    // Flood patterns around one track, ranked by road ID, rank r missing layer r mod 7 - 1
-    task load_flood_sets(int count);
-      logic [127:0] beats[$];
-      int flood_roads[$];
-      int code[LAYERS];
-      flood_shift = $urandom % FIT_SETS;
-      flood_track = env.geometry.random_track();
-      have_flood  = 1;
-      for (int i = 0; i < count; i++) flood_roads.push_back(free_road());
-      flood_roads.sort();
-      foreach (flood_roads[rank]) begin
-        int set = (rank + flood_shift) % FIT_SETS;
-        foreach (code[layer]) code[layer] = set == 1 + layer ? 3 : 2;
-        beats.push_back(pattern_beat(flood_roads[rank], flood_track.words(code), 1'b1));
-      end
-      env.load(beats);
-    endtask
-
-    // Tracks at one stub per layer, on superstrips apart from each other
-    function void apart_tracks(int count, ref tb_track tracks[$]);
-      tracks.delete();
-      while (tracks.size() < count) begin
-        tb_track track = env.geometry.random_track();
-        bit clash = 0;
-        foreach (tracks[i]) begin
-          for (int layer = 0; layer < LAYERS; layer++) begin
-            if (tracks[i].ss[layer] == track.ss[layer]) clash = 1;
-          end
-        end
-        for (int layer = 0; layer < LAYERS; layer++) if (env.hot(layer, track.ss[layer])) clash = 1;
-        if (!clash) tracks.push_back(track);
-      end
     endfunction
 
     function tb_event stub_event(tb_track tracks[$], int doubled[$]);
