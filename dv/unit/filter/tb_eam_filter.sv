@@ -132,6 +132,7 @@ module tb_eam_filter;
   int hit_sat_high_window[2];  // saturated high with a window of 131,071 and of 131,070
   int hit_half[2];  // a rounding half at a window edge, prediction positive and negative
   int hit_pair[SEED_FIELDS][SEED_FIELDS];
+  int hit_unit[2];  // an edge verdict with alpha, beta of -1 and its seed at 4,096 or more
   int hit_enable[2][2];  // a failing coordinate by snapshot bit and set bit
   int hit_unchecked[2];  // a failing unused layer, missing and left out, without a veto
   int hit_cut_veto = 0;  // chi-square within the cut and vetoed
@@ -349,6 +350,12 @@ module tb_eam_filter;
     return item;
   endfunction
 
+  // Coordinate of a seed layer for one entry, zero where the layer is missing or not named
+  function automatic longint seed_coord(input stream_item item, input int layer, input int entry);
+    if (layer >= LAYERS || !item.present[layer]) return 0;
+    return entry % 2 == 0 ? item.phi[layer] : item.z[layer];
+  endfunction
+
   // Cover points of one combination, from the model's verdict
   function automatic void sample (input stream_item item, input bit snapshot_on);
     filter_verdict verdict = filter_check(tables, item.set, item.present, item.phi, item.z, 1'b1);
@@ -382,6 +389,12 @@ module tb_eam_filter;
           && (gamma[item.set][entry] & (ONE - 1)) == ONE / 2 && !verdict.saturated[entry]
           && (r == w || r == w + 1 || r == -w || r == -w - 1)) begin
         hit_half[gamma[item.set][entry]<0]++;
+      end
+      if (!verdict.saturated[entry] && (r == w || r == w + 1 || r == -w || r == -w - 1)) begin
+        if (alpha[item.set][entry] == -1 && seed_coord(item, seed_a[item.set], entry) >= ONE)
+          hit_unit[0]++;
+        if (beta[item.set][entry] == -1 && seed_coord(item, seed_b[item.set], entry) >= ONE)
+          hit_unit[1]++;
       end
     end
     hit_enable[snapshot_on][set_enable[item.set]] += used_failing;
@@ -716,7 +729,7 @@ module tb_eam_filter;
     end
   endtask
 
-  task automatic seed_combinations(input int set, input int slot);
+  task automatic seed_combinations(input int set, input int slot, input bit far = 0);
     for (int n = 0; n < SEED_COMBS; n++) begin
       longint x[FIT_COORDS];
       logic [5:0] present = '1;
@@ -730,6 +743,7 @@ module tb_eam_filter;
       end
       for (int e = 0; e < FIT_COORDS; e++) begin
         x[e] = e % 2 == 0 ? random_range(0, 25000) : random_range(0, 400);
+        if (far && (e / 2 == seed_a[set] || e / 2 == seed_b[set])) x[e] += coord_max(e) / 2;
         if (!present[e/2]) x[e] = 0;
       end
       do
@@ -766,6 +780,46 @@ module tb_eam_filter;
       set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
       @(posedge clk);
       for (int set = 0; set < FIT_SETS; set++) seed_combinations(set, $urandom_range(0, SLOTS - 1));
+      drain_pipeline();
+    end
+  endtask
+
+  // ------------------------------------------------------------------------
+  // UNIT COEFFICIENT PHASE
+  // ------------------------------------------------------------------------
+  // Alpha and beta of -1 or +1 in their last place, so a coefficient of -1 is a field of all
+  // ones. The seeds lie in the upper half of their range, where one product moves the
+  // prediction by up to 16, and the seed layers' own windows are the widest, so that the
+  // verdict turns on the other entries alone.
+  task automatic plan_units(input int round);
+    for (int set = 0; set < FIT_SETS; set++) begin
+      seed_a[set] = $urandom_range(0, LAYERS - 1);
+      do seed_b[set] = $urandom_range(0, LAYERS - 1); while (seed_b[set] == seed_a[set]);
+      set_enable[set] = 1'b1;
+      for (int entry = 0; entry < FILTER_ENTRIES; entry++) begin
+        int layer = entry / 2;
+        bit phi = entry % 2 == 0;
+        alpha[set][entry] = (set + round) % 3 == 1 ? 1 : -1;
+        beta[set][entry] = (set + round) % 3 == 2 ? 1 : -1;
+        gamma[set][entry] = ((phi ? random_range(2000, 30000) : random_range(300, 600)) <<< 12) +
+            random_range(0, ONE - 1);
+        window[set][entry] = phi ? random_range(0, 1000) : random_range(0, 100);
+        if (layer == seed_a[set] || layer == seed_b[set]) window[set][entry] = WINDOW_MAX;
+      end
+    end
+  endtask
+
+  task automatic unit_phase();
+    for (int round = 0; round < 3; round++) begin
+      plan_units(round);
+      load_filter();
+      check_entries($sformatf("unit coefficients, load %0d", round));
+      for (int s = 0; s < SLOTS; s++)
+      set_slot(s, 1'b1, $urandom_range(0, 3000), $urandom_range(0, 3000));
+      @(posedge clk);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        seed_combinations(set, $urandom_range(0, SLOTS - 1), 1'b1);
+      end
       drain_pipeline();
     end
   endtask
@@ -932,6 +986,7 @@ module tb_eam_filter;
       for (int j = 0; j < 2; j++) if (hit_enable[k][j] == 0) ok = 0;
     end
     foreach (hit_pair[a, b]) if (hit_pair[a][b] == 0) ok = 0;
+    if (hit_unit[0] == 0 || hit_unit[1] == 0) ok = 0;
     if (hit_cut_veto == 0 || hit_cut_fail_pass == 0 || hit_pass == 0) ok = 0;
     return ok;
   endfunction
@@ -966,6 +1021,7 @@ module tb_eam_filter;
       random_phase(round);
     end
     reset_phase();
+    unit_phase();
     @(negedge clk);
     checking = 1'b0;
 
@@ -981,6 +1037,7 @@ module tb_eam_filter;
         hit_half, hit_unchecked);
     $display("failing coordinates by snapshot and set bit %p", hit_enable);
     $display("seed pairs %p", hit_pair);
+    $display("edge verdicts with a coefficient of -1 (alpha, beta) %p", hit_unit);
     $display("within the cut and vetoed %0d, above the cut and not vetoed %0d, passed %0d",
              hit_cut_veto, hit_cut_fail_pass, hit_pass);
     if (!all_hit()) begin
