@@ -273,10 +273,14 @@ Weaknesses found by reasoning or in review
   of ``top_errors`` hit, so that seed runs in CI again, and the next run hit every bin.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
-- No mutant row falls in ssid_map or in the filter's datapath (``eam_filter.sv``): the draws
-  did not land there. The fine filter's six rows fell in cfg and the filter's constant store.
-  The bank's two rows are the usage counts' share, drawn from the count module alone. out's
-  cut and the bank's skip got no rows of their own.
+- No mutant row falls in ssid_map, because the draws did not land there. The fine filter's
+  first six rows fell in cfg and the filter's constant store, so two more were drawn from the
+  filter's datapath (``eam_filter.sv``) alone. One of them (m65) does not build and was drawn
+  again as m66. The other (m64) clears the seed copy of an entry whose beta is -1 instead of
+  one whose beta is 0. It passed the filter's unit test, whose random coefficients are almost
+  never exactly -1, until the test gained a phase with coefficients of one in their last place
+  and seeds far from zero. The bank's two rows are the usage counts' share, drawn from the
+  count module alone. out's cut and the bank's skip got no rows of their own.
 - A mutant that fails an assertion every cycle can write a log of about 2 GB before the
   runner's 120 s cut. Such a run counts as killed by its first logged failure, not by the cut.
 - The filtered physics runs (``make physics``) drop one layer in every event, so on the RTL the
