@@ -51,6 +51,7 @@ class Test:
         self.shared = name
         self.tags = []
         self.tagged_seeds = {}  # tag: seeds that run only with it
+        self.tagged_sims = {}  # tag: simulators that run the test only with it
         for option in options:
             key, _, value = option.partition("=")
             if key == "tag":
@@ -60,6 +61,11 @@ class Test:
                 if not tag:
                     raise ValueError("tag_seeds needs TAG:SEEDS")
                 self.tagged_seeds.setdefault(tag, []).extend(parse_seeds(seeds))
+            elif key == "tag_sims":
+                tag, _, sims = value.partition(":")
+                if not tag or not sims:
+                    raise ValueError("tag_sims needs TAG:SIM,SIM")
+                self.tagged_sims.setdefault(tag, []).extend(sims.split(","))
             elif key == "timeout":
                 self.timeout = int(value)
             elif key == "args":
@@ -95,8 +101,13 @@ def read_manifest(path, simulators, problems):
             continue
         unknown = [sim for sim in test.simulators if sim not in simulators]
         unknown += [key for key in test.flags if key not in simulators]
+        tagged_sims = {sim for sims in test.tagged_sims.values() for sim in sims}
         if unknown:
             problems.append(f"{where}: unknown simulator {', '.join(unknown)}")
+        elif not tagged_sims <= set(test.simulators):
+            problems.append(f"{where}: a tagged simulator of {test.name} is not among its own")
+        elif tagged_sims and tagged_sims >= set(test.simulators):
+            problems.append(f"{where}: every simulator of {test.name} is tagged, use tag=")
         elif test.build not in BUILDS:
             problems.append(f"{where}: build must be one of {', '.join(BUILDS)}")
         elif any(set(test.seeds) & set(seeds) for seeds in test.tagged_seeds.values()):
@@ -271,6 +282,11 @@ def main():
                 else:
                     say(f"NOTE  {test.name} seed{'s' if len(seeds) > 1 else ''}"
                         f" {','.join(map(str, seeds))} left out, it runs with tag {tag}")
+            for tag, sims in test.tagged_sims.items():
+                if tag not in chosen_tags:
+                    test.simulators = [sim for sim in test.simulators if sim not in sims]
+                    say(f"NOTE  {test.name} in {','.join(sims)} left out, it runs there with"
+                        f" tag {tag}")
         if args.sims:
             chosen = args.sims.split(",")
             for test in tests:

@@ -29,9 +29,11 @@ def write_manifest(args):
         words = line.split("#", 1)[0].split()
         if len(words) < 6 or "verilator" not in words[4].split(","):
             continue
-        # A tagged test is left out of the default run, so it leaves no coverage data,
-        # but its top-level test still counts as run in Verilator
-        if any(word.startswith("tag=") for word in words[6:]):
+        # A tagged test, or one whose Verilator runs are tagged, is left out of the default
+        # run in Verilator, so it leaves no coverage data, but its top-level test still counts
+        # as run in Verilator
+        if any(word.startswith("tag=") or word.startswith("tag_sims=")
+               and "verilator" in word.partition(":")[2].split(",") for word in words[6:]):
             tagged.append(line)
             continue
         options = [word for word in words[6:] if not word.startswith("sim=")]
