@@ -68,12 +68,15 @@ TEST_OUT := $(OUT)/test
 # Verilator builds every test with line and branch coverage and the testbench's covergroups, so
 # that make coverage reads the data of these runs instead of running them again. A failed
 # assertion does not stop a Verilator run, so a failing test still writes its coverage. The
-# runner fails the run by its log line, as it does when the run stops.
+# runner fails the run by its log line, as it does when the run stops. The runner gives the
+# lead build, the large top-level testbench's, a compile job for each of its jobs, and every
+# other build at most 4.
 TEST_VERILATOR_BUILD = $(VERILATOR_TEST_BUILD) --coverage-line --coverage-user \
-  --build-jobs $(call AT_MOST,4)
+  --build-jobs {jobs}
 TEST_VERILATOR_RUN = $(VERILATOR_TEST_RUN) +verilator+error+limit+1000
 TEST_RUNNER = $(PYTHON) dv/run_tests.py --manifest dv/tests.list \
   --known-issues doc/known_issues.rst --rtl $(RTL) --out $(TEST_OUT) --jobs $(JOBS) \
+  --build-jobs $(call AT_MOST,4) \
   --run sim='$(SIM_TEST)' --build verilator='$(TEST_VERILATOR_BUILD)' \
   --run verilator='$(TEST_VERILATOR_RUN)'
 

@@ -25,8 +25,10 @@ DEFAULT_TIMEOUT = 1200  # seconds of wall clock per run
 BUILD_CAP_FACTOR = 8  # a build's wall clock limit, in timeouts
 BUILD_STALL = 900  # seconds a build may go without output, a changed file or CPU time
 POLL = 5
-# Runs give way to builds, whose end frees every run that waits on them
+# Runs give way to builds, whose end frees every run that waits on them, and the other builds
+# give way to the lead build, which holds back the longest runs
 RUN_NICENESS = 5
+BUILD_NICENESS = 3
 TIMES = "times.txt"  # seconds of each build and run of the last runs, in the output folder
 
 print_lock = threading.Lock()
@@ -246,7 +248,10 @@ def main():
     parser.add_argument("--run", action="append", default=[], metavar="SIM=COMMAND",
                         help="a simulator's run command: {files} {top} {seed} {flags} {args} {objdir}")
     parser.add_argument("--build", action="append", default=[], metavar="SIM=COMMAND",
-                        help="build command of a simulator that builds once for all seeds")
+                        help="build command of a simulator that builds once for all seeds:"
+                        " {files} {top} {flags} {objdir} {jobs}")
+    parser.add_argument("--build-jobs", type=int, default=4,
+                        help="compile jobs of each build but the lead build, which takes --jobs")
     parser.add_argument("--only", default="", metavar="NAME,NAME",
                         help="run only these tests of the manifest (shell patterns)")
     parser.add_argument("--sims", default="", metavar="SIM,SIM",
@@ -322,8 +327,9 @@ def main():
         missing = [str(path) for path in files_of(test) if not path.is_file()]
         return f"missing file {', '.join(missing)}" if missing else None
 
-    def fields_of(test, sim, seed, objdir):
+    def fields_of(test, sim, seed, objdir, jobs=1):
         return {
+            "jobs": str(jobs),
             "files": " ".join(f"-F {shlex.quote(str(path))}" for path in files_of(test)),
             "top": test.top,
             "seed": str(seed),
@@ -334,6 +340,8 @@ def main():
 
     def build(test, sim):
         build_id = f"{test.shared}-{sim}-build"
+        lead = (test.shared, sim) == lead_build
+        jobs = max(1, args.jobs if lead else min(args.build_jobs, args.jobs))
         objdir = (args.out / build_id).resolve()
         error = setup_error(test, sim)
         if error:
@@ -341,10 +349,10 @@ def main():
         shutil.rmtree(objdir, ignore_errors=True)
         objdir.mkdir(parents=True)
         log_path = objdir / "build.log"
-        command = fill(build_commands[sim], fields_of(test, sim, 0, objdir))
+        command = fill(build_commands[sim], fields_of(test, sim, 0, objdir, jobs))
         start = time.monotonic()
         code, limit = run_command(command, objdir, log_path, test.timeout * BUILD_CAP_FACTOR,
-                                  BUILD_STALL)
+                                  BUILD_STALL, niceness=0 if lead else BUILD_NICENESS)
         seconds = time.monotonic() - start
         if code is None:
             return f"build {limit}, see {log_path}"
@@ -455,12 +463,19 @@ def main():
         finally:
             queue_runs((test.shared, sim), error)
 
+    # The lead build is the first to start. It takes a compile job for each of the runner's
+    # jobs and the CPU ahead of the other builds, because its runs are the longest and the
+    # last to start.
+    build_weights = {}
     for key in builds:
         runs = build_runs[key]
         test, sim, _ = runs[0]
-        weight = (1, max(run_class(*run[:2]) for run in runs),
-                  last_times.get(f"{test.shared}-{sim}-build", 0.0), len(runs))
-        queue(weight, lambda test=test, sim=sim: build_and_queue(test, sim))
+        build_weights[key] = (1, max(run_class(*run[:2]) for run in runs),
+                              last_times.get(f"{test.shared}-{sim}-build", 0.0), len(runs))
+    lead_build = max(builds, key=lambda key: build_weights[key], default=None)
+    for key in builds:
+        test, sim, _ = build_runs[key][0]
+        queue(build_weights[key], lambda test=test, sim=sim: build_and_queue(test, sim))
     queue_runs(None, None)
 
     def worker():
