@@ -126,11 +126,13 @@ idle stretches thus takes about three times as long in Verilator as in the simul
 
 ### Long runs
 
-`make test TAGS=long` adds the tests and seeds below, in both simulators. Every test keeps at
-least one seed in CI.
+`make test TAGS=long` adds the tests, seeds and Verilator runs below. Every test keeps at least
+one seed in CI.
 
 | test | only with `TAGS=long` | in CI |
 |---|---|---|
+| every large-build test but `top_random_large`, `top_caps_large`, `top_errors_large`, `top_count_stream_large` and `top_comb_mix_large` | the Verilator run | the simulator's run, and the same test on the small build in both simulators |
+| `top_rate_long_frames_one_large`, `top_rate_long_frames_all_large` | the test | `top_rate_long_frames_one` and `top_rate_long_frames_all` (small build) |
 | `top_readback_full_large` | the test | `top_readback_full` (small build) |
 | `top_count_full_large` | the test | the sampled counts of the other `top_count_*_large` tests |
 | `top_comb_mix_large` | seeds 2 to 4 | seed 1 |
