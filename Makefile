@@ -31,12 +31,14 @@ include tools/tools.mk
 # Verilator builds once per test and runs each seed from a random initial state. Its warnings
 # do not stop a test build, because lint holds the RTL to -Wall and testbench code is not
 # linted. RTL files carry no timescale, so they take the testbench's.
-# Verilator's functions are cut at 2,000 statements and its files at 10,000. Uncut, the large
-# top-level testbench had functions of up to 48,000 lines, whose files took the compiler over
-# 100 s each and held the build's end, and its compile took 24% more CPU time.
-VERILATOR_SPLIT = --output-split 10000 --output-split-cfuncs 2000
+# Verilator's functions are cut at 2,000 statements and its files at 10,000, and its hot code is
+# compiled at -O1 instead of -Os. Uncut, the large top-level testbench had functions of up to
+# 48,000 lines, whose files took the compiler over 100 s each and held the build's end. Cut and
+# at -O1 its compile takes a third less CPU time than before and its runs about 15% less. A
+# test's own OPT_FAST comes later on the make line and wins.
+VERILATOR_SPEED = --output-split 10000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assign unique \
-  --x-initial unique -Wno-fatal --timescale 1ns/1ps $(VERILATOR_SPLIT) -Mdir {objdir} {files} \
+  --x-initial unique -Wno-fatal --timescale 1ns/1ps $(VERILATOR_SPEED) -Mdir {objdir} {files} \
   --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
