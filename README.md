@@ -131,9 +131,9 @@ one seed in CI.
 
 | test | only with `TAGS=long` | in CI |
 |---|---|---|
-| every large-build test but `top_random_large`, `top_caps_large`, `top_errors_large`, `top_count_stream_large` and `top_deadline_cut_large` | the Verilator run | the simulator's run, and the same test on the small build in both simulators |
 | `top_rate_long_frames_one_large`, `top_rate_long_frames_all_large` | the test | `top_rate_long_frames_one` and `top_rate_long_frames_all` (small build) |
 | `top_comb_rows_large`, `top_comb_lists_large`, `top_comb_gaps_large`, `top_comb_deadline_large`, `top_comb_flush_large`, `top_comb_reset_large`, `top_late_close_counts_large`, `top_filter_errors_large`, `top_rate_frames_100_large`, `top_rate_usage_ab_large`, `top_rate_usage_random_large`, `top_rate_backpressure_large` | the test | the same test on the small build |
+| every other large-build test but `top_random_large`, `top_caps_large`, `top_errors_large`, `top_count_stream_large` and `top_deadline_cut_large` | the Verilator run | the simulator's run, and the same test on the small build in both simulators |
 | `top_readback_full_large` | the test | `top_readback_full` (small build) |
 | `top_count_full_large` | the test | the sampled counts of the other `top_count_*_large` tests |
 | `top_comb_mix_large` | seeds 2 to 4 | seed 1 |
