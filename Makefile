@@ -31,8 +31,15 @@ include tools/tools.mk
 # Verilator builds once per test and runs each seed from a random initial state. Its warnings
 # do not stop a test build, because lint holds the RTL to -Wall and testbench code is not
 # linted. RTL files carry no timescale, so they take the testbench's.
+# Verilator's functions are cut at 2,000 statements and its files at 10,000, and its hot code is
+# compiled at -O1 instead of -Os. Uncut, the large top-level testbench had functions of up to
+# 48,000 lines, whose files took the compiler over 100 s each and held the build's end. Cut and
+# at -O1 its compile takes a third less CPU time than before and its runs about 15% less. A
+# test's own OPT_FAST comes later on the make line and wins.
+VERILATOR_SPEED = --output-split 10000 --output-split-cfuncs 2000 -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_TEST_BUILD = $(VERILATOR) --binary --timing --assert --quiet --x-assign unique \
-  --x-initial unique -Wno-fatal --timescale 1ns/1ps -Mdir {objdir} {files} --top-module {top} {flags}
+  --x-initial unique -Wno-fatal --timescale 1ns/1ps $(VERILATOR_SPEED) -Mdir {objdir} {files} \
+  --top-module {top} {flags}
 VERILATOR_TEST_RUN = {objdir}/V{top} +verilator+seed+{seed} +verilator+rand+reset+2 {args}
 
 .PHONY: lint test elab mutants coverage synth pnr equiv formal clean check-tools
@@ -68,12 +75,15 @@ TEST_OUT := $(OUT)/test
 # Verilator builds every test with line and branch coverage and the testbench's covergroups, so
 # that make coverage reads the data of these runs instead of running them again. A failed
 # assertion does not stop a Verilator run, so a failing test still writes its coverage. The
-# runner fails the run by its log line, as it does when the run stops.
+# runner fails the run by its log line, as it does when the run stops. The runner gives the
+# lead build, the large top-level testbench's, a compile job for each of its jobs, and every
+# other build at most 4.
 TEST_VERILATOR_BUILD = $(VERILATOR_TEST_BUILD) --coverage-line --coverage-user \
-  --build-jobs $(call AT_MOST,4)
+  --build-jobs {jobs}
 TEST_VERILATOR_RUN = $(VERILATOR_TEST_RUN) +verilator+error+limit+1000
 TEST_RUNNER = $(PYTHON) dv/run_tests.py --manifest dv/tests.list \
   --known-issues doc/known_issues.rst --rtl $(RTL) --out $(TEST_OUT) --jobs $(JOBS) \
+  --build-jobs $(call AT_MOST,4) \
   --run sim='$(SIM_TEST)' --build verilator='$(TEST_VERILATOR_BUILD)' \
   --run verilator='$(TEST_VERILATOR_RUN)'
 
