@@ -85,6 +85,12 @@ set_memory_limit 65536
 
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity
+
+# The RTL places its own clock gates (the kit's ICG cell in eam_clock_gate), and synthesis
+# adds none. The ICG cells stay on the dont-use list, so the instances are kept as written
+# (OUT-012 lists them) and no enable is turned into a gate.
+set_clock_gating -off
+
 set_thread_count [dict get $option threads]
 read_sdc [dict get $option sdc]
 
@@ -104,6 +110,13 @@ report_checks > $out/timing.rpt
 report_checks -path_count 20 -format end >> $out/timing.rpt
 report_estimate > $out/estimate.rpt
 report_cell_usage > $out/cells.rpt
+
+# Clock-gating setup checks on the enables of the gate cells
+set gate_pins [get_pins -quiet -hierarchical */ENA]
+if {[llength $gate_pins] > 0} {
+    report_checks -to $gate_pins > $out/gates.rpt
+    report_checks -to $gate_pins -path_count 20 -format end >> $out/gates.rpt
+}
 
 # ============================================================================
 # SUMMARY
@@ -163,6 +176,15 @@ foreach block [split [regsub -all {\n\s*\n} $estimate "\x01"] "\x01"] {
         set rows [regexp -all -line {^\s+[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+\s+\(} $block]
         dict set summary estimate_levels [expr {$rows - 1}]
     }
+}
+
+dict set summary clock_gates [llength $gate_pins]
+if {[llength $gate_pins] > 0} {
+    set gate_timing [slurp $out/gates.rpt]
+    if {![regexp -line {^Endpoint \S+, slack (-?[\d.]+)$} $gate_timing -> gate_slack]} {
+        error "synth.tcl: no slack in $out/gates.rpt"
+    }
+    dict set summary gate_slack_ps $gate_slack
 }
 
 dict set summary unit [file tail $out]

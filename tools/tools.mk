@@ -14,8 +14,12 @@ SIM_TEST_BUILD = $(SIM) sim {files} --top {top} {flags} --lint-only
 # Reads a build and refuses latches, combinational loops, undriven and multiply driven nets.
 # RAM macros stay black boxes, declared by the stubs made from their Liberty files. $(1) is the
 # build's file list.
+# The clock gate wrapper holds the design's one intended latch, the kit's gate cell (its own
+# latch in simulation), so the wrapper is kept as a black box and every other latch is still
+# refused. Its body is read all the same, so the gate cell is declared by a stub from Liberty.
 SYNTH_ELAB = $(SYNTH) lint --top $(TOP) --rules chip --no-latches \
-  --ours $(RAM_MACRO_STUBS) $(addprefix --blackbox ,$(RAM_MACROS)) -F $(1)
+  --ours $(RAM_MACRO_STUBS) $(addprefix --blackbox ,$(RAM_MACROS)) \
+  --ours $(CLOCK_GATE_STUB) --blackbox eam_clock_gate -F $(1)
 
 # Synthesizes and times one top. $(1) is the top module, $(2) its file list, $(3) its parameters
 # as NAME=VALUE words and $(4) the folder for the netlist, reports and summary.json. The optional
@@ -47,6 +51,10 @@ EQUIV_REF = $(SYNTH) ref --top $(1) $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MAC
 # Proves a netlist equal to its reference. $(1) is the folder of the job, which the checker runs
 # in, with its inputs one folder below (in/ref.v, in/ref.v.boxes, in/netlist.v and the
 # synthesis stages in in/stages). $(2) is the top.
+# The reference holds the wrapper's ICG instances as the netlist does, so each gate cell is
+# compared as a library cell with its partner on the other side (clock_gates: as_cells), and a
+# gate copied by the layout has no partner and is refused (cloned_gates: refuse). Both are the
+# checker's defaults, written out so that a change of default cannot pass a copied gate.
 EQUIV_RUN = cd $(1) && printf '%s\n' \
   'input_paths:' \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -59,6 +67,8 @@ EQUIV_RUN = cd $(1) && printf '%s\n' \
   'coarse_cells: true' \
   "clock: ['i_clk']" \
   "hints: ['in/stages']" \
+  'clock_gates: as_cells' \
+  'cloned_gates: refuse' \
   'budget_wall_s: $(EQUIV_WALL_S)' \
   'report_json: report.json' \
   'log_file: equivalence.log' > job.yaml && $(EQUIV) --config job.yaml
