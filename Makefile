@@ -25,6 +25,8 @@ PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 RAM_MACROS := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
   fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 RAM_MACRO_STUBS := $(OUT)/elab/ram_macros.v
+CLOCK_GATE_CELL := ICGx1_ASAP7_75t_R
+CLOCK_GATE_STUB := $(OUT)/elab/clock_gate_cell.v
 
 include tools/tools.mk
 
@@ -153,7 +155,7 @@ coverage:
 # ============================================================================
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%: $(RAM_MACRO_STUBS)
+elab-%: $(RAM_MACRO_STUBS) $(CLOCK_GATE_STUB)
 	@start=$$(date +%s%N); \
 	$(call SYNTH_ELAB,$(RTL)/build_$*.f) > $(OUT)/elab/$*.log 2>&1; status=$$?; \
 	cat $(OUT)/elab/$*.log; \
@@ -164,6 +166,10 @@ $(RAM_MACRO_STUBS):
 	@mkdir -p $(@D)
 	$(YOSYS) -q -p 'read_liberty -lib $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib); write_verilog -blackboxes $@'
 
+$(CLOCK_GATE_STUB):
+	@mkdir -p $(@D)
+	$(YOSYS) -q -p 'read_liberty -lib $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib; select =$(CLOCK_GATE_CELL); write_verilog -blackboxes -selected $@'
+
 # ============================================================================
 # SYNTHESIS
 # ============================================================================
@@ -173,6 +179,8 @@ SYNTH_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,SEQ_RVT_SS_nldm_
   AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 SYNTH_MACRO_LIBS := $(RAM_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+# The clock gate cells (ICG*) stay barred, so that synthesis adds no clock gates of its own. The
+# instances that the clock gate wrapper places are kept as written.
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_JOBS ?= $(call AT_MOST,4)
 SYNTH_THREADS ?= $(call AT_MOST,2)

@@ -25,6 +25,15 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # ============================================================================
+# CELLS
+# ============================================================================
+# The platform bars the integrated clock gates (ICG*) with the scan flops. The banks' clock
+# gates are instances of the kit's gate cell, so that cell family is freed here for sizing and
+# timing, and the rest of the platform's list stays. The platform's file assigns the list after
+# this one, so the list is set with override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
+
+# ============================================================================
 # FLOORPLAN AND PLACEMENT
 # ============================================================================
 export CORE_UTILIZATION = 45
