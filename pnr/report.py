@@ -40,6 +40,7 @@ def read_signoff(path):
     slacks = {}
     unrouted = None
     routed = None
+    gates = {"count": None, "slack": {}, "latency": {}}
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
@@ -47,6 +48,22 @@ def read_signoff(path):
         if match:
             corner, check, worst, total = match.groups()
             slacks[f"{corner}_{check}"] = {"worst_ps": float(worst), "total_ps": float(total)}
+            continue
+        match = re.fullmatch(r"clock_gates (\d+)", line)
+        if match:
+            gates["count"] = int(match.group(1))
+            continue
+        match = re.fullmatch(r"gate_slack (\w+) (setup|hold) worst (-?[\d.]+)", line)
+        if match:
+            corner, check, worst = match.groups()
+            gates["slack"][f"{corner}_{check}"] = float(worst)
+            continue
+        match = re.fullmatch(r"latency (free|gated|other) count (\d+) min (-?[\d.]+) max (-?[\d.]+)",
+                             line)
+        if match:
+            group, count, low, high = match.groups()
+            gates["latency"][group] = {"registers": int(count), "min_ps": float(low),
+                                       "max_ps": float(high)}
             continue
         match = re.fullmatch(r"unrouted_nets (\d+)", line)
         if match:
@@ -64,7 +81,16 @@ def read_signoff(path):
         raise ReportError(f"{path} has no slack for {', '.join(missing)}")
     if unrouted is None or routed is None:
         raise ReportError(f"{path} has no routing section")
-    return slacks, unrouted, routed
+    if gates["count"] is None:
+        raise ReportError(f"{path} has no clock gate count")
+    if gates["count"] and len(gates["slack"]) != len(CORNERS) * len(CHECKS):
+        raise ReportError(f"{path} lacks clock-gating slack at some corner")
+    return slacks, unrouted, routed, gates
+
+
+# Instances of the kit's integrated clock gates in a netlist
+def count_clock_gates(path):
+    return len(re.findall(r"^\s*ICG\w+\s", read_text(path), re.MULTILINE))
 
 
 # The router's report holds one block per violation, each opened by its type
@@ -100,7 +126,12 @@ def layout(folder):
     finish = read_json(finish_path)
     route_path = logs / "5_2_route.json"
     route = read_json(route_path)
-    slacks, unrouted, routed = read_signoff(reports / "6_signoff.rpt")
+    slacks, unrouted, routed, gates = read_signoff(reports / "6_signoff.rpt")
+    synth_gates = count_clock_gates(folder / "synth" / "netlist.v")
+    routed_gates = count_clock_gates(results / "6_final.v")
+    if routed_gates != gates["count"]:
+        raise ReportError(f"{name}: the routed netlist holds {routed_gates} clock gates, "
+                          f"the database {gates['count']}")
     violations = count_violations(reports / "5_route_drc.rpt")
     router_violations = metric(route, route_path, "detailedroute__route__drc_errors")
     if violations != router_violations:
@@ -112,7 +143,8 @@ def layout(folder):
         raise ReportError(f"{folder / 'flow_wall_s'} does not hold seconds")
 
     passed = (all(slack["worst_ps"] >= 0 for slack in slacks.values())
-              and violations == 0 and unrouted == 0 and routed)
+              and violations == 0 and unrouted == 0 and routed
+              and routed_gates == synth_gates)
     return {
         "layout": name,
         "top": synth["top"],
@@ -128,6 +160,8 @@ def layout(folder):
         "unrouted_nets": unrouted,
         "routed": routed,
         "flow_wall_s": int(wall),
+        "clock_gates": {"synthesis": synth_gates, "routed": routed_gates,
+                        "slack_ps": gates["slack"], "latency": gates["latency"]},
         "passed": passed,
     }
 

@@ -13,6 +13,94 @@ foreach corner $::env(CORNERS) {
 }
 
 # ============================================================================
+# CLOCK GATES
+# ============================================================================
+# Clock-gating checks at the enables of the kit's integrated gate cells (ICG*), and the
+# register clock pins behind a gate or straight on the tree
+set gate_insts {}
+foreach inst [[ord::get_db_block] getInsts] {
+    if {[string match ICG* [[$inst getMaster] getName]]} {
+        lappend gate_insts $inst
+    }
+}
+puts $report "clock_gates [llength $gate_insts]"
+
+if {[llength $gate_insts] > 0} {
+    set enables [get_pins [lmap inst $gate_insts {string cat [$inst getName] /ENA}]]
+    foreach corner $::env(CORNERS) {
+        foreach {kind side} {setup max hold min} {
+            set worst {}
+            foreach path_end [find_timing_paths -to $enables -path_delay $side -corner $corner \
+                    -group_path_count [llength $gate_insts] -endpoint_path_count 1] {
+                set slack [get_property $path_end slack]
+                if {$worst eq "" || $slack < $worst} {
+                    set worst $slack
+                }
+            }
+            if {$worst eq ""} {
+                error "signoff: no $kind check at the clock gate enables at $corner"
+            }
+            puts $report [format "gate_slack %s %s worst %.2f" $corner $kind $worst]
+        }
+    }
+}
+
+# A clock net is fed by the clock port, by a gate cell, or through buffers and inverters by
+# either of them
+proc clock_source {net} {
+    global clock_source_of
+    set id [$net getId]
+    if {[info exists clock_source_of($id)]} {
+        return $clock_source_of($id)
+    }
+    set source other
+    if {[llength [$net getBTerms]] > 0} {
+        set source free
+    }
+    foreach iterm [$net getITerms] {
+        if {![$iterm isOutputSignal]} {
+            continue
+        }
+        set inst [$iterm getInst]
+        if {[string match ICG* [[$inst getMaster] getName]]} {
+            set source gated
+            break
+        }
+        set inputs {}
+        foreach pin [$inst getITerms] {
+            if {[$pin isInputSignal] && [$pin getNet] ne "NULL"} {
+                lappend inputs $pin
+            }
+        }
+        if {[llength $inputs] == 1} {
+            set source [clock_source [[lindex $inputs 0] getNet]]
+        }
+        break
+    }
+    set clock_source_of($id) $source
+    return $source
+}
+
+# Insertion delay: the latest rising arrival over the corners (WC) at each register clock pin
+foreach group {free gated other} {
+    set latency($group) {}
+}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+    set net [sta::sta_to_db_net [get_property $pin net]]
+    if {$net eq "NULL"} {
+        continue
+    }
+    lappend latency([clock_source $net]) [get_property $pin arrival_max_rise]
+}
+foreach group {free gated other} {
+    set values [lsort -real $latency($group)]
+    if {[llength $values] > 0} {
+        puts $report [format "latency %s count %d min %.2f max %.2f" $group [llength $values] \
+            [lindex $values 0] [lindex $values end]]
+    }
+}
+
+# ============================================================================
 # ROUTING
 # ============================================================================
 # A signal net with two or more terminals and no wire was left unrouted
