@@ -108,6 +108,7 @@ module eam_data_org_bcast
     discard_nxt = discard_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
       bcast_nxt[layer].valid = take_head[layer] && i_head_stub[layer] && !abort;
+      bcast_nxt[layer].bank_enable = bank_enable;
       bcast_nxt[layer].ss = i_head_ss[layer];
 
       if (drop_head[layer] && i_head_end[layer]) begin

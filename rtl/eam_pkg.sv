@@ -507,6 +507,7 @@ package eam_pkg;
   // Superstrip broadcast to the banks, one event at a time
   typedef struct packed {
     logic valid;
+    logic [15:0] bank_enable;  // banks of the beat's event
     logic [SS_W-1:0] ss;
   } bcast_t;
 

@@ -695,7 +695,18 @@ module tb_eam_data_org;
         end
       end
       for (int layer = 0; layer < LAYERS; layer++) begin
-        if (bcast[layer].valid) observed[layer].push_back(int'(bcast[layer].ss));
+        if (bcast[layer].valid) begin
+          observed[layer].push_back(int'(bcast[layer].ss));
+          if (match_order.size() > 0) begin
+            check(bcast[layer].bank_enable == snapshot[match_order[0]].bank_enable, $sformatf(
+                  "slot %0d layer %0d beat with banks %h, expected %h",
+                  match_order[0],
+                  layer,
+                  bcast[layer].bank_enable,
+                  snapshot[match_order[0]].bank_enable
+                  ));
+          end
+        end
       end
       flags_full_seen = flags_full;
 
