@@ -8,6 +8,7 @@ module eam_am_bank
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
     input bcast_t [LAYERS-1:0] i_bcast,
     input match_end_t i_match_end,
     input table_write_t i_table_write,
@@ -30,8 +31,9 @@ module eam_am_bank
 );
 
   localparam int INDEX_W = $clog2(PATTERNS);
-  localparam int COPY_PATTERNS = 64;  // patterns served by one copy of the buses
-  localparam int COPIES = PATTERNS > COPY_PATTERNS ? PATTERNS / COPY_PATTERNS : 1;
+  localparam int GROUP_PATTERNS = PATTERNS < 64 ? PATTERNS : 64;  // patterns of one bus copy
+  localparam int GROUPS = PATTERNS / GROUP_PATTERNS;
+  localparam int GROUP_W = $clog2(GROUP_PATTERNS);
   localparam int HIT_COUNT_W = $clog2(LAYERS + 1);
 
   typedef struct packed {
@@ -49,76 +51,51 @@ module eam_am_bank
   } end_copy_t;
 
   // ==========================================================================
-  // PATTERN STORE
+  // LOADER AND BROADCAST INPUT STAGE
   // ==========================================================================
-  table_write_t write_r;
-  logic write_hit;
-  pattern_t [PATTERNS-1:0] pattern_r;
-  logic [PATTERNS-1:0] loaded_r;
-  logic [PATTERNS-1:0] loaded_nxt;
+  logic write_bank;
+  logic [GROUPS-1:0] write_group_r;  // group of the registered pattern write, one-hot
+  logic [GROUP_W-1:0] write_index_r;
+  logic [PATTERN_W:0] write_data_r;  // loaded bit and pattern
+
+  logic [LAYERS-1:0] bcast_valid_r;  // valid in this bank
+  logic [LAYERS-1:0][SS_W-1:0] bcast_ss_r;
+  logic beat_in_bank;  // a beat valid in this bank on any layer
+  logic bcast_any_r;
+  match_end_t end_r;
+
+  assign write_bank = i_table_write.valid && i_table_write.target == TGT_PATTERN
+      && i_table_write.addr[LOADER_ADDR_W-1:INDEX_W] == (LOADER_ADDR_W - INDEX_W)'(BANK_INDEX);
+
+  always_comb begin
+    beat_in_bank = 1'b0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      beat_in_bank |= i_bcast[layer].valid && i_bcast[layer].bank_enable[BANK_INDEX];
+    end
+  end
 
   // The loader bus is registered first because it fans out to every pattern
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r.valid <= 1'b0;
+      write_group_r <= '0;
+      bcast_valid_r <= '0;
+      bcast_any_r   <= 1'b0;
+      end_r.valid   <= 1'b0;
     end else begin
-      write_r.valid <= i_table_write.valid;
-    end
-    write_r.target <= i_table_write.target;
-    write_r.addr   <= i_table_write.addr;
-    write_r.data   <= i_table_write.data;
-  end
-
-  assign write_hit = write_r.valid && write_r.target == TGT_PATTERN
-      && write_r.addr[LOADER_ADDR_W-1:INDEX_W] == (LOADER_ADDR_W - INDEX_W)'(BANK_INDEX);
-
-  always_comb begin
-    loaded_nxt = loaded_r;
-    if (write_hit) begin
-      loaded_nxt[write_r.addr[INDEX_W-1:0]] = write_r.data[PATTERN_W];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (write_hit) begin
-      pattern_r[write_r.addr[INDEX_W-1:0]] <= write_r.data[PATTERN_W-1:0];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      loaded_r <= '0;
-    end else begin
-      loaded_r <= loaded_nxt;
-    end
-  end
-
-  // ==========================================================================
-  // BROADCAST PIPELINE
-  // ==========================================================================
-  bcast_t [LAYERS-1:0] bcast_r;
-  match_end_t end_r;
-  bcast_t [COPIES-1:0][LAYERS-1:0] bcast_copy_r;
-  end_copy_t [COPIES-1:0] end_copy_r;
-  logic end_valid_r;  // control copy of the end
-  logic [SLOT_W-1:0] end_slot_r;
-  logic end_freeze_r;
-  logic end_clear_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        bcast_r[layer].valid <= 1'b0;
+      for (int group = 0; group < GROUPS; group++) begin
+        write_group_r[group] <= write_bank
+            && (int'(i_table_write.addr[INDEX_W-1:0]) >> GROUP_W) == group;
       end
-      end_r.valid <= 1'b0;
-    end else begin
       for (int layer = 0; layer < LAYERS; layer++) begin
-        bcast_r[layer].valid <= i_bcast[layer].valid;
+        bcast_valid_r[layer] <= i_bcast[layer].valid && i_bcast[layer].bank_enable[BANK_INDEX];
       end
+      bcast_any_r <= beat_in_bank;
       end_r.valid <= i_match_end.valid;
     end
+    write_index_r <= i_table_write.addr[GROUP_W-1:0];
+    write_data_r  <= i_table_write.data[PATTERN_W:0];
     for (int layer = 0; layer < LAYERS; layer++) begin
-      bcast_r[layer].ss <= i_bcast[layer].ss;
+      bcast_ss_r[layer] <= i_bcast[layer].ss;
     end
     end_r.slot         <= i_match_end.slot;
     end_r.enabled      <= i_match_end.enabled;
@@ -128,83 +105,200 @@ module eam_am_bank
     end_r.count_clear  <= i_match_end.count_clear;
   end
 
+  // ==========================================================================
+  // BUS AND END COPIES
+  // ==========================================================================
+  logic [GROUPS-1:0][LAYERS-1:0] copy_valid_r;
+  end_copy_t [GROUPS-1:0] end_copy_r;
+  logic end_valid_r;  // control copy of the end
+  logic [SLOT_W-1:0] end_slot_r;
+  logic end_freeze_r;
+  logic end_clear_r;
+  logic end_enable_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int copy = 0; copy < COPIES; copy++) begin
-        for (int layer = 0; layer < LAYERS; layer++) begin
-          bcast_copy_r[copy][layer].valid <= 1'b0;
-        end
-        end_copy_r[copy].valid <= 1'b0;
+      copy_valid_r <= '0;
+      for (int group = 0; group < GROUPS; group++) begin
+        end_copy_r[group].valid <= 1'b0;
       end
       end_valid_r <= 1'b0;
     end else begin
-      for (int copy = 0; copy < COPIES; copy++) begin
-        for (int layer = 0; layer < LAYERS; layer++) begin
-          bcast_copy_r[copy][layer].valid <= bcast_r[layer].valid;
-        end
-        end_copy_r[copy].valid <= end_r.valid;
+      for (int group = 0; group < GROUPS; group++) begin
+        copy_valid_r[group] <= bcast_valid_r;
+        end_copy_r[group].valid <= end_r.valid;
       end
       end_valid_r <= end_r.valid;
     end
-    for (int copy = 0; copy < COPIES; copy++) begin
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        bcast_copy_r[copy][layer].ss <= bcast_r[layer].ss;
-      end
-      end_copy_r[copy].enabled     <= end_r.enabled;
-      end_copy_r[copy].majority    <= end_r.majority;
-      end_copy_r[copy].bank_enable <= end_r.bank_enable[BANK_INDEX];
+    for (int group = 0; group < GROUPS; group++) begin
+      end_copy_r[group].enabled     <= end_r.enabled;
+      end_copy_r[group].majority    <= end_r.majority;
+      end_copy_r[group].bank_enable <= end_r.bank_enable[BANK_INDEX];
     end
     end_slot_r   <= end_r.slot;
     end_freeze_r <= end_r.count_freeze;
     end_clear_r  <= end_r.count_clear;
+    end_enable_r <= end_r.bank_enable[BANK_INDEX];
   end
 
   // ==========================================================================
-  // COMPARE, LATCHES AND FLAG BUFFER
+  // PATTERN GROUPS
   // ==========================================================================
-  logic [PATTERNS-1:0][LAYERS-1:0] latch_r;
-  logic [PATTERNS-1:0][LAYERS-1:0] latch_nxt;
-  logic [PATTERNS-1:0][LAYERS-1:0] matched;
-  logic [PATTERNS-1:0] road;
-  logic [PATTERNS-1:0] flag_r;
-  logic [PATTERNS-1:0] flag_nxt;
-  logic [PATTERNS-1:0][LAYERS-1:0] mask_r;
+  logic [PATTERNS-1:0] flags;
+  logic [PATTERNS-1:0][LAYERS-1:0] masks;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    localparam int FIRST = g * GROUP_PATTERNS;
+
+    logic pattern_enable;
+    logic copy_enable;
+    logic latch_enable;
+    logic flag_enable;
+    logic pattern_clk;
+    logic copy_clk;
+    logic latch_clk;
+    logic flag_clk;
+
+    pattern_t [GROUP_PATTERNS-1:0] pattern_r;
+    pattern_t [GROUP_PATTERNS-1:0] pattern_nxt;
+    logic [GROUP_PATTERNS-1:0] loaded_r;
+    logic [GROUP_PATTERNS-1:0] loaded_nxt;
+    logic [LAYERS-1:0][SS_W-1:0] copy_ss_r;
+    logic [LAYERS-1:0][SS_W-1:0] copy_ss_nxt;
+    logic [GROUP_PATTERNS-1:0][LAYERS-1:0] latch_r;
+    logic [GROUP_PATTERNS-1:0][LAYERS-1:0] latch_nxt;
+    logic [GROUP_PATTERNS-1:0][LAYERS-1:0] matched;
+    logic [GROUP_PATTERNS-1:0] road;
+    logic [GROUP_PATTERNS-1:0] flag_r;
+    logic [GROUP_PATTERNS-1:0] flag_nxt;
+    logic [GROUP_PATTERNS-1:0][LAYERS-1:0] mask_r;
+    logic [GROUP_PATTERNS-1:0][LAYERS-1:0] mask_nxt;
+
+    // Gates
+    assign pattern_enable = write_group_r[g] || !i_rst_n;
+    assign copy_enable = bcast_any_r || !i_rst_n;
+    assign latch_enable = |copy_valid_r[g] || end_copy_r[g].valid || !i_rst_n;
+    assign flag_enable = end_copy_r[g].valid || !i_rst_n;
+
+    eam_clock_gate u_gate_pattern (
+        .i_clk   (i_clk),
+        .i_enable(pattern_enable),
+        .i_test  (i_test_mode),
+        .o_clk   (pattern_clk)
+    );
+
+    eam_clock_gate u_gate_copy (
+        .i_clk   (i_clk),
+        .i_enable(copy_enable),
+        .i_test  (i_test_mode),
+        .o_clk   (copy_clk)
+    );
+
+    eam_clock_gate u_gate_latch (
+        .i_clk   (i_clk),
+        .i_enable(latch_enable),
+        .i_test  (i_test_mode),
+        .o_clk   (latch_clk)
+    );
+
+    eam_clock_gate u_gate_flag (
+        .i_clk   (i_clk),
+        .i_enable(flag_enable),
+        .i_test  (i_test_mode),
+        .o_clk   (flag_clk)
+    );
+
+    // Pattern store
+    always_comb begin
+      pattern_nxt = pattern_r;
+      loaded_nxt  = loaded_r;
+      if (write_group_r[g]) begin
+        pattern_nxt[write_index_r] = write_data_r[PATTERN_W-1:0];
+        loaded_nxt[write_index_r]  = write_data_r[PATTERN_W];
+      end
+    end
+
+    always_ff @(posedge pattern_clk) begin
+      if (!i_rst_n) begin
+        loaded_r <= '0;
+      end else begin
+        loaded_r <= loaded_nxt;
+      end
+      pattern_r <= pattern_nxt;
+    end
+
+    // Bus copy
+    always_comb begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        copy_ss_nxt[layer] = bcast_valid_r[layer] ? bcast_ss_r[layer] : copy_ss_r[layer];
+      end
+    end
+
+    always_ff @(posedge copy_clk) begin
+      copy_ss_r <= copy_ss_nxt;
+    end
+
+    // Compare, in every cycle
+    always_comb begin
+      for (int pattern = 0; pattern < GROUP_PATTERNS; pattern++) begin
+        automatic logic [HIT_COUNT_W-1:0] hits = '0;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          automatic pattern_word_t word = pattern_r[pattern][layer];
+          automatic logic [SS_W-1:0] care;
+          automatic logic hit;
+          unique case (word.dc)
+            2'd0: care = '1;
+            2'd1: care = {{(SS_W - 1) {1'b1}}, 1'b0};
+            2'd2: care = {{(SS_W - 2) {1'b1}}, 2'b00};
+            default: care = '0;
+          endcase
+          hit = copy_valid_r[g][layer] && ((copy_ss_r[layer] ^ word.ss) & care) == '0;
+          matched[pattern][layer] = latch_r[pattern][layer] || word.dc == DC_WILDCARD;
+
+          // Copy cycle: the bus already carries the next event
+          if (end_copy_r[g].valid) begin
+            latch_nxt[pattern][layer] = hit;
+          end else begin
+            latch_nxt[pattern][layer] = latch_r[pattern][layer] || hit;
+          end
+          hits += HIT_COUNT_W'(matched[pattern][layer] && end_copy_r[g].enabled[layer]);
+        end
+        road[pattern] = loaded_r[pattern] && end_copy_r[g].bank_enable
+            && hits >= HIT_COUNT_W'(end_copy_r[g].majority);
+      end
+    end
+
+    always_ff @(posedge latch_clk) begin
+      if (!i_rst_n) begin
+        latch_r <= '0;
+      end else begin
+        latch_r <= latch_nxt;
+      end
+    end
+
+    // Flag buffer and matched-layer masks
+    assign flag_nxt = end_copy_r[g].valid ? road : flag_r;
+    assign mask_nxt = end_copy_r[g].valid ? matched : mask_r;
+
+    always_ff @(posedge flag_clk) begin
+      if (!i_rst_n) begin
+        flag_r <= '0;
+      end else begin
+        flag_r <= flag_nxt;
+      end
+      mask_r <= mask_nxt;
+    end
+
+    assign flags[FIRST+:GROUP_PATTERNS] = flag_r;
+    assign masks[FIRST+:GROUP_PATTERNS] = mask_r;
+  end
+
+  // ==========================================================================
+  // FLAG BUFFER STATE
+  // ==========================================================================
   logic full_r;
   logic full_nxt;
   logic [SLOT_W-1:0] flag_slot_r;
-
-  always_comb begin
-    for (int pattern = 0; pattern < PATTERNS; pattern++) begin
-      automatic int copy = pattern / COPY_PATTERNS;
-      automatic end_copy_t event_end = end_copy_r[copy];
-      automatic logic [HIT_COUNT_W-1:0] hits = '0;
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        automatic pattern_word_t word = pattern_r[pattern][layer];
-        automatic bcast_t bus = bcast_copy_r[copy][layer];
-        automatic logic [SS_W-1:0] care;
-        automatic logic hit;
-        unique case (word.dc)
-          2'd0: care = '1;
-          2'd1: care = {{(SS_W - 1) {1'b1}}, 1'b0};
-          2'd2: care = {{(SS_W - 2) {1'b1}}, 2'b00};
-          default: care = '0;
-        endcase
-        hit = bus.valid && ((bus.ss ^ word.ss) & care) == '0;
-        matched[pattern][layer] = latch_r[pattern][layer] || word.dc == DC_WILDCARD;
-
-        // Copy cycle: the bus already carries the next event
-        if (event_end.valid) begin
-          latch_nxt[pattern][layer] = hit;
-        end else begin
-          latch_nxt[pattern][layer] = latch_r[pattern][layer] || hit;
-        end
-        hits += HIT_COUNT_W'(matched[pattern][layer] && event_end.enabled[layer]);
-      end
-      road[pattern] = loaded_r[pattern] && event_end.bank_enable
-          && hits >= HIT_COUNT_W'(event_end.majority);
-      flag_nxt[pattern] = event_end.valid ? road[pattern] : flag_r[pattern];
-    end
-  end
 
   always_comb begin
     full_nxt = full_r;
@@ -218,27 +312,9 @@ module eam_am_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      latch_r <= '0;
-      flag_r  <= '0;
-      full_r  <= 1'b0;
+      full_r <= 1'b0;
     end else begin
-      latch_r <= latch_nxt;
-      flag_r  <= flag_nxt;
-      full_r  <= full_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      if (end_copy_r[copy].valid) begin
-        for (
-            int pattern = copy * COPY_PATTERNS;
-            pattern < (copy + 1) * COPY_PATTERNS && pattern < PATTERNS;
-            pattern++
-        ) begin
-          mask_r[pattern] <= matched[pattern];
-        end
-      end
+      full_r <= full_nxt;
     end
     if (end_valid_r) begin
       flag_slot_r <= end_slot_r;
@@ -250,7 +326,7 @@ module eam_am_bank
   // ==========================================================================
   always_ff @(posedge i_clk) begin
     for (int port = 0; port < ROADS_PER_CYCLE; port++) begin
-      o_mask[port] <= mask_r[i_mask_addr[port]];
+      o_mask[port] <= masks[i_mask_addr[port]];
     end
   end
 
@@ -263,11 +339,13 @@ module eam_am_bank
   ) u_count (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_flags      (flag_r),
+      .i_test_mode  (i_test_mode),
+      .i_flags      (flags),
       .i_copy_next  (end_r.valid),
       .i_copy       (end_valid_r),
       .i_copy_freeze(end_freeze_r),
       .i_copy_clear (end_clear_r),
+      .i_copy_enable(end_enable_r),
       .i_flag_full  (full_r),
       .i_release    (i_release),
       .i_count_sweep(i_count_sweep),
@@ -280,7 +358,7 @@ module eam_am_bank
       .o_not_scanned(o_not_scanned)
   );
 
-  assign o_flags = flag_r;
+  assign o_flags = flags;
   assign o_flag_full = full_r;
   assign o_flag_slot = flag_slot_r;
 
@@ -311,7 +389,150 @@ module eam_am_bank
 
   a_end_copies_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_copy_r[COPIES-1].valid == end_valid_r && end_copy_r[0].valid == end_valid_r);
+      end_copy_r[GROUPS-1].valid == end_valid_r && end_copy_r[0].valid == end_valid_r);
+
+  // What the bank was sent in the last three cycles. These are registers of their own, not
+  // $past, because Verilator shares one $past register among the instances of a generate loop.
+  logic [GROUPS-1:0] write_in_group;
+  logic [1:0][GROUPS-1:0] write_history_r;
+  logic [2:0] beat_history_r;
+  logic [2:0] end_history_r;
+  logic gated_before_r;  // out of reset and out of test mode in the last cycle
+  logic [LAYERS-1:0] bcast_valid_past_r;
+  logic [LAYERS-1:0][SS_W-1:0] bcast_ss_past_r;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      write_in_group[group] = write_bank
+          && (int'(i_table_write.addr[INDEX_W-1:0]) >> GROUP_W) == group;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    write_history_r <= {write_history_r[0], write_in_group};
+    beat_history_r <= {beat_history_r[1:0], beat_in_bank};
+    end_history_r <= {end_history_r[1:0], i_match_end.valid};
+    gated_before_r <= i_rst_n && !i_test_mode;
+    bcast_valid_past_r <= bcast_valid_r;
+    bcast_ss_past_r <= bcast_ss_r;
+  end
+
+  // Gated groups: a register changes only at an edge its gate opens
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
+    logic copy_edges_r;  // toggled by the group's gated clocks
+    logic latch_edges_r;
+    logic flag_edges_r;
+    logic pattern_edges_r;
+    logic copy_edges_before_r;  // the same, one cycle later
+    logic latch_edges_before_r;
+    logic flag_edges_before_r;
+    logic pattern_edges_before_r;
+    logic copy_edge;  // the gated clock rose at the last edge
+    logic latch_edge;
+    logic flag_edge;
+    logic pattern_edge;
+
+    always_ff @(posedge g_group[g].copy_clk) begin
+      if (!i_rst_n) begin
+        copy_edges_r <= 1'b0;
+      end else begin
+        copy_edges_r <= !copy_edges_r;
+      end
+    end
+
+    always_ff @(posedge g_group[g].latch_clk) begin
+      if (!i_rst_n) begin
+        latch_edges_r <= 1'b0;
+      end else begin
+        latch_edges_r <= !latch_edges_r;
+      end
+    end
+
+    always_ff @(posedge g_group[g].flag_clk) begin
+      if (!i_rst_n) begin
+        flag_edges_r <= 1'b0;
+      end else begin
+        flag_edges_r <= !flag_edges_r;
+      end
+    end
+
+    always_ff @(posedge g_group[g].pattern_clk) begin
+      if (!i_rst_n) begin
+        pattern_edges_r <= 1'b0;
+      end else begin
+        pattern_edges_r <= !pattern_edges_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      copy_edges_before_r <= copy_edges_r;
+      latch_edges_before_r <= latch_edges_r;
+      flag_edges_before_r <= flag_edges_r;
+      pattern_edges_before_r <= pattern_edges_r;
+    end
+
+    assign copy_edge = copy_edges_r != copy_edges_before_r;
+    assign latch_edge = latch_edges_r != latch_edges_before_r;
+    assign flag_edge = flag_edges_r != flag_edges_before_r;
+    assign pattern_edge = pattern_edges_r != pattern_edges_before_r;
+
+    a_pattern_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_group[g].pattern_nxt != g_group[g].pattern_r || g_group[g].loaded_nxt != g_group[g].loaded_r
+        |-> g_group[g].pattern_enable);
+
+    a_copy_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_group[g].copy_ss_nxt != g_group[g].copy_ss_r |-> g_group[g].copy_enable);
+
+    a_latch_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_group[g].latch_nxt != g_group[g].latch_r |-> g_group[g].latch_enable);
+
+    a_flag_gated :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_group[g].flag_nxt != g_group[g].flag_r || g_group[g].mask_nxt != g_group[g].mask_r
+        |-> g_group[g].flag_enable);
+
+    // A valid copy holds what its source held in the cycle before, loaded at the last edge
+    a_copy_from_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (copy_valid_r[g] & ~bcast_valid_past_r) == '0);
+
+    for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
+      a_copy_superstrip :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          copy_valid_r[g][layer] |-> g_group[g].copy_ss_r[layer] == bcast_ss_past_r[layer]);
+    end
+
+    a_compare_loaded_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_valid_r[g] != '0 |-> copy_edge);
+
+    // Closed gates, from what the bank is sent: a beat without this bank's enable bit opens no
+    // gate, so a bank outside an event's mask clocks its latches and flags at the copy alone
+    a_copy_gate_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gated_before_r && !beat_history_r[1] |-> !copy_edge);
+
+    a_latch_gate_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gated_before_r && !beat_history_r[2] && !end_history_r[2] |-> !latch_edge);
+
+    a_flag_gate_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gated_before_r && !end_history_r[2] |-> !flag_edge);
+
+    a_pattern_gate_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gated_before_r && !write_history_r[1][g] |-> !pattern_edge);
+
+    // And open where they must be
+    a_copy_gate_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_history_r[1] |-> copy_edge);
+
+    a_flag_gate_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) end_history_r[2] |-> flag_edge);
+  end
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module eam_am_bank_count #(
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
 
     // Flag buffer
     input logic [PATTERNS-1:0] i_flags,
@@ -12,6 +13,7 @@ module eam_am_bank_count #(
     input logic i_copy,  // the flags load at the end of this cycle
     input logic i_copy_freeze,
     input logic i_copy_clear,
+    input logic i_copy_enable,  // the bank is in the event's bank mask
     input logic i_flag_full,
     input logic i_release,
 
@@ -66,6 +68,12 @@ module eam_am_bank_count #(
   logic scan_r;  // reads one row of flags and counts
   logic scan_nxt;
   logic scan_clear_r;
+  logic due_enable_r;  // the bank is in the mask of the event due
+  logic scan_enable_r;
+  logic scan_ram;  // the scan under way reads and writes the count RAM
+  logic scan_gate_enable;
+  logic scan_clk;
+  logic [PATTERNS-1:0] scan_flags_nxt;
   logic [ROW_W-1:0] row_r;  // scan read or sweep write
   logic [ROW_W-1:0] row_nxt;
   logic write_r;  // scan write of the row read last
@@ -180,13 +188,32 @@ module eam_am_bank_count #(
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_copy && !i_copy_freeze) begin
+      due_enable_r <= i_copy_enable;
+    end
     if (scan_take) begin
-      scan_flags_r <= i_flags;
-      scan_clear_r <= due_clear_r;
+      scan_clear_r  <= due_clear_r;
+      scan_enable_r <= due_enable_r;
     end
 
     write_row_r   <= row_r;
     write_flags_r <= flag_rows[row_r];
+  end
+
+  // Every bank takes every scanned event, whatever the mask, so that a bank outside it never
+  // scans flags left from an earlier event
+  assign scan_gate_enable = scan_take || !i_rst_n;
+  assign scan_flags_nxt   = scan_take ? i_flags : scan_flags_r;
+
+  eam_clock_gate u_gate_scan (
+      .i_clk   (i_clk),
+      .i_enable(scan_gate_enable),
+      .i_test  (i_test_mode),
+      .o_clk   (scan_clk)
+  );
+
+  always_ff @(posedge scan_clk) begin
+    scan_flags_r <= scan_flags_nxt;
   end
 
   // ==========================================================================
@@ -245,9 +272,12 @@ module eam_am_bank_count #(
   logic [ROW_W-1:0] ram_waddr;
   count_row_t ram_wdata;
 
-  assign ram_re = scan_r || read_issue;
+  // A scan of an event outside the bank's mask has no flags, so it leaves the RAM alone unless
+  // it clears the counts, with the event's own clear or one carried from a skipped event
+  assign scan_ram = scan_enable_r || scan_clear_r;
+  assign ram_re = (scan_r && scan_ram) || read_issue;
   assign ram_raddr = scan_r ? row_r : read_row_r;
-  assign ram_we = write_r || sweep_r == SWEEP_RUN;
+  assign ram_we = (write_r && scan_ram) || sweep_r == SWEEP_RUN;
   assign ram_waddr = write_r ? write_row_r : row_r;
 
   // The sweep writes zeros
@@ -495,6 +525,46 @@ module eam_am_bank_count #(
   a_sweep_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rst_n && sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
+
+  // Scan buffer gate
+  logic scan_edges_r;  // toggled by the gated clock
+
+  always_ff @(posedge scan_clk) begin
+    if (!i_rst_n) begin
+      scan_edges_r <= 1'b0;
+    end else begin
+      scan_edges_r <= !scan_edges_r;
+    end
+  end
+
+  a_scan_gated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_flags_nxt != scan_flags_r |-> scan_gate_enable);
+
+  a_scan_gate_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && !$past(
+      i_test_mode
+  ) && !$past(
+      scan_take
+  ) |-> $stable(
+      scan_edges_r
+  ));
+
+  a_scan_gate_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      scan_take
+  ) |-> $changed(
+      scan_edges_r
+  ));
+
+  // A scan of an event outside the mask that does not clear leaves the RAM alone, and its rows
+  // keep time with every other bank's
+  a_ram_idle_outside_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_take && !due_enable_r && !due_clear_r |=> (!ram_we || sweep_r == SWEEP_RUN)
+          [* ROWS + 1]);
 `endif
 
 endmodule

@@ -9,6 +9,7 @@ module eam_top
 ) (
     input  logic                                 i_clk,
     input  logic                                 i_rst_n,
+    input  logic                                 i_test_mode,     // every clock gate open
     // Stub streams, one per layer
     input  logic [       LAYERS-1:0]             i_stub_tvalid,
     output logic [       LAYERS-1:0]             o_stub_tready,
@@ -305,6 +306,7 @@ module eam_top
     ) u_am_bank (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
+        .i_test_mode(i_test_mode),
         .i_bcast(bcast),
         .i_match_end(match_end),
         .i_table_write(table_write),

@@ -24,6 +24,7 @@ module tb_eam_top;
 
   initial begin
     port_if.rst_n = 1'b0;
+    port_if.test_mode = 1'b0;
     port_if.stub_tvalid = '0;
     port_if.stub_tdata = '0;
     port_if.stub_tuser = '0;
@@ -56,6 +57,7 @@ module tb_eam_top;
   ) dut (
       .i_clk(clk),
       .i_rst_n(port_if.rst_n),
+      .i_test_mode(port_if.test_mode),
       .i_stub_tvalid(port_if.stub_tvalid),
       .o_stub_tready(port_if.stub_tready),
       .i_stub_tdata(port_if.stub_tdata),

@@ -14,6 +14,7 @@ module tb_eam_am_bank;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic test_mode = 1'b0;
   bcast_t [LAYERS-1:0] bcast;
   match_end_t match_end;
   table_write_t table_write;
@@ -41,6 +42,7 @@ module tb_eam_am_bank;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_test_mode  (test_mode),
       .i_bcast      (bcast),
       .i_match_end  (match_end),
       .i_table_write(table_write),
@@ -371,14 +373,19 @@ module tb_eam_am_bank;
   // ==========================================================================
   // Random superstrips on every layer in every cycle, added to the model of the event under way.
   // None go out while patterns are loaded, because the model compares with the new words at once.
+  // Each beat carries the bank enable bits of its event, and only beats with this bank's bit
+  // count in it.
   int bcast_percent = 0;
+  bit beat_bank_on = 1'b1;
   bcast_t [LAYERS-1:0] buses;
 
   always @(negedge clk) begin
     for (int layer = 0; layer < LAYERS; layer++) begin
       buses[layer].valid = rst_n && $urandom_range(99) < bcast_percent;
       buses[layer].ss = SS_W'($urandom_range(15));
-      if (buses[layer].valid) model_superstrip(layer, buses[layer].ss);
+      buses[layer].bank_enable = 16'($urandom) & ~(16'(1) << BANK_INDEX)
+          | 16'(beat_bank_on) << BANK_INDEX;
+      if (buses[layer].valid && beat_bank_on) model_superstrip(layer, buses[layer].ss);
     end
     bcast <= buses;
   end
@@ -485,6 +492,7 @@ module tb_eam_am_bank;
     int copy_cycle;
     int release_cycle;
 
+    beat_bank_on = ev.bank_on;
     repeat (ev.gap) step();
     while (now < ev.end_at) step();
     while (copy_hold) begin
