@@ -15,8 +15,8 @@ foreach corner $::env(CORNERS) {
 # ============================================================================
 # CLOCK GATES
 # ============================================================================
-# Clock-gating checks at the enables of the kit's integrated gate cells (ICG*), and the
-# register clock pins behind a gate or straight on the tree
+# Clock-gating checks at the enable and test inputs of the kit's integrated gate cells (ICG*),
+# and the register clock pins behind a gate or straight on the tree
 set gate_insts {}
 foreach inst [[ord::get_db_block] getInsts] {
     if {[string match ICG* [[$inst getMaster] getName]]} {
@@ -26,19 +26,21 @@ foreach inst [[ord::get_db_block] getInsts] {
 puts $report "clock_gates [llength $gate_insts]"
 
 if {[llength $gate_insts] > 0} {
-    set enables [get_pins [lmap inst $gate_insts {string cat [$inst getName] /ENA}]]
+    set enables [get_pins [concat \
+        [lmap inst $gate_insts {string cat [$inst getName] /ENA}] \
+        [lmap inst $gate_insts {string cat [$inst getName] /SE}]]]
     foreach corner $::env(CORNERS) {
         foreach {kind side} {setup max hold min} {
             set worst {}
             foreach path_end [find_timing_paths -to $enables -path_delay $side -corner $corner \
-                    -group_path_count [llength $gate_insts] -endpoint_path_count 1] {
+                    -group_path_count [llength $enables] -endpoint_path_count 1] {
                 set slack [get_property $path_end slack]
                 if {$worst eq "" || $slack < $worst} {
                     set worst $slack
                 }
             }
             if {$worst eq ""} {
-                error "signoff: no $kind check at the clock gate enables at $corner"
+                error "signoff: no $kind check at the clock gate inputs at $corner"
             }
             puts $report [format "gate_slack %s %s worst %.2f" $corner $kind $worst]
         }
