@@ -111,11 +111,13 @@ report_checks -path_count 20 -format end >> $out/timing.rpt
 report_estimate > $out/estimate.rpt
 report_cell_usage > $out/cells.rpt
 
-# Clock-gating setup checks on the enables of the gate cells
+# Clock-gating setup checks on the enable and test inputs of the gate cells. Only the ICG cells
+# have an ENA pin, and of the cells with an SE pin the scan flops are barred.
 set gate_pins [get_pins -quiet -hierarchical */ENA]
+set test_pins [get_pins -quiet -hierarchical */SE]
 if {[llength $gate_pins] > 0} {
-    report_checks -to $gate_pins > $out/gates.rpt
-    report_checks -to $gate_pins -path_count 20 -format end >> $out/gates.rpt
+    report_checks -to [concat $gate_pins $test_pins] > $out/gates.rpt
+    report_checks -to [concat $gate_pins $test_pins] -path_count 20 -format end >> $out/gates.rpt
 }
 
 # ============================================================================
