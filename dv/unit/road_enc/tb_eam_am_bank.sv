@@ -11,6 +11,9 @@ module tb_eam_am_bank;
   localparam int READ_BOUND = ROWS + 4;  // request to answer, in cycles
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int GROUP_PATTERNS = PATTERNS < 64 ? PATTERNS : 64;
+  localparam int GROUPS = PATTERNS / GROUP_PATTERNS;
+  localparam int HISTORY = 8;  // cycles kept by the gate monitor
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -122,6 +125,9 @@ module tb_eam_am_bank;
   int skips_one_cycle_early = 0;  // the take would have come in the cycle after the copy
   int takes_at_copy = 0;  // the take in the copy cycle wins
   int clears_carried_past_freeze = 0;
+  int clears_outside_mask = 0;  // a clear scanned by an event that leaves the bank out
+  int carried_clears_outside_mask = 0;  // the same with the clear of a skipped event
+  int mask_changes = 0;
   int carried_clears_applied = 0;
 
   function automatic void check(input bit ok, input string what);
@@ -183,9 +189,12 @@ module tb_eam_am_bank;
   int read_pattern = 0;
   bit event_freeze = 1'b0;  // settings and flags of the event on its way to the copy
   bit event_clear = 1'b0;
+  bit event_bank_on = 1'b1;
+  bit last_bank_on = 1'b1;
   logic [PATTERNS-1:0] event_flags;
   bit reads_at_scan_edges = 1'b0;  // requests aimed at a scan's take and last row
   bit take_now = 1'b0;  // a scan takes its flags in this cycle
+  bit take_history[HISTORY];  // take_now by cycle, for the gate monitor
   bit full_seen = 1'b0;
   bit zero_expected = 1'b0;  // reads right after a sweep
 
@@ -294,6 +303,12 @@ module tb_eam_am_bank;
     copy_seen_cycle = now;
     copies_seen++;
     if (take_cycle == now - 1) takes_at_copy++;
+    if (event_bank_on != last_bank_on) mask_changes++;
+    last_bank_on = event_bank_on;
+    if (!event_freeze && !event_bank_on && (event_clear || (skipped && due_clear))) begin
+      clears_outside_mask++;
+      if (skipped && due_clear) carried_clears_outside_mask++;
+    end
     if (skipped) begin
       skips++;
       pulses_owed++;
@@ -328,6 +343,7 @@ module tb_eam_am_bank;
   // The copy hold is the union of road_enc's hold and the sweep
   always @(negedge clk) begin
     if (!rst_n || now <= reset_end) begin
+      take_now = 1'b0;
       count_read <= 1'b0;
       full_seen = 1'b0;
       scan_due = 1'b0;
@@ -361,6 +377,7 @@ module tb_eam_am_bank;
     end
     if (sweep_seen && !sweep_busy) sweep_end = now;
     sweep_seen = sweep_busy;
+    take_history[now%HISTORY] = take_now;
   end
 
   task automatic step();
@@ -375,19 +392,130 @@ module tb_eam_am_bank;
   // None go out while patterns are loaded, because the model compares with the new words at once.
   // Each beat carries the bank enable bits of its event, and only beats with this bank's bit
   // count in it.
+  // In the gate tests single beats go out at the cycles of a schedule instead.
   int bcast_percent = 0;
   bit beat_bank_on = 1'b1;
+  int next_bank_on = -1;  // bank enable bit of the beats from the next end on, if set
+  bit beats_scheduled = 1'b0;
+  int scheduled_layer[int];  // by cycle
+  logic [SS_W-1:0] scheduled_ss[int];
+  bit beat_history[HISTORY];  // a beat valid in the bank, by cycle
   bcast_t [LAYERS-1:0] buses;
 
   always @(negedge clk) begin
+    bit beat_in_bank;
+    beat_in_bank = 1'b0;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      buses[layer].valid = rst_n && $urandom_range(99) < bcast_percent;
-      buses[layer].ss = SS_W'($urandom_range(15));
+      if (beats_scheduled) begin
+        buses[layer].valid = rst_n && scheduled_layer.exists(now) && scheduled_layer[now] == layer;
+        buses[layer].ss = buses[layer].valid ? scheduled_ss[now] : SS_W'($urandom);
+      end else begin
+        buses[layer].valid = rst_n && $urandom_range(99) < bcast_percent;
+        buses[layer].ss = SS_W'($urandom_range(15));
+      end
       buses[layer].bank_enable = 16'($urandom) & ~(16'(1) << BANK_INDEX)
           | 16'(beat_bank_on) << BANK_INDEX;
-      if (buses[layer].valid && beat_bank_on) model_superstrip(layer, buses[layer].ss);
+      if (buses[layer].valid && beat_bank_on) begin
+        model_superstrip(layer, buses[layer].ss);
+        beat_in_bank = 1'b1;
+      end
     end
+    beat_history[now%HISTORY] = beat_in_bank;
     bcast <= buses;
+  end
+
+  // ==========================================================================
+  // GATE MONITOR
+  // ==========================================================================
+  // A gate opens at the edge after the cycle of its enable, and in reset and test mode. The
+  // enables are expected from what the testbench sent: a pattern write two cycles ahead, a beat
+  // valid in the bank two cycles ahead (copy) or three (latches), the end three cycles ahead
+  // (latches and flags), and the scan's take in the cycle before.
+  logic [GROUPS-1:0] pattern_edge_seen = '0;
+  logic [GROUPS-1:0] copy_edge_seen = '0;
+  logic [GROUPS-1:0] latch_edge_seen = '0;
+  logic [GROUPS-1:0] flag_edge_seen = '0;
+  bit scan_edge_seen = 1'b0;
+  bit end_history[HISTORY];
+  int write_history[HISTORY];  // group written, or -1
+  bit open_history[HISTORY];  // reset or test mode
+  bit gate_checks_on = 1'b0;
+  int pattern_edges[GROUPS];
+  int closed_copy_edges = 0;
+  int closed_latch_edges = 0;
+  int open_in_test_mode = 0;
+  int flag_edges_outside_mask = 0;
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_gate_probe
+    always @(posedge u_dut.g_group[g].pattern_clk) pattern_edge_seen[g] = 1'b1;
+    always @(posedge u_dut.g_group[g].copy_clk) copy_edge_seen[g] = 1'b1;
+    always @(posedge u_dut.g_group[g].latch_clk) latch_edge_seen[g] = 1'b1;
+    always @(posedge u_dut.g_group[g].flag_clk) flag_edge_seen[g] = 1'b1;
+  end
+
+  always @(posedge u_dut.u_count.scan_clk) scan_edge_seen = 1'b1;
+
+  function automatic int past(input int cycles);
+    return (now - cycles + HISTORY) % HISTORY;
+  endfunction
+
+  always @(negedge clk) begin
+    bit forced;
+    bit copy_open;
+    bit latch_open;
+    bit flag_open;
+    end_history[now%HISTORY]   = match_end.valid;
+    write_history[now%HISTORY] = -1;
+    if (table_write.valid && table_write.target == TGT_PATTERN
+        && int'(table_write.addr) / PATTERNS == BANK_INDEX) begin
+      write_history[now%HISTORY] = int'(table_write.addr) % PATTERNS / GROUP_PATTERNS;
+    end
+    open_history[now%HISTORY] = !rst_n || test_mode;
+
+    if (gate_checks_on && now >= HISTORY) begin
+      forced = open_history[past(1)];
+      copy_open = forced || beat_history[past(2)];
+      latch_open = forced || beat_history[past(3)] || end_history[past(3)];
+      flag_open = forced || end_history[past(3)];
+      for (int group = 0; group < GROUPS; group++) begin
+        check(pattern_edge_seen[group] == (forced || write_history[past(2)] == group), $sformatf(
+              "pattern gate of group %0d %s at cycle %0d",
+              group,
+              pattern_edge_seen[group] ? "open" : "closed",
+              now
+              ));
+        check(copy_edge_seen[group] == copy_open, $sformatf(
+              "copy gate of group %0d %s at cycle %0d",
+              group,
+              copy_edge_seen[group] ? "open" : "closed",
+              now
+              ));
+        check(latch_edge_seen[group] == latch_open, $sformatf(
+              "latch gate of group %0d %s at cycle %0d",
+              group,
+              latch_edge_seen[group] ? "open" : "closed",
+              now
+              ));
+        check(flag_edge_seen[group] == flag_open, $sformatf(
+              "flag gate of group %0d %s at cycle %0d",
+              group,
+              flag_edge_seen[group] ? "open" : "closed",
+              now
+              ));
+        if (pattern_edge_seen[group] && !forced) pattern_edges[group]++;
+      end
+      check(scan_edge_seen == (forced || take_history[past(1)]), $sformatf(
+            "scan gate %s at cycle %0d", scan_edge_seen ? "open" : "closed", now));
+      if (!copy_open) closed_copy_edges++;
+      if (!latch_open) closed_latch_edges++;
+      if (forced && rst_n && !beat_history[past(2)] && !end_history[past(3)]) open_in_test_mode++;
+      if (flag_open && !forced && !event_bank_on) flag_edges_outside_mask++;
+    end
+    pattern_edge_seen = '0;
+    copy_edge_seen = '0;
+    latch_edge_seen = '0;
+    flag_edge_seen = '0;
+    scan_edge_seen = 1'b0;
   end
 
   // ==========================================================================
@@ -507,6 +635,7 @@ module tb_eam_am_bank;
     seen = '0;
     event_freeze = ev.freeze;
     event_clear = ev.clear;
+    event_bank_on = ev.bank_on;
     event_flags = expected_flags;
     match_end <= '{
         valid: 1'b1,
@@ -521,6 +650,7 @@ module tb_eam_am_bank;
     // Requests meet the end on its way to the copy only in the test aimed at the scan's edges.
     // The next event's superstrips keep arriving, also in the end cycle.
     reads_allowed = reads_at_scan_edges;
+    if (next_bank_on >= 0) beat_bank_on = next_bank_on != 0;
     step();
     match_end <= '0;
     do begin
@@ -644,6 +774,8 @@ module tb_eam_am_bank;
     end
   endtask
 
+  int bank_off_percent = 10;
+
   function automatic event_t random_event(input int index, input int majority_max,
                                           input int freeze_percent, input int clear_percent,
                                           input int sweep_percent);
@@ -653,7 +785,7 @@ module tb_eam_am_bank;
     ev.majority_max = majority_max;
     ev.freeze = $urandom_range(99) < freeze_percent;
     ev.clear = $urandom_range(99) < clear_percent;
-    ev.bank_on = $urandom_range(9) != 0;
+    ev.bank_on = $urandom_range(99) >= bank_off_percent;
     case ($urandom_range(
         5
     ))
@@ -945,6 +1077,123 @@ module tb_eam_am_bank;
     end
   endtask
 
+  // Single beats on one layer, one, two or three cycles apart, in events whose masks leave the
+  // bank in, out and in again, every pattern group written, and the gate monitor on. The next
+  // event's first beats go out around each end, and copies close together skip events, some of
+  // them carrying a clear into an event outside the mask. With test mode, test mode toggles at
+  // random cycles.
+  bit test_mode_toggles = 1'b0;
+  int spacings[4];
+
+  always @(posedge clk) begin
+    if (test_mode_toggles && $urandom_range(19) == 0) test_mode <= !test_mode;
+  end
+
+  task automatic schedule_beats(input int first, input int beats, input int spacing,
+                                output int last);
+    int layer = $urandom_range(LAYERS - 1);
+    int cycle = first;
+    for (int beat = 0; beat < beats; beat++) begin
+      int pattern = $urandom_range(PATTERNS - 1);
+      scheduled_layer[cycle] = layer;
+
+      // Mostly a superstrip of a pattern, so that latches set
+      scheduled_ss[cycle] = $urandom_range(3) != 0 ? words[pattern][layer][SS_W-1:0] :
+          SS_W'($urandom_range(15));
+      if (beat > 0) spacings[spacing]++;
+      last = cycle;
+      cycle += spacing;
+    end
+  endtask
+
+  task automatic test_gate(input int events, input bit toggle_test_mode);
+    event_t ev;
+    bit bank_on[$];
+    int first;
+    int last;
+    int end_cycle;
+    read_percent = 10;
+    bank_off_percent = 40;
+    load_bank(90);
+    gate_checks_on = 1'b1;
+    beats_scheduled = 1'b1;
+    test_mode_toggles = toggle_test_mode;
+
+    // In, out, out, in, then at random
+    for (int event_index = 0; event_index <= events; event_index++) begin
+      if (event_index % 8 < 4) bank_on.push_back(event_index % 8 == 0 || event_index % 8 == 3);
+      else bank_on.push_back($urandom_range(99) >= bank_off_percent);
+    end
+
+    schedule_beats(now + 2, $urandom_range(1, 6), $urandom_range(1, 3), last);
+    beat_bank_on = bank_on[0];
+    for (int event_index = 0; event_index < events; event_index++) begin
+      ev = random_event(event_index, 2, 10, 20, 0);
+      ev.bank_on = bank_on[event_index];
+      ev.gap = 0;
+      ev.release_delay = $urandom_range(7) == 0 ? -1 : $urandom_range(3);
+      end_cycle = last + $urandom_range(1, 3);
+      ev.end_at = end_cycle;
+
+      // The next event's beats start in the end cycle or up to two cycles after it
+      first = end_cycle + $urandom_range(2);
+      schedule_beats(first, $urandom_range(1, 6), $urandom_range(1, 3), last);
+      next_bank_on = int'(bank_on[event_index+1]);
+      end_event(ev);
+      if (last < now) schedule_beats(now + 1, $urandom_range(1, 6), $urandom_range(1, 3), last);
+
+      // A pattern write into a random group between events
+      if (event_index % 16 == 8) begin
+        write_pattern(BANK_INDEX * PATTERNS + $urandom_range(PATTERNS - 1), 1'b1);
+        table_write <= '0;
+        step();
+        if (last < now) schedule_beats(now + 1, $urandom_range(1, 6), $urandom_range(1, 3), last);
+      end
+      if (event_index % 50 == 25) begin
+        read_all_counts();
+        if (last < now) schedule_beats(now + 1, $urandom_range(1, 6), $urandom_range(1, 3), last);
+      end
+    end
+    next_bank_on = -1;
+    beats_scheduled = 1'b0;
+    test_mode_toggles = 1'b0;
+    test_mode <= 1'b0;
+    read_all_counts();
+
+    for (int group = 0; group < GROUPS; group++) begin
+      check(toggle_test_mode || pattern_edges[group] > 0, $sformatf(
+            "pattern gate of group %0d never opened for a write", group));
+    end
+    check(spacings[1] > 0 && spacings[2] > 0 && spacings[3] > 0, $sformatf(
+          "beats %0d, %0d and %0d times one, two and three cycles apart",
+          spacings[1],
+          spacings[2],
+          spacings[3]
+          ));
+    check(masked_events > 0 && mask_changes > 0 && flag_edges_outside_mask > 0, $sformatf(
+          "%0d events outside the mask, %0d mask changes, %0d copies outside the mask",
+          masked_events,
+          mask_changes,
+          flag_edges_outside_mask
+          ));
+    // Scans of eight rows end before the next copy, so at 64 patterns no event is skipped
+    check(clears_outside_mask > 0 && (ROWS < 16 || carried_clears_outside_mask > 0), $sformatf(
+          "%0d clears outside the mask, %0d of them carried from a skipped event",
+          clears_outside_mask,
+          carried_clears_outside_mask
+          ));
+    check(closed_copy_edges > 0 && closed_latch_edges > 0, $sformatf(
+          "%0d edges with the copy gates closed, %0d with the latch gates closed",
+          closed_copy_edges,
+          closed_latch_edges
+          ));
+    check(!toggle_test_mode || open_in_test_mode > 0, "no gate opened by test mode alone");
+    $display("%0d clears outside the mask, %0d carried, %0d mask changes", clears_outside_mask,
+             carried_clears_outside_mask, mask_changes);
+    $display("%0d edges with the copy gates closed, %0d with the latch gates closed, %0d %s",
+             closed_copy_edges, closed_latch_edges, open_in_test_mode, "opened by test mode alone");
+  endtask
+
   // ==========================================================================
   // SEQUENCE
   // ==========================================================================
@@ -974,6 +1223,8 @@ module tb_eam_am_bank;
       "count_overlap": test_count_overlap(300);
       "count_skip": test_count_skip(300);
       "count_rate": test_count_rate(40);
+      "gate": test_gate(400, 1'b0);
+      "gate_test_mode": test_gate(400, 1'b1);
       default: check(1'b0, $sformatf("unknown test %s", test));
     endcase
 
