@@ -304,7 +304,10 @@ discarded). When every layer is done and the banks' flag buffer is free,
 data_org drives ``o_match_end`` for one cycle, after the last broadcast of the
 event, with the enabled mask (live and valid layers), threshold and bank
 enables. ``i_abort`` (the match and encode deadline) ends the broadcast of the
-slot early: its remaining entries are discarded.
+slot early: its remaining entries are discarded. Every broadcast beat also
+carries the bank enables of its event (``bcast_t.bank_enable``), taken from the
+snapshot of the slot being broadcast, as for the match end. A beat in the
+cycle of a match end already belongs to the next slot and carries its enables.
 
 Each bank registers the broadcast and ``o_match_end`` through the same
 pipeline, so the end is seen after the last superstrip. At the end the bank
@@ -318,6 +321,63 @@ while bank 0's ``o_copy_hold`` is high or a previous end is still in the bank
 pipeline. Every bank holds, takes and skips in the same cycles, so bank 0's
 hold stands for all of them.
 
+Clock gates
+~~~~~~~~~~~
+
+Nearly all flops of the block sit in the banks, and most of them can change
+only in a few cycles. We therefore clock them through integrated clock gates
+(``eam_clock_gate``, the kit's ICG cell in synthesis and a latch model in
+simulation), one set per group of 64 patterns (``min(64, PATTERNS)``). Each
+gate's enable is a register, or a small decode of registers, from the cycle
+before the edge it opens, ORed with ``!i_rst_n`` so that the synchronous reset
+reaches every flop behind it. ``i_test_mode`` drives the test input of every
+gate and opens them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - gate
+     - registers behind it
+     - enable (cycle before the edge)
+   * - ``g_group[g].u_gate_pattern``
+     - ``pattern_r``, ``loaded_r``
+     - ``write_group_r[g]``, the group of the registered loader write, one-hot
+   * - ``g_group[g].u_gate_copy``
+     - ``copy_ss_r``, the superstrips of the group's bus copy
+     - ``bcast_any_r``, a beat valid in the bank in the input stage
+   * - ``g_group[g].u_gate_latch``
+     - ``latch_r``
+     - a valid beat in the group's bus copy, or ``end_copy_r[g].valid``
+   * - ``g_group[g].u_gate_flag``
+     - ``flag_r``, ``mask_r``
+     - ``end_copy_r[g].valid``
+   * - ``u_count.u_gate_scan``
+     - ``scan_flags_r``
+     - ``scan_take``
+
+The bank's input stage drops a beat whose ``bank_enable`` bit for the bank is
+clear, so a bank outside an event's mask opens no copy gate for it and clocks
+its latches and flags only at the copy, which clears the latches. The valid
+bits of the bus and end copies, the input stage, the count control and the flag
+buffer state take every edge. Every gated register has an explicit next value
+(``*_nxt``), and the bank asserts, per group, that it differs from the current
+value only while the gate's enable is set.
+
+The superstrip of a copy is written as ``ss_nxt = source valid ? source ss :
+ss_r``, and the gate opens on the valid bit of the stage it copies. A second
+level of copies, if one is ever added, must open on the valid bit of the first
+level, the stage it copies. The input stage's valid bit leads that by a cycle,
+so a second level opened on it would load the first level's stale superstrip
+beside a fresh valid bit (design review, bank clock gating).
+The bank asserts that every valid copy equals what its source held in the
+cycle before and that its gate opened at the edge that loaded it.
+
+The gated clocks simulate like any other clock in the simulator and in
+Verilator: a flop behind a gate samples the value from before the edge.
+The bank's own gate checks keep the inputs of earlier cycles in registers of
+their own rather than in ``$past``, because Verilator 5.052 shares one ``$past``
+register among the instances of a generate loop.
+
 Usage counts
 ~~~~~~~~~~~~
 
@@ -326,7 +386,17 @@ set at the copy, whatever road_enc later does with the road. The counts live in
 ``eam_am_bank_count``, in a one-read one-write RAM of ``PATTERNS``/8 rows of
 eight ``COUNT_W``-bit counts (128 rows of 8 x 16 bits at 1,024 patterns). Every
 bank scans every event, a bank outside the event's bank mask with no flags set,
-so all banks count the same events and keep the same timing.
+so all banks count the same events and keep the same timing. Every bank's scan
+buffer takes every scanned event, whatever the mask, so a bank outside the mask
+never scans flags left from an earlier event.
+
+A scan of an event outside the bank's mask changes no count unless it clears
+them, so its rows run in step with the other banks' scans while the RAM is
+neither read nor written. The mask bit travels with the copy (``i_copy_enable``)
+into the due scan, and the RAM takes the scan's reads and writes when the bank
+was in the mask or the scan clears the counts, by the event's own clear or by
+one carried from a skipped event. Following the event's own clear alone would
+lose a carried clear in that bank (design review, bank clock gating).
 
 Each copy without ``count_freeze`` makes a scan due. The scan first takes the
 whole flag buffer into a scan buffer of ``PATTERNS`` flops in one cycle, together

@@ -253,3 +253,34 @@ rows were found by the top-level rate tests on the RTL.
      - When the previous trailer is taken, out loads the trailer of an event that has ended with nothing left to send in the same cycle, so it is presented in the next cycle or at its due cycle.
      - out unit test ``out``; top-level tests ``top_trailer_pairs``, ``top_rate_short_frames_one`` and ``top_rate_headers_one``.
 
+
+Bank clock gating
+-----------------
+
+Clock gating of the banks was reviewed before its design work with the requirements, the plan
+and the specification. The main rules held. Each beat carries the bank mask of its own event, so
+a bank that leaves or joins at an event boundary sees exactly the beats of its events, a first
+beat that reaches a copy in the copy cycle of the event before included. Every gate is open in
+reset, every enable leaves a register, and the invariant of a gated group compares its next value
+with its current one, so it can be proved on a model with one clock. Three cases failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A bank outside an event's mask was to take the clock only in the copy cycle. If its scan buffer is not loaded at that event's take, a clearing scan writes the flags of an earlier event (bank 3 counts pattern 5 in event 1, event 2 leaves bank 3 out and carries the clear, and the count reads 1 instead of 0). A clear passed on from a skipped event is lost in such a bank if the count RAM's write enable follows only the event's own clear bit.
+     - medium
+     - Every bank's scan buffer takes every scanned event, whatever the mask. The count RAM of a bank outside the mask is read and written only by a scan that clears the counts, and its writes follow the scan's effective clear, a clear carried from a skipped event included.
+     - bank unit tests ``am_bank_gate`` and ``am_bank_gate_test_mode`` (clears in events outside the mask, some carried from skipped events, counts against the model). The top-level tests of a clear carried by an event that leaves a bank out after that bank counted, and of a skipped event carrying the clear followed by such an event, have not landed yet.
+   * - Every bus copy was to open on the valid bit of the bank's input stage. A second level of copies opened that way would open a cycle early and stay closed in the cycle its source takes a single beat, so its valid bit is set beside an older superstrip and the compare sets or misses a layer.
+     - high if built so
+     - Each level of copies opens on the valid bit of the stage it copies. The bank asserts that a valid copy equals what its source held in the cycle before.
+     - bank unit tests ``am_bank_gate``, ``am_bank_gate_test_mode`` and ``am_bank_gate_p64`` (single beats on one layer one, two and three cycles apart, with the bank in, out of and back in the mask), and the assertion in every test of the bank and the top. Top-level tests of the same beats have not landed yet.
+   * - The clock tree is built below each gate, so skew between the trees falls on hold at every copy bit, because the path from the free-running input stage to the gated copies is a bare wire. A clock tree tool that clones gates leaves a routed netlist with gate cells that the RTL does not have, which an equivalence check that pairs gates one to one cannot prove.
+     - medium
+     - An early trial layout of the 256-pattern bank with its gates records skew, hold repair and the equivalence result. Gate cloning is turned off in the layout config, or the check maps the clones, if either fails.
+     - ``make pnr`` and ``make equiv`` on the bank at 64, 256 and 1,024 patterns, at WC and BC, not run yet.
