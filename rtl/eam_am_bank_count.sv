@@ -559,8 +559,7 @@ module eam_am_bank_count #(
       scan_edges_r
   ));
 
-  // A scan of an event outside the mask that does not clear leaves the RAM alone, and its rows
-  // keep time with every other bank's
+  // A scan of an event outside the mask that does not clear leaves the RAM alone
   a_ram_idle_outside_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scan_take && !due_enable_r && !due_clear_r |=> (!ram_we || sweep_r == SWEEP_RUN)
