@@ -372,11 +372,17 @@ beside a fresh valid bit (design review, bank clock gating).
 The bank asserts that every valid copy equals what its source held in the
 cycle before and that its gate opened at the edge that loaded it.
 
-The gated clocks simulate like any other clock in the simulator and in
-Verilator: a flop behind a gate samples the value from before the edge.
-The bank's own gate checks keep the inputs of earlier cycles in registers of
-their own rather than in ``$past``, because Verilator 5.052 shares one ``$past``
-register among the instances of a generate loop.
+The bank's unit tests ``am_bank_gate``, ``am_bank_gate_test_mode`` and
+``am_bank_gate_p64`` compare the edges of every gated clock, cycle by cycle,
+with those expected from what the testbench sent, and check flags, masks and
+counts against its model. They pass in the simulator and in Verilator, so in
+both a flop behind a gate samples the value from before the edge, as every
+other flop does.
+
+The bank's gate checks keep the inputs of earlier cycles in registers of
+their own rather than in ``$past``. Verilator 5.052 gives all instances of a
+generate loop one ``$past`` register for a signal declared inside the loop, so
+such a check compares one group's signal with another group's.
 
 Usage counts
 ~~~~~~~~~~~~

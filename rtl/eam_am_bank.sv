@@ -391,8 +391,9 @@ module eam_am_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       end_copy_r[GROUPS-1].valid == end_valid_r && end_copy_r[0].valid == end_valid_r);
 
-  // What the bank was sent in the last three cycles. These are registers of their own, not
-  // $past, because Verilator shares one $past register among the instances of a generate loop.
+  // What the bank was sent in the last three cycles, and the gated clocks' edges below, are kept
+  // in registers of their own rather than in $past. Verilator gives all instances of a generate
+  // loop one $past register for a signal declared inside the loop.
   logic [GROUPS-1:0] write_in_group;
   logic [1:0][GROUPS-1:0] write_history_r;
   logic [2:0] beat_history_r;
