@@ -110,15 +110,19 @@ lead, the filter's counter index), none of which their tops read. In this round:
   61 s, equivalence checks of 17 s and 10 s.
 - the filter and its constant store when they were added, and fit once its pass bit took the
   veto. Equivalence checks of 24 s, 87 s and 93 s.
-- the link receiver, the stub mapper and the data organizer's lane once the link tokens carried
-  their ``ends`` bit. Equivalence checks of 12 s, 67 s and 20 s.
-- the bank at 64, 256 and 1,024 patterns once its copy stopped waiting for the usage scan, the
-  full bank in 992 s of flow. Equivalence checks of 11 s, 144 s and 236 s.
+- the link receiver and the stub mapper once the link tokens carried their ``ends`` bit.
+  Equivalence checks of 12 s and 67 s.
+- the bank at 64, 256 and 1,024 patterns and the data organizer's lane once the bank gated its
+  clocks and every broadcast beat carried its event's bank enables (see "Clock gates" below).
+  Flows of 194 s, 516 s, 1,109 s and 355 s on four threads, equivalence checks of 34 s,
+  149 s, 172 s and 34 s. The RTL that ships differs from theirs only in a comment among the
+  bank's assertions, and the bank's netlist at 64 patterns from it is the same byte for byte.
 - dup once its drain list took out's discard, and out once it loads the next event's trailer as
   the current one is taken. Equivalence checks of 382 s and 4 s.
 - comb at a lower placement density, and once with its reset registered on entry (below).
 
-Each passed on its first attempt but comb. The road encoder and fit_const were laid out in an
+Each passed on its first attempt but comb and the gated bank at 1,024 patterns, whose first
+flow was ended by the kernel (below). The road encoder and fit_const were laid out in an
 earlier round on sources equal in every file that their tops read, apart from package
 constants that they do not use.
 
@@ -129,15 +133,15 @@ eam_evt_mgr        34,194   0       90 x 90    493 / 0     54 / 0    1214 / 0  1
 eam_cfg            30,364   0       90 x 90    673 / 0     69 / 0    808 / 0   21 / 0    0    0         61     equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
 eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
-eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         614    equal
+eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         355    equal
 eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
 eam_fit            207,194  0       346 x 346  230 / 0     53 / 0    1088 / 0  8 / 0     0    0         861    equal
 eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
 eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         149    equal
 eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  25 / 0    0    0         798    equal
-eam_am_bank_p64    31,825   0       100 x 100  1348 / 0    41 / 0    1608 / 0  10 / 0    0    0         104    equal
-eam_am_bank_p256   123,180  0       193 x 193  1107 / 0    43 / 0    1501 / 0  10 / 0    0    0         810    equal
-eam_am_bank        434,877  2       356 x 356  771 / 0     46 / 0    1332 / 0  10 / 0    0    0         992    equal
+eam_am_bank_p64    31,058   0       100 x 100  1342 / 0    42 / 0    1606 / 0  12 / 0    0    0         194    equal
+eam_am_bank_p256   124,019  0       192 x 192  884 / 0     46 / 0    1404 / 0  10 / 0    0    0         516    equal
+eam_am_bank        438,393  2       354 x 354  604 / 0     42 / 0    1265 / 0  10 / 0    0    0         1109   equal
 eam_out            5,826    4       64 x 64    665 / 0     49 / 0    799 / 0   10 / 0    0    0         95     equal
 eam_dup            321,947  16      295 x 295  797 / 0     45 / 0    1378 / 0  10 / 0    0    0         2072   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
@@ -146,11 +150,15 @@ These pass: all nets routed, no DRC violation, no negative slack at either corne
 routed netlist proved equal to its RTL. The bank's three layouts carry the usage counts (two
 register-file tiles of the count RAM at 1,024 patterns, flops at the smaller sizes).
 
-The bank at its full 1,024 patterns was laid out with its scan buffer and the skip of an event
-still due at the next copy
-(``make build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done PNR_THREADS=2``,
-389,242 cells by synthesis). It passes with no violation in 992 s of flow on two threads, while
-other layouts shared the machine, and its equivalence check took 236 s. The config keeps M5 off
+The bank at its full 1,024 patterns was laid out with its clock gates (``make
+build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done PNR_THREADS=4``,
+383,308 cells by synthesis). The first flow placed and routed it, but the kernel ended the
+final report's step for want of memory (signal 9 at 3.3 GB, while other runs held most of the
+machine's 24 GB), so the layout had no final timing. The second flow, from the same netlist and
+config, passes with no violation in 1,109 s, and its equivalence check took 172 s. Without the
+gates the bank had 434,877 cells after routing and +771 ps of setup slack at the slow corner.
+Its least setup slack (+604 ps) now runs from the reset input to the bus copies' valid register
+(``bcast_any_r``). The config keeps M5 off
 the pin edges of the bank's two macros, as for comb and the data organizer's lane, because an
 earlier layout without that keep-out routed with three violations left on M4 at a pin of one of
 the count RAM's register files (an end-of-line rule, a spacing and a short to the supply).
@@ -286,6 +294,70 @@ eam_comb, first rebuild     383,591  80      601 x 601  -57 / -775  31 / 0      
 
 The synthesis of each layout is part of ``make pnr`` and is not listed.
 
+Clock gates
+-----------
+
+The bank clocks its pattern groups, bus copies, match latches, flags and scan buffer through
+clock gates. Each is an instance of the kit's integrated clock gate (``ICGx1_ASAP7_75t_R``) in
+``eam_clock_gate``, four for each group of 64 patterns and one for the scan buffer, so the bank
+has 5 gates at 64 patterns, 17 at 256 and 65 at 1,024. Synthesis keeps these instances as
+written and adds no gates of its own. The platform's config bars the gate cells from use, and
+``pnr/config.mk`` frees them again (``DONT_USE_CELLS`` keeps the rest of the platform's list), so
+that the router can size them. The clock tree builds a branch behind each gate and balances it
+against the registers on the free-running clock. Neither the tree nor timing repair copied a
+gate in these layouts. Each routed netlist holds as many gates as its synthesis, which
+``pnr/report.py`` checks, and the equivalence checker pairs each gate cell with its instance in
+the RTL, so a copy would leave the check without a proof.
+
+The flow times a clock-gating setup and hold check at the enable and the test input of every
+gate. ``pnr/signoff.tcl`` writes the least slack of these checks at each corner into
+``6_signoff.rpt``, with the insertion delay at the slow corner of the registers behind a gate
+and of those on the free-running clock, and ``layout.json`` carries them (``clock_gates``).
+Synthesis times the setup check alone, in ``gates.rpt`` beside each unit's reports.
+
+The figures below are from the layouts of the table above, in ps. Insertion delay is the range
+of clock arrival at the registers' clock pins at the slow corner after routing, with the
+number of registers. Hold repair gives the endpoints that missed hold and the buffers added,
+after the clock tree and again after global routing.
+
+=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
+Layout             Gates  Gates WC        Gates BC        Free clock            Behind gates            Hold after tree     Hold after routing
+                          setup / hold    setup / hold
+=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
+eam_am_bank_p64    5      1369 / 52       1632 / 31       191 to 204 (1,407)    190 to 212 (5,628)      306 / 1,369         12 / 325
+eam_am_bank_p256   17     967 / 181       1457 / 82       268 to 285 (4,489)    275 to 297 (22,512)     954 / 4,322         185 / 1,576
+eam_am_bank        65     695 / 220       1322 / 90       469 to 490 (558)      464 to 497 (90,048)     1,229 / 10,549      296 / 5,629
+=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
+
+We laid the bank out at 256 patterns with its gates as soon as the first complete RTL of the
+gates was in, before the rest of the closure (``make
+build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done
+PNR_THREADS=4``, in a build folder of its own, on a copy of the RTL equal to that of the commit
+that added the gates). It passed, and the later layout of the same RTL in the table above gave
+the same netlist and slacks. What it showed:
+
+- Skew. The branches behind the gates are balanced with the free-running clock to within the
+  tree's own spread. At the slow corner the registers behind gates are clocked 275 to 297 ps
+  after the clock input and the free-running ones 268 to 285 ps, so a free register launches
+  at most 29 ps before a gated one captures. After the tree, before routing, the tree gave 298
+  to 313 ps (15 ps of skew).
+- Hold repair. After the tree 954 endpoints missed hold, the worst by 287 ps on the
+  registered end of event from its input, and repair added 4,322 buffers. After global routing
+  185 endpoints missed by up to 10 ps, one of them the test input of a latch gate, and 1,576
+  more buffers closed them. The bank without gates had 123,180 cells after routing against
+  124,019 now.
+- Cloning. Synthesis gave 17 gates and the routed netlist holds 17, sized up to
+  ``ICGx8DC_ASAP7_75t_R`` (14) and ``ICGx6p67DC_ASAP7_75t_R`` (3). The clock tree and repair
+  were left at the config's settings, since neither copied a gate.
+- Equivalence. The routed netlist was proved equal to its RTL in 142 s, each gate cell paired
+  with its instance in the reference.
+
+The least setup slack at the slow corner (+884 ps, against +1,107 ps without gates) runs from
+the reset input to the register of the loader's write group (``write_group_r``). Before that
+RTL was in, a copy of the bank with gates on its pattern groups, latches and flags alone was
+laid out by the same target to try the config. It passed in 480 s of flow and was proved
+equal, with 12 gates before and after the layout.
+
 Notes
 -----
 
@@ -325,14 +397,14 @@ from the area, and is listed beside it. Figures are in ps.
 ================  =========  =========  ========  ======  =============  ======
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
-eam_am_bank       389,242    89,778     +288      8       +932           33
+eam_am_bank       383,308    90,604     +211      8       +917           86
 eam_top_small     1,833,229  390,553    +11       45      -427           151
 eam_top_large     1,800,581  324,724    +20       55      -244           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
 eam_comb          353,931    77,467     +17       6       +164           92
 eam_cfg           24,837     5,142      +122      3       +664           2
 eam_evt_mgr       25,367     3,329      +11       51      +34            8
-eam_data_org      118,635    25,112     +641      22      +578           91
+eam_data_org      118,633    25,080     +718      6       +668           48
 eam_ssid_map      143,301    34,449     +316      2       +951           19
 eam_fit           122,849    13,934     +174      45      +115           62
 eam_filter        35,686     5,983      +285      44      +191           11
@@ -344,7 +416,12 @@ eam_out           3,509      849        +599      6       +692           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs, on the RTL that ships (SYNTH_THREADS=2 or 3).
+whole builds by theirs, on the RTL that ships (SYNTH_THREADS=2 or 3). The bank and the data
+organizer were synthesized again by their targets once the bank gated its clocks and the
+broadcast carried the bank enables. Both least slacks by the estimate now run from the reset
+input, in the bank to a match latch behind a gate (``g_group[5].latch_r``). The bank's 65 gate
+cells are kept as written, and the least slack at their enable and test inputs is +1,263 ps
+(``gates.rpt``). The whole builds were not synthesized again with the gates.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
