@@ -357,7 +357,7 @@ $(GATES_OUT)/synth/summary.json: $(wildcard $(RTL)/*.sv $(RTL)/*.f) $(SYNTH_SDC)
 # FORMAL
 # ============================================================================
 FORMAL_OUT := $(OUT)/formal
-FORMAL_PROOFS := eam_road_enc eam_evt_mgr eam_link_rx
+FORMAL_PROOFS := eam_road_enc eam_evt_mgr eam_link_rx eam_am_bank
 FORMAL_JOBS ?= $(call AT_MOST,2)
 
 # Each .sby file holds proof tasks and cover tasks that show the proofs are not vacuous. Every
