@@ -564,6 +564,11 @@ module eam_am_bank_count #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       scan_take && !due_enable_r && !due_clear_r |=> (!ram_we || sweep_r == SWEEP_RUN)
           [* ROWS + 1]);
+
+  // Nor does it read the RAM, which only a readback may do meanwhile
+  a_ram_unread_outside_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scan_take && !due_enable_r && !due_clear_r |=> (!ram_re || read_issue) [* ROWS + 1]);
 `endif
 
 endmodule
