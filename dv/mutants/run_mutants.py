@@ -121,9 +121,11 @@ def run_one(row, words, args):
         lines = [line for line in output.splitlines() if line.startswith(("PASS", "FAIL"))]
         if not lines or any(run_id not in line for line in lines):
             return "error", f"no result, see {work / 'runs.log'}"
-        if any("build exit" in line or "build timed out" in line for line in lines):
+        # The test runner's reason starts with "build" for a failed or stopped build and with
+        # "run" for a run stopped by a limit
+        if any(": build " in line for line in lines):
             return "no build", f"see {work / 'runs.log'}"
-        kills = [line for line in lines if line.startswith("FAIL") and "timed out" not in line]
+        kills = [line for line in lines if line.startswith("FAIL") and ": run " not in line]
         if kills:
             return "killed", f"{note}: {kills[0].split(': ', 1)[-1][:90]}"
         # A run cut by the wall clock is killed only by an error it logged before the cut
