@@ -33,22 +33,49 @@ module eam_comb
   localparam int INFLIGHT_MAX = 14;  // beats between the road port and the queue write
 
   // ==========================================================================
+  // RESET
+  // ==========================================================================
+  // The reset port has a long input delay, so comb's registers are reset from rst_n_r and leave
+  // reset a cycle after the block. The port reaches only these two flops, the road ready and the
+  // output gates.
+  logic rst_n_r;
+  logic out_on_r;  // low from the cycle after reset to the second cycle after it
+  logic out_on;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r  <= i_rst_n;
+    out_on_r <= i_rst_n && rst_n_r;
+  end
+
+  // The outputs are held low from the first cycle of reset, because comb's registers keep their
+  // contents to the end of the first cycle after it. out_on_r is a flop of its own, low one cycle
+  // longer than rst_n_r, so that the output gates stay off the reset tree and synthesis does not
+  // join the two.
+  assign out_on = i_rst_n && out_on_r;
+
+  // ==========================================================================
   // ROAD INPUT
   // ==========================================================================
   // A beat is taken only when the road queue can hold every beat still in the
   // count pipeline plus this one, so nothing behind the pattern reads stalls.
+  logic road_room;
   logic accept;
   logic beat_done;
   logic [INFLIGHT_W-1:0] inflight_r;
   logic [QUEUE_W-1:0] queue_free;
 
-  assign o_road_ready = i_rst_n && (QUEUE_W + 1)'(queue_free)
+  assign road_room = (QUEUE_W + 1)'(queue_free)
       >= (QUEUE_W + 1)'(ROADS_PER_CYCLE) * ((QUEUE_W + 1)'(inflight_r) + 1'b1);
-  assign accept = i_road_valid && o_road_ready;
+
+  // In comb's last reset cycle the ready is high, and the beat goes into the count stage's first
+  // register and the in-flight count, whose reset value takes it. The accept leaves out the reset
+  // port: a beat taken while the port is low is cleared at the count stage's second register.
+  assign accept = i_road_valid && (!rst_n_r || road_room);
+  assign o_road_ready = i_rst_n && (!rst_n_r || road_room);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inflight_r <= '0;
+    if (!rst_n_r) begin
+      inflight_r <= INFLIGHT_W'(accept);
     end else begin
       inflight_r <= inflight_r + INFLIGHT_W'(accept) - INFLIGHT_W'(beat_done);
     end
@@ -59,21 +86,21 @@ module eam_comb
   // ==========================================================================
   // The abort port has a long input delay, so the abort is registered here and every part of
   // comb takes it from this register. Work of a slot read, stored or decided in the abort's
-  // first cycle is dropped at its next stage.
+  // first cycle is dropped at its next stage. The register has no reset, so that it takes an
+  // abort in the first cycle after reset.
   logic [SLOTS-1:0] abort_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_r <= '0;
-    end else begin
-      abort_r <= i_abort;
-    end
+    abort_r <= i_abort;
   end
 
   // ==========================================================================
   // COUNT AND GRANT
   // ==========================================================================
   counted_beat_t counted;
+  head_read_t [LAYERS-1:0][1:0] head_read;
+  table_rdata_t table_rdata;
+  logic [EV_STROBES-1:0] event_strobe;
   logic [ROADS_PER_CYCLE-1:0] push;
   road_desc_t [ROADS_PER_CYCLE-1:0] push_desc;
 
@@ -81,16 +108,16 @@ module eam_comb
       .PATTERNS(PATTERNS)
   ) u_count (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_road(i_road),
       .i_accept(accept),
       .i_snapshot(i_snapshot),
       .i_slot_status(i_slot_status),
-      .o_head_read(o_head_read),
+      .o_head_read(head_read),
       .i_head_row(i_head_row),
       .i_table_write(i_table_write),
       .i_table_read(i_table_read),
-      .o_table_rdata(o_table_rdata),
+      .o_table_rdata(table_rdata),
       .o_counted(counted)
   );
 
@@ -99,13 +126,13 @@ module eam_comb
       .COMB_CAP(COMB_CAP)
   ) u_grant (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_counted(counted),
       .i_abort(abort_r),
       .o_push(push),
       .o_push_desc(push_desc),
       .o_beat_done(beat_done),
-      .o_event_strobe(o_event_strobe)
+      .o_event_strobe(event_strobe)
   );
 
   // ==========================================================================
@@ -119,7 +146,7 @@ module eam_comb
 
   eam_comb_queue u_queue (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_push(push),
       .i_push_desc(push_desc),
       .o_free(queue_free),
@@ -145,7 +172,7 @@ module eam_comb
       .LANES(LANES)
   ) u_deal (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_head_valid(head_valid),
       .i_head(head),
       .o_pop(pop),
@@ -170,7 +197,7 @@ module eam_comb
 
   eam_comb_ends u_ends (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_write(end_write),
       .i_write_entry(end_write_entry),
       .o_free(end_free),
@@ -189,13 +216,14 @@ module eam_comb
   logic row_take;
   comb_t [LANES-1:0][LANES-1:0] take_comb;
   logic [LANES-1:0][SLOTS-1:0] lane_busy;
+  stub_read_t [LAYERS-1:0][LANES-1:0] stub_read;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     stub_read_t  [LAYERS-1:0] lane_read;
     stub_entry_t [LAYERS-1:0] lane_stub;
 
     for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
-      assign o_stub_read[layer][lane] = lane_read[layer];
+      assign stub_read[layer][lane] = lane_read[layer];
       assign lane_stub[layer] = i_stub[layer][lane];
     end
 
@@ -203,7 +231,7 @@ module eam_comb
         .LANES(LANES)
     ) u_lane (
         .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(rst_n_r),
         .i_push(lane_push[lane]),
         .i_road(lane_road[lane]),
         .o_ready(lane_ready[lane]),
@@ -224,12 +252,16 @@ module eam_comb
   // ==========================================================================
   // MERGE
   // ==========================================================================
+  comb_beat_t [LANES-1:0] comb;
+  stage_report_t report;
+  logic [15:0] hwm_combs;
+
   eam_comb_merge #(
       .LANES(LANES),
       .COMB_CAP(COMB_CAP)
   ) u_merge (
       .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n_r),
       .i_end_valid(end_valid),
       .i_end(end_head),
       .o_end_pop(end_pop),
@@ -242,11 +274,56 @@ module eam_comb
       .i_take_comb(take_comb),
       .i_busy(lane_busy),
       .i_push(lane_push),
-      .o_comb(o_comb),
+      .o_comb(comb),
       .i_comb_ready(i_comb_ready),
-      .o_report(o_report),
-      .o_hwm_combs(o_hwm_combs)
+      .o_report(report),
+      .o_hwm_combs(hwm_combs)
   );
+
+  // ==========================================================================
+  // OUTPUT GATES
+  // ==========================================================================
+  // Only the valids take the reset port. Payloads that the block reads without a valid (the
+  // readback data, which the top ORs, and the high-water mark, which cfg takes every cycle) are
+  // gated by out_on_r alone, because their readers are in reset in the first cycle of reset.
+  always_comb begin
+    o_head_read = head_read;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int k = 0; k < 2; k++) begin
+        o_head_read[layer][k].valid = out_on && head_read[layer][k].valid;
+      end
+    end
+  end
+
+  always_comb begin
+    o_stub_read = stub_read;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_stub_read[layer][lane].valid = out_on && stub_read[layer][lane].valid;
+      end
+    end
+  end
+
+  always_comb begin
+    o_comb = comb;
+    for (int position = 0; position < LANES; position++) begin
+      o_comb[position].valid = out_on && comb[position].valid;
+      o_comb[position].last  = out_on && comb[position].last;
+    end
+  end
+
+  always_comb begin
+    o_report = report;
+    o_report.valid = out_on && report.valid;
+  end
+
+  always_comb begin
+    o_table_rdata.valid = out_on && table_rdata.valid;
+    o_table_rdata.data  = out_on_r ? table_rdata.data : '0;
+  end
+
+  assign o_event_strobe = out_on ? event_strobe : '0;
+  assign o_hwm_combs = out_on_r ? hwm_combs : '0;
 
   // ==========================================================================
   // ASSERTIONS
@@ -264,11 +341,11 @@ module eam_comb
   else $error("road beat changed while waiting");
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
   else $error("count pipeline holds more beats than it has stages");
 
   a_beat_done_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_done |-> inflight_r != '0)
+  assert property (@(posedge i_clk) disable iff (!rst_n_r) beat_done |-> inflight_r != '0)
   else $error("count pipeline produced a beat it never took");
 
   // A group leaves comb two cycles after its decision, so nothing of a slot leaves two cycles or
@@ -281,11 +358,50 @@ module eam_comb
 
   for (genvar position = 0; position < LANES; position++) begin : g_assert_position
     a_not_aborted_at_port :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n_r)
         o_comb[position].valid |-> !port_abort_before_r[o_comb[position].comb.slot])
     else
       $error("combination of slot %0d sent two cycles after its abort", o_comb[position].comb.slot);
   end
+
+  // Quiet outputs from the first cycle of reset through the first cycle after it
+  logic reset_before_r;
+  logic quiet;
+  logic [LANES-1:0] comb_valid;
+  logic [LANES-1:0] comb_last;
+  logic [LAYERS-1:0][1:0] head_valid_out;
+  logic [LAYERS-1:0][LANES-1:0] stub_valid_out;
+
+  always_ff @(posedge i_clk) begin
+    reset_before_r <= !i_rst_n;
+  end
+
+  assign quiet = !i_rst_n || reset_before_r;
+
+  always_comb begin
+    for (int position = 0; position < LANES; position++) begin
+      comb_valid[position] = o_comb[position].valid;
+      comb_last[position]  = o_comb[position].last;
+    end
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int k = 0; k < 2; k++) begin
+        head_valid_out[layer][k] = o_head_read[layer][k].valid;
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        stub_valid_out[layer][lane] = o_stub_read[layer][lane].valid;
+      end
+    end
+  end
+
+  a_outputs_quiet :
+  assert property (@(posedge i_clk) quiet |-> comb_valid == '0 && comb_last == '0
+      && !o_report.valid && o_event_strobe == '0 && !o_table_rdata.valid
+      && head_valid_out == '0 && stub_valid_out == '0)
+  else $error("comb output valid in reset or in the first cycle after it");
+
+  a_outputs_cleared :
+  assert property (@(posedge i_clk) reset_before_r |-> o_table_rdata.data == '0 && o_hwm_combs == '0)
+  else $error("comb readback data or high-water mark left over from before reset");
 `endif
 
 endmodule

@@ -129,22 +129,23 @@ module eam_comb_count
     );
   end
 
+  // comb leaves reset a cycle after the block, so a readback asked for in its last reset cycle
+  // is taken as the reset value
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_pending_r <= 1'b0;
+      read_pending_r <= read_request && read_in_range;
       read_served_r <= 1'b0;
       read_done_r <= 1'b0;
-      read_empty_r <= 1'b0;
     end else begin
       read_pending_r <= read_pending_nxt;
       read_served_r <= read_serve;
       read_done_r <= read_served_r;
-      read_empty_r <= read_request && !read_in_range;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_addr_r <= read_addr_nxt;
+    read_addr_r  <= read_addr_nxt;
+    read_empty_r <= read_request && !read_in_range;
   end
 
   // The data is zero unless valid, because the top ORs the readback of every table owner
@@ -183,14 +184,17 @@ module eam_comb_count
     end
   end
 
+  // No reset on the first register, so that it takes a road beat of comb's last reset cycle
+  always_ff @(posedge i_clk) begin
+    request_r <= fetch_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      request_r <= '0;
       fetch_r <= '0;
       head_meta_r <= '0;
       head_read_r <= '0;
     end else begin
-      request_r <= fetch_nxt;
       fetch_r <= request_r;
       head_meta_r[0] <= fetch_r;
       for (int d = 1; d <= HEAD_DELAY; d++) begin
