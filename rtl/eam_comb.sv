@@ -341,11 +341,13 @@ module eam_comb
   else $error("road beat changed while waiting");
 
   a_inflight_bound :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      rst_n_r
+  )) inflight_r <= INFLIGHT_W'(INFLIGHT_MAX))
   else $error("count pipeline holds more beats than it has stages");
 
   a_beat_done_inflight :
-  assert property (@(posedge i_clk) disable iff (!rst_n_r) beat_done |-> inflight_r != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(rst_n_r)) beat_done |-> inflight_r != '0)
   else $error("count pipeline produced a beat it never took");
 
   // A group leaves comb two cycles after its decision, so nothing of a slot leaves two cycles or
@@ -358,8 +360,9 @@ module eam_comb
 
   for (genvar position = 0; position < LANES; position++) begin : g_assert_position
     a_not_aborted_at_port :
-    assert property (@(posedge i_clk) disable iff (!rst_n_r)
-        o_comb[position].valid |-> !port_abort_before_r[o_comb[position].comb.slot])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        rst_n_r
+    )) o_comb[position].valid |-> !port_abort_before_r[o_comb[position].comb.slot])
     else
       $error("combination of slot %0d sent two cycles after its abort", o_comb[position].comb.slot);
   end

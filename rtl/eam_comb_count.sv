@@ -432,21 +432,28 @@ module eam_comb_count
   // ==========================================================================
 `ifndef SYNTHESIS
   a_no_write_with_road :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pattern_write |-> !(|road_read))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) pattern_write |-> !(|road_read))
   else $error("pattern write while a road is read");
 
   a_one_readback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_request |-> !read_pending_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_request |-> !read_pending_r)
   else $error("pattern readback while one is pending");
 
   a_readback_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> ##[0:64] read_serve)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_pending_r |-> ##[0:64] read_serve)
   else $error("pattern readback starved");
 
   a_unfittable_no_combs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      counted_r.valid |-> (!counted_r.road[0].unfittable || counted_r.road[0].combs == '0)
-      && (!counted_r.road[1].unfittable || counted_r.road[1].combs == '0))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) counted_r.valid |-> (!counted_r.road[0].unfittable || counted_r.road[0].combs == '0) &&
+      (!counted_r.road[1].unfittable || counted_r.road[1].combs == '0))
   else $error("unfittable road with combinations");
 `endif
 

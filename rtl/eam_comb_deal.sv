@@ -197,78 +197,91 @@ module eam_comb_deal
   end
 
   a_end_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_write |-> i_end_free != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_end_write |-> i_end_free != '0)
   else $error("event end queue overflow");
 
   a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(end_take))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(end_take))
   else $error("two event ends taken in one cycle");
 
   a_road_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) road_take[0] |-> i_head[0].combs != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) road_take[0] |-> i_head[0].combs != '0)
   else $error("road dealt with no combinations");
 
   for (genvar k = 0; k < DISPATCH; k++) begin : g_assert_pop
     a_pop_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_pop > DISPATCH_W'(k) |-> i_head_valid[k])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) o_pop > DISPATCH_W'(k) |-> i_head_valid[k])
     else $error("deal popped past the queue head");
 
     // A road below the last end's next index belongs to an ended event
     a_road_after_end :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        road_take[k] |-> !(i_head[k].first - ended_next_r >= INDEX_W'(1 << (INDEX_W - 1))))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) road_take[k] |-> !(i_head[k].first - ended_next_r >= INDEX_W'(1 << (INDEX_W - 1))))
     else $error("road %0d dealt behind its event's end", k);
 
     a_end_after_roads :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        end_take[k] |-> take == DISPATCH'((1 << (k + 1)) - 1))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) end_take[k] |-> take == DISPATCH'((1 << (k + 1)) - 1))
     else $error("event end %0d taken ahead of a head before it or with one after it", k);
   end
 
   for (genvar k = 1; k < DISPATCH; k++) begin : g_assert_head
     a_take_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[k] |-> take[k-1])
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) take[k] |-> take[k-1])
     else $error("head %0d taken before the one ahead of it", k);
 
     a_one_event :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        take[k] |-> i_head[k].slot == i_head[0].slot && !i_head[k-1].last)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) take[k] |-> i_head[k].slot == i_head[0].slot && !i_head[k-1].last)
     else $error("heads of two events taken in one cycle");
 
     a_roads_follow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        road_take[k] |-> i_head[k].first == i_head[k-1].first + INDEX_W'(i_head[k-1].combs))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) road_take[k] |-> i_head[k].first == i_head[k-1].first + INDEX_W'(i_head[k-1].combs))
     else $error("road %0d does not follow the one ahead of it", k);
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
     a_push_ready :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_lane_push[lane] |-> i_lane_ready[lane])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) o_lane_push[lane] |-> i_lane_ready[lane])
     else $error("push to lane %0d while full", lane);
 
     // Larger roads go to ready lanes with fewer combinations to issue
     for (genvar other = 0; other < LANES; other++) begin : g_other
       if (other != lane) begin : g_pair
         a_size_order :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            o_lane_push[lane] && o_lane_push[other]
-            && o_lane_road[lane].combs > o_lane_road[other].combs
-            |-> i_lane_pending[lane] <= i_lane_pending[other])
+        assert property (@(posedge i_clk) disable iff (!$sampled(
+            i_rst_n
+        )) o_lane_push[lane] && o_lane_push[other] && o_lane_road[lane].combs >
+            o_lane_road[other].combs |-> i_lane_pending[lane] <= i_lane_pending[other])
         else $error("lane %0d took the larger road with more to issue than lane %0d", lane, other);
 
         a_lightest_taken :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-            o_lane_push[lane] && i_lane_ready[other] && !o_lane_push[other]
-            |-> i_lane_pending[lane] <= i_lane_pending[other])
+        assert property (@(posedge i_clk) disable iff (!$sampled(
+            i_rst_n
+        )) o_lane_push[lane] && i_lane_ready[other] &&
+            !o_lane_push[other] |-> i_lane_pending[lane] <= i_lane_pending[other])
         else $error("lane %0d passed over for lane %0d with more to issue", other, lane);
       end
     end
   end
 
   a_pushes_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $countones(
       o_lane_push
   ) == $countones(
       road_take

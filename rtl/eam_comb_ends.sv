@@ -57,16 +57,17 @@ module eam_comb_ends
   // ==========================================================================
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> free_r != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_write |-> free_r != '0)
   else $error("event end queue overflow");
 
   a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> stored_r != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_pop |-> stored_r != '0)
   else $error("event end queue popped while empty");
 
   a_count_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stored_r + free_r + (ADDR_W + 1)'(popped_r) == (ADDR_W + 1)'(END_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) stored_r + free_r + (ADDR_W + 1)'(popped_r) == (ADDR_W + 1)'(END_DEPTH))
   else $error("event end queue count and free space disagree");
 `endif
 

@@ -218,33 +218,41 @@ module eam_comb_grant
   // ==========================================================================
 `ifndef SYNTHESIS
   a_push_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_r[1] |-> push_r[0])
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) push_r[1] |-> push_r[0])
   else $error("second queue entry without the first");
 
   a_grant_within_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) remaining_r <= COMB_COUNT_W'(COMB_CAP))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) remaining_r <= COMB_COUNT_W'(COMB_CAP))
   else $error("remaining combinations above the cap");
 
   a_base_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (base_r & INDEX_W'(LANES - 1)) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (base_r & INDEX_W'(LANES - 1)) == '0)
   else $error("event does not start at a group");
 
   a_end_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      last_r |=> o_push[0] && o_push_desc[o_push[1]].last
-      && o_push_desc[o_push[1]].first + INDEX_W'(o_push_desc[o_push[1]].combs) == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) last_r |=> o_push[0] && o_push_desc[o_push[1]].last &&
+      o_push_desc[o_push[1]].first + INDEX_W'(o_push_desc[o_push[1]].combs) == $past(
       base_stop
   ))
   else $error("event end entry missing or not at the event's stop index");
 
   a_end_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_push[1] |-> !o_push_desc[0].last)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_push[1] |-> !o_push_desc[0].last)
   else $error("event end ahead of a road of its beat");
 
   a_grant_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_counted.valid && grant[0] != i_counted.road[0].combs && !aborted
-      && i_counted.road[0].valid |-> grant[1] == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_counted.valid && grant[0] != i_counted.road[0].combs && !aborted &&
+      i_counted.road[0].valid |-> grant[1] == '0)
   else $error("road granted after a cut road");
 `endif
 

@@ -741,80 +741,94 @@ module eam_comb_lane
 
   // The merge keeps the lane's copy of the group only while busy is asserted
   a_enumerate_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_valid_r |-> o_busy[act_slot_r])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) act_valid_r |-> o_busy[act_slot_r])
   else $error("road of slot %0d enumerated with its busy bit clear", act_slot_r);
 
   a_push_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> o_ready)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_push |-> o_ready)
   else $error("road pushed into a full lane");
 
   a_push_road :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push |-> i_road.combs != '0 && i_road.combs <= GRANT_W'(FETCH_CAP))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_push |-> i_road.combs != '0 && i_road.combs <= GRANT_W'(FETCH_CAP))
   else $error("road pushed with %0d combinations", i_road.combs);
 
   a_buffers_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tail_r - free_r <= PTR_W'(LANE_BUFFERS) && enum_r - free_r <= tail_r - free_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) tail_r - free_r <= PTR_W'(LANE_BUFFERS) && enum_r - free_r <= tail_r - free_r)
   else $error("road buffers overrun");
 
   a_act_enumerated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_valid_r |-> act_buffer_r == enum_r[LANE_BUFFER_W-1:0] && enum_r != tail_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) act_valid_r |-> act_buffer_r == enum_r[LANE_BUFFER_W-1:0] && enum_r != tail_r)
   else $error("enumerated road outside its buffer");
 
   // Storage: every issued combination has its stubs in the buffer, in a held buffer
   a_read_stubs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r |-> read_written == '1 && held[read_r.buffer])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_valid_r |-> read_written == '1 && held[read_r.buffer])
   else $error("combination read before its stubs are in the buffer");
 
   // Every combination of a road is read once, and all of them before its buffer is freed
   a_read_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r |-> !read_done_r[read_r.buffer][read_r.index]
-      && enumerated_r[read_r.buffer][read_r.index])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_valid_r |-> !read_done_r[read_r.buffer][read_r.index] &&
+      enumerated_r[read_r.buffer][read_r.index])
   else $error("combination %0d of buffer %0d read twice", read_r.index, read_r.buffer);
 
   a_free_all_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_nxt != free_r && !i_abort[road_r[free_buffer].slot]
-      |-> read_done_r[free_buffer] == all_combs[free_buffer]
-      && !(read_valid_r && read_r.buffer == free_buffer))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) free_nxt != free_r && !i_abort[road_r[free_buffer].slot] |-> read_done_r[free_buffer] ==
+      all_combs[free_buffer] && !(read_valid_r && read_r.buffer == free_buffer))
   else $error("buffer freed with combinations not read");
 
   a_remaining :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held[free_buffer] && tail_r != free_r |-> 32'(remaining_r[free_buffer])
-      == 32'(road_r[free_buffer].combs) - $countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) held[free_buffer] && tail_r != free_r |-> 32'(remaining_r[free_buffer]) ==
+      32'(road_r[free_buffer].combs) - $countones(
       read_done_r[free_buffer]
   ))
   else $error("remaining count of the oldest buffer off");
 
   a_issue_not_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_abort[spot_r[issue_spot].slot])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) issue |-> !i_abort[spot_r[issue_spot].slot])
   else $error("combination issued for an aborted event");
 
   a_store_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_valid_r && !i_abort[read_r.slot] |-> read_ahead < GROUP_W'(WINDOW_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_valid_r && !i_abort[read_r.slot] |-> read_ahead < GROUP_W'(WINDOW_DEPTH))
   else $error("combination read for a group outside the window");
 
   a_busy_covers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((held_slots | window_busy | (read_valid_r ? SLOTS'(1) << read_r.slot : '0)
-      | (store_valid_r ? SLOTS'(1) << store_comb_r.slot : '0)) & ~o_busy) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) ((held_slots | window_busy | (read_valid_r ? SLOTS'(1) << read_r.slot : '0) |
+       (store_valid_r ? SLOTS'(1) << store_comb_r.slot : '0)) & ~o_busy) == '0)
   else $error("busy misses a road or combination of the lane");
 
   a_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (PENDING_W + 1)'(o_pending) == pending_model)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (PENDING_W + 1)'(o_pending) == pending_model)
   else $error("pending count %0d, held roads have %0d", o_pending, pending_model);
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_assert_slot
     a_slot_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (PENDING_W + 1)'(slot_pending_r[slot]) == slot_pending_model[slot])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) (PENDING_W + 1)'(slot_pending_r[slot]) == slot_pending_model[slot])
     else
       $error(
           "slot %0d pending count %0d, its held roads have %0d",
@@ -825,14 +839,16 @@ module eam_comb_lane
   end
 
   a_odometer_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_valid_r |-> act_block_r <= BLOCK_W'(LAYERS))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) act_valid_r |-> act_block_r <= BLOCK_W'(LAYERS))
   else $error("road asked for more combinations than it has");
 
   // Candidates lie between head and tail, belong to held roads and lie inside the window
   a_spot_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      spot_count <= SPOT_W'(LANE_CANDIDATES) && (spot_valid_r & ~spot_inside) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) spot_count <= SPOT_W'(LANE_CANDIDATES) && (spot_valid_r & ~spot_inside) == '0)
   else $error("candidate outside the head and tail");
 
   // Deadlock freedom. The merge waits for the lowest unsent combination of group i_group. If
@@ -840,47 +856,54 @@ module eam_comb_lane
   // same group, so the candidates cannot be full. A ready candidate of that group issues
   // within the number of candidates ahead of it.
   a_full_not_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      act_valid_r && !act_aborted && !candidate_room |-> act_ahead != '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) act_valid_r && !act_aborted && !candidate_room |-> act_ahead != '0)
   else $error("candidates full with the current group still to enumerate");
 
   for (genvar spot = 0; spot < LANE_CANDIDATES; spot++) begin : g_assert_spot
     a_spot_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        spot_valid_r[spot] |-> held[spot_r[spot].buffer]
-        && spot_r[spot].slot == road_r[spot_r[spot].buffer].slot)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) spot_valid_r[spot] |-> held[spot_r[spot].buffer] &&
+        spot_r[spot].slot == road_r[spot_r[spot].buffer].slot)
     else $error("candidate %0d of a buffer not held", spot);
 
     a_spot_window :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        spot_valid_r[spot] && !spot_kill[spot]
-        |-> spot_group[spot] - i_group < GROUP_W'(WINDOW_DEPTH))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) spot_valid_r[spot] &&
+        !spot_kill[spot] |-> spot_group[spot] - i_group < GROUP_W'(WINDOW_DEPTH))
     else $error("candidate %0d outside the window", spot);
 
     a_spot_issues :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        spot_wait_r[spot] <= (LANE_CANDIDATE_W + 1)'(LANE_CANDIDATES))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) spot_wait_r[spot] <= (LANE_CANDIDATE_W + 1)'(LANE_CANDIDATES))
     else $error("ready candidate %0d passed over for %0d cycles", spot, spot_wait_r[spot]);
   end
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_assert_layer
     a_digit_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        act_valid_r |-> RADIX_W'(act_digit_r[layer]) < act_radix_r[layer])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) act_valid_r |-> RADIX_W'(act_digit_r[layer]) < act_radix_r[layer])
     else $error("layer %0d position past its radix", layer);
 
     a_write_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        write[layer] |-> held[write_buffer[layer]]
-        && !written_r[write_buffer[layer]][layer][write_pos[layer]]
-        && (POS_W + 1)'(write_pos[layer]) < fetch_count[write_buffer[layer]][layer])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) write[layer] |-> held[write_buffer[layer]] &&
+        !written_r[write_buffer[layer]][layer][write_pos[layer]] &&
+        (POS_W + 1)'(write_pos[layer]) < fetch_count[write_buffer[layer]][layer])
     else $error("layer %0d writes a position that expects no stub", layer);
 
     // The walker's view of the written positions against a bit per position
     a_probe_written :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        act_valid_r && !act_aborted && comb_present[layer]
-        |-> probe_written[layer] == written_r[act_buffer_r][layer][act_digit_r[layer]])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) act_valid_r && !act_aborted && comb_present[layer] |-> probe_written[layer] ==
+        written_r[act_buffer_r][layer][act_digit_r[layer]])
     else
       $error(
           "layer %0d position %0d of buffer %0d seen as written %0b",
@@ -891,23 +914,25 @@ module eam_comb_lane
       );
 
     a_free_filled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        free_nxt != free_r && !i_abort[road_r[free_buffer].slot]
-        |-> ($countones(
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) free_nxt != free_r && !i_abort[road_r[free_buffer].slot] |-> ($countones(
         written_r[free_buffer][layer]
     ) == int'(fetch_count[free_buffer][layer])))
     else $error("layer %0d buffer freed before its stubs are in", layer);
 
     a_walk_ahead :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        walk_pointer[layer] - free_r <= tail_r - free_r)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) walk_pointer[layer] - free_r <= tail_r - free_r)
     else $error("layer %0d walker behind the oldest buffer", layer);
 
     // The lane keeps the rows only and takes the radix and presence from their counts
     a_push_radix :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_push |-> i_road.layer[layer].present == (push_radix[layer] != '0)
-        && (!i_road.layer[layer].present || i_road.layer[layer].radix == push_radix[layer]))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_push |-> i_road.layer[layer].present == (push_radix[layer] != '0) &&
+        (!i_road.layer[layer].present || i_road.layer[layer].radix == push_radix[layer]))
     else
       $error(
           "layer %0d pushed with radix %0d for lists of %0d stubs",

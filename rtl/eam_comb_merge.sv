@@ -345,90 +345,112 @@ module eam_comb_merge
 
   for (genvar position = 0; position < LANES; position++) begin : g_assert_position
     a_one_lane :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(position_lanes[position]))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) $onehot0(
+        position_lanes[position]
+    ))
     else $error("two lanes show position %0d of group %0d", position, group_r);
 
     a_not_aborted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !sent_aborted[position])
+    assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !sent_aborted[position])
     else $error("combination of aborted slot %0d sent", o_comb[position].comb.slot);
 
     if (position > 0) begin : g_not_zero
       a_last_lane_zero :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_comb[position].last)
+      assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !o_comb[position].last)
       else $error("event end on position %0d", position);
     end
   end
 
   a_group_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_send |=> group_r == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_send |=> group_r == $past(
       group_r
   ) + 1'b1)
   else $error("group number did not step by one after a group");
 
   a_abort_held_to_marker :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && end_aborted |=> i_abort[
-      report_slot_r])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) end_send && end_aborted |=> i_abort[report_slot_r])
   else $error("abort of an ended slot dropped before its marker");
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
     a_lane_group :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_busy[lane] != '0 |-> lane_group_r[lane] == group_r)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_busy[lane] != '0 |-> lane_group_r[lane] == group_r)
     else $error("busy lane %0d reads group %0d at group %0d", lane, lane_group_r[lane], group_r);
 
     a_lane_read_row :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_busy[lane] != '0 |-> lane_read_row_r[lane] == group_r[ROW_W-1:0])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_busy[lane] != '0 |-> lane_read_row_r[lane] == group_r[ROW_W-1:0])
     else $error("busy lane %0d reads row %0d at group %0d", lane, lane_read_row_r[lane], group_r);
 
     a_idle_lane_empty :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_busy[lane] == '0 |-> i_row_valid[lane] == '0)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_busy[lane] == '0 |-> i_row_valid[lane] == '0)
     else $error("idle lane %0d shows a row", lane);
   end
 
   a_group_after :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_after_r == group_r + 1'b1)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_after_r == group_r + 1'b1)
   else $error("group after the current one out of step");
 
   a_taken_all_shown :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_send |-> (shown & ~due) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_send |-> (shown & ~due) == '0)
   else $error("group %0d passed with positions %b written and not sent", group_r, shown & ~due);
 
   // A jump over the rest of an aborted event leaves no entry behind in the current row
   a_end_row_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_send && !end_here |-> shown == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) end_send && !end_here |-> shown == '0)
   else $error("event end passed group %0d with positions %b written", group_r, shown);
 
   a_end_not_behind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_end_valid && !end_aborted |-> i_end.next[INDEX_W-1:GROUP_BITS] - group_r
-      < GROUP_W'(1 << (GROUP_W - 1)))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_end_valid &&
+      !end_aborted |-> i_end.next[INDEX_W-1:GROUP_BITS] - group_r < GROUP_W'(1 << (GROUP_W - 1)))
   else $error("group %0d passed the end of the event at the head", group_r);
 
   a_event_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_send && i_end_valid |-> shown_slots == SLOTS'(1) << i_end.slot)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_send && i_end_valid |-> shown_slots == SLOTS'(1) << i_end.slot)
   else $error("group %0d holds combinations of another event", group_r);
 
   a_end_one_group :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(end_send && group_send))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(end_send && group_send))
   else $error("event end and a group decided in one cycle");
 
   a_marker_per_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comb[0].last == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_comb[0].last == $past(
       o_end_pop && i_end_valid, 2
   ))
   else $error("event marker without its end entry, or an end entry without its marker");
 
   a_report_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_report.valid |-> o_report.count <= COMB_COUNT_W'(COMB_CAP))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_report.valid |-> o_report.count <= COMB_COUNT_W'(COMB_CAP))
   else $error("event sent more combinations than the cap");
 
   a_prefix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_count != '0 |-> (beat_valid_r & (beat_valid_r + 1'b1)) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) beat_count != '0 |-> (beat_valid_r & (beat_valid_r + 1'b1)) == '0)
   else $error("group sent with positions %b", beat_valid_r);
 
   // Order of the combinations sent: within a road by index, roads ascending, and a partial
@@ -489,25 +511,29 @@ module eam_comb_merge
   end
 
   a_combination_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) order_ok)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) order_ok)
   else $error("combinations sent out of road and index order");
 
   a_partial_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) partial_r |-> beat_count == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) partial_r |-> beat_count == '0)
   else $error("group sent after a partial group of the same event");
 
   a_last_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_comb[0].last |-> beat_count == '0 && o_report.valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_comb[0].last |-> beat_count == '0 && o_report.valid)
   else $error("event end shares its cycle with combinations");
 
   a_report_with_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_report.valid |-> o_comb[0].last)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_report.valid |-> o_comb[0].last)
   else $error("report without the event end");
 
   a_issue_on_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_count != '0 || o_comb[0].last |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) beat_count != '0 || o_comb[0].last |-> $past(
       i_comb_ready, 2
   ))
   else $error("combination sent without the fitters' ready of its decision");

@@ -279,29 +279,33 @@ module eam_comb_queue
   // ==========================================================================
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) QUEUE_W'(push_count) <= o_free)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) QUEUE_W'(push_count) <= o_free)
   else $error("road queue overflow");
 
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop == '0 || o_head_valid[BANK_W'(i_pop-1'b1)])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_pop == '0 || o_head_valid[BANK_W'(i_pop-1'b1)])
   else $error("road queue popped past its head");
 
   a_push_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push[1] |-> i_push[0])
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_push[1] |-> i_push[0])
   else $error("second push without the first");
 
   a_window_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop <= window_count_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_pop <= window_count_r)
   else $error("more heads popped than the window holds");
 
   a_moved_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (SKID_W + 1)'(moved) <= skid_count_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (SKID_W + 1)'(moved) <= skid_count_r)
   else $error("window took more entries than the skid holds");
 
   a_skid_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skid_count_r + (SKID_W + 1)'(fetched_r) <= (SKID_W + 1)'(SKID_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) skid_count_r + (SKID_W + 1)'(fetched_r) <= (SKID_W + 1)'(SKID_DEPTH))
   else $error("skid buffer overflow");
 
   // Slot and end flag of every stored entry, written beside the banks
@@ -331,29 +335,33 @@ module eam_comb_queue
   end
 
   a_skip_own_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> !skipped_other)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) jump |-> !skipped_other)
   else $error("skip of slot %0d passed an entry of another slot", skip_slot_r);
 
   a_skip_keeps_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> !skipped_end)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) jump |-> !skipped_end)
   else $error("skip of slot %0d passed an event end", skip_slot_r);
 
   a_skip_within :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump |-> skip_to - read_r <= stored)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) jump |-> skip_to - read_r <= stored)
   else $error("skip past the write side");
 
   // The end a skip stops at is the slot's own
   a_skip_to_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      jump && end_place_r[skip_slot_r] == END_STORED
-      |-> shadow_last_r[PTR_W'(skip_to)] && shadow_slot_r[PTR_W'(skip_to)] == skip_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) jump && end_place_r[skip_slot_r] == END_STORED |-> shadow_last_r[PTR_W'(skip_to)] &&
+      shadow_slot_r[PTR_W'(skip_to)] == skip_slot_r)
   else $error("skip of slot %0d stopped off its end entry", skip_slot_r);
 
   // One end per slot in the queue
   for (genvar k = 0; k < ROADS_PER_CYCLE; k++) begin : g_assert_end
     a_one_end_stored :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_push[k] && i_push_desc[k].last |-> end_place_r[i_push_desc[k].slot] == END_NONE)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_push[k] && i_push_desc[k].last |-> end_place_r[i_push_desc[k].slot] == END_NONE)
     else $error("second end of slot %0d written while one is queued", i_push_desc[k].slot);
   end
 `endif

@@ -305,23 +305,26 @@ module eam_comb_walk
   assign request_phase = i_phase == '0 ? PHASE_W'(CONTEXTS - 1) : i_phase - 1'b1;
 
   a_phase_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_phase) < CONTEXTS)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) int'(i_phase) < CONTEXTS)
   else $error("walk phase %0d out of range", i_phase);
 
   a_list_continues :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      current.busy && current.remaining != '0 |-> i_stub.has_next)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) current.busy && current.remaining != '0 |-> i_stub.has_next)
   else $error("list ends before its count");
 
   a_read_from_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_stub_read.valid |-> context_r[request_phase].busy
-      && context_r[request_phase].slot == o_stub_read.slot
-      && context_r[request_phase].index == o_stub_read.index)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_stub_read.valid |-> context_r[request_phase].busy && context_r[request_phase].slot ==
+      o_stub_read.slot && context_r[request_phase].index == o_stub_read.index)
   else $error("stub read issued by no walk");
 
   a_data_own_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) current.busy |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) current.busy |-> $past(
       o_stub_read.valid, STUB_READ_LATENCY
   ) && $past(
       o_stub_read.index, STUB_READ_LATENCY
@@ -331,23 +334,27 @@ module eam_comb_walk
   else $error("walk takes data it never requested");
 
   a_pointer_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pointer_r - i_oldest <= i_tail - i_oldest)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) pointer_r - i_oldest <= i_tail - i_oldest)
   else $error("walk pointer outside the held buffers");
 
   logic [CONTEXTS:0][LANE_BUFFER_W-1:0] offset;
   assign offset[CONTEXTS] = staged_r.buffer - i_oldest[LANE_BUFFER_W-1:0];
 
   a_staged_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      staged_r.busy |-> PTR_W'(offset[CONTEXTS]) < i_tail - i_oldest)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) staged_r.busy |-> PTR_W'(offset[CONTEXTS]) < i_tail - i_oldest)
   else $error("staged list of a buffer not held");
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_assert_context
     assign offset[c] = context_r[c].buffer - i_oldest[LANE_BUFFER_W-1:0];
 
     a_context_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        context_r[c].busy |-> PTR_W'(offset[c]) < i_tail - i_oldest)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) context_r[c].busy |-> PTR_W'(offset[c]) < i_tail - i_oldest)
     else $error("walk %0d writes a buffer not held", c);
   end
 `endif

@@ -174,40 +174,47 @@ module eam_comb_window
   end
 
   a_write_in_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write |-> write_ahead < GROUP_W'(WINDOW_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> write_ahead < GROUP_W'(WINDOW_DEPTH))
   else $error("group %0d written with the merge at group %0d", write_group, i_group);
 
   a_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write |-> !valid_r[write_row][write_position])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> !valid_r[write_row][write_position])
   else $error("row %0d position %0d written while full", write_row, write_position);
 
   a_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write |-> write_number > last_write[write_row][write_position])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> write_number > last_write[write_row][write_position])
   else $error("group %0d position %0d written twice", write_group, write_position);
 
   a_write_not_aborted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !i_abort[i_write_comb.slot])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> !i_abort[i_write_comb.slot])
   else $error("combination of aborted slot %0d written", i_write_comb.slot);
 
   a_read_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_take && o_row_valid != '0 |-> i_read_row == take_row)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_row_take && o_row_valid != '0 |-> i_read_row == take_row)
   else $error("row %0d taken with the RAMs reading row %0d", take_row, i_read_row);
 
   a_write_take_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_write && i_row_take |-> write_row != take_row)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write && i_row_take |-> write_row != take_row)
   else $error("row %0d written and taken in one cycle", write_row);
 
   for (genvar row = 0; row < WINDOW_DEPTH; row++) begin : g_assert_row
     for (genvar position = 0; position < LANES; position++) begin : g_assert_position
       a_entry_in_window :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          valid_r[row][position] |-> group_r[row][position] - i_group
-          < GROUP_W'(WINDOW_DEPTH))
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) valid_r[row][position] |-> group_r[row][position] - i_group < GROUP_W'(WINDOW_DEPTH))
       else
         $error(
             "row %0d position %0d holds group %0d, outside the window at %0d",
@@ -218,22 +225,24 @@ module eam_comb_window
         );
 
       a_entry_not_aborted :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          valid_r[row][position] && i_abort[slot_r[row][position]]
-          |=> !valid_r[row][position])
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) valid_r[row][position] && i_abort[slot_r[row][position]] |=> !valid_r[row][position])
       else $error("row %0d position %0d kept an aborted combination", row, position);
 
       a_slot_copy :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          valid_r[row][position] |-> slot_r[row][position] == shadow_r[row][position].slot)
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) valid_r[row][position] |-> slot_r[row][position] == shadow_r[row][position].slot)
       else $error("row %0d position %0d slot copy differs from its combination", row, position);
     end
   end
 
   for (genvar position = 0; position < LANES; position++) begin : g_assert_take
     a_take_data :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        shadow_valid_r[position] |-> o_take_comb[position] == shadow_take_r[position])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) shadow_valid_r[position] |-> o_take_comb[position] == shadow_take_r[position])
     else
       $error(
           "position %0d read road %0h index %0d, written road %0h index %0d",
