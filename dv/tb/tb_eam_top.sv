@@ -22,6 +22,16 @@ module tb_eam_top;
 
   eam_tb_if port_if (.clk(clk));
 
+`ifndef GATE_LEVEL
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // its assertions start after the second edge
+  initial begin
+    $assertoff(0, dut.u_comb);
+    repeat (2) @(posedge clk);
+    $asserton(0, dut.u_comb);
+  end
+`endif
+
   initial begin
     port_if.rst_n = 1'b0;
     port_if.stub_tvalid = '0;
