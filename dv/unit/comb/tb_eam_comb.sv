@@ -90,6 +90,14 @@ module tb_eam_comb
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // its assertions start after the second edge
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+
   int cycle;
   int checks;
   int errors;
@@ -1878,6 +1886,213 @@ module tb_eam_comb
   endtask
 
   // ==========================================================================
+  // ONE-CYCLE RESETS
+  // ==========================================================================
+  localparam int PULSE_ROUNDS = 9;
+  localparam int READBACK_LIMIT = 64;
+
+  typedef enum int {
+    PULSE_AFTER_COMB,
+    PULSE_AT_MARKER,
+    PULSE_ANY_CYCLE
+  } pulse_kind_t;
+
+  // Every output valid low, sampled at the end of a cycle of reset or the cycle after it
+  task automatic check_quiet(string when);
+    checks++;
+    if (report.valid) fail($sformatf("report %s", when));
+    if (event_strobe != '0) fail($sformatf("event strobe %h %s", event_strobe, when));
+    if (table_rdata.valid) fail($sformatf("readback data %s", when));
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (comb[lane].valid || comb[lane].last) fail($sformatf("lane %0d issues %s", lane, when));
+    end
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (head_read[layer][k].valid) fail($sformatf("head read on layer %0d %s", layer, when));
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (stub_read[layer][lane].valid) fail($sformatf("stub read on layer %0d %s", layer, when));
+      end
+    end
+  endtask
+
+  // issue_event without its waits, for an event whose first beat is due in the next cycle
+  function automatic void queue_event(comb_event e);
+    road_beat_t event_beats[$];
+    int pauses[$];
+    e.slot = next_slot;
+    e.number = event_number;
+    next_slot = (next_slot + 1) % SLOTS;
+    event_number++;
+    slot_owner[e.slot] = e;
+    scenario.model(e, COMB_CAP);
+    load_slot(e);
+    snapshot[e.slot] = '{majority: e.majority, dead_layers: e.dead, default: '0};
+    slot_status[e.slot] = '{invalid_layers: e.invalid, default: '0};
+    e.start_cycle = cycle;
+    pending.push_back(e);
+    e.make_beats(event_beats, pauses);
+    foreach (event_beats[i]) begin
+      beats.push_back(event_beats[i]);
+      beat_pause.push_back(pauses[i]);
+      beat_event.push_back(e);
+    end
+  endfunction
+
+  task automatic wait_readback(int id);
+    logic [LOADER_DATA_W-1:0] expected;
+    int waited;
+    expected = scenario.pattern.exists(id) ? LOADER_DATA_W'(scenario.pattern[id]) : '0;
+    waited   = 0;
+    while (!table_rdata.valid && waited < READBACK_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    checks++;
+    if (!table_rdata.valid) begin
+      fail($sformatf("no readback data for pattern %0d after reset", id));
+    end else if (table_rdata.data != expected) begin
+      fail($sformatf(
+           "pattern %0d reads back %h after reset, expected %h", id, table_rdata.data, expected));
+    end
+  endtask
+
+  // Called 1 ns after a clock edge: reset is low for the rest of this cycle only. In the first
+  // cycle after it the next event's first beat is offered, or a pattern is written, and a
+  // pattern is read.
+  task automatic one_cycle_reset(comb_event next, bit offer_beat, int write_id,
+                                 logic [PATTERN_W:0] write_word, int read_id);
+    rst_n = 1'b0;
+    pending.delete();
+    beats.delete();
+    beat_pause.delete();
+    beat_event.delete();
+    foreach (slot_owner[s]) slot_owner[s] = null;
+    next_lane = 0;
+    @(posedge clk);
+    check_quiet("in a one-cycle reset");
+
+    #1;
+    rst_n = 1'b1;
+    table_read = '{valid: 1'b1, target: TGT_PATTERN, addr: LOADER_ADDR_W'(read_id)};
+    if (write_id >= 0) begin
+      table_write = '{
+          valid: 1'b1,
+          target: TGT_PATTERN,
+          addr: LOADER_ADDR_W'(write_id),
+          data: LOADER_DATA_W'(write_word)
+      };
+    end
+    if (offer_beat) begin
+      queue_event(next);
+      road_valid = 1'b1;
+      road = beats[0];
+    end
+    @(posedge clk);
+    check_quiet("in the first cycle after a one-cycle reset");
+    if (offer_beat) begin
+      checks++;
+      if (!road_valid || !road_ready) begin
+        fail("road beat not taken in the first cycle after a one-cycle reset");
+      end
+    end
+
+    #1;
+    table_read  = '0;
+    table_write = '0;
+    wait_readback(read_id);
+    if (!offer_beat) issue_event(next, cycle);
+  endtask
+
+  task automatic reset_pulse_cases();
+    for (int round = 0; round < PULSE_ROUNDS; round++) begin
+      pulse_kind_t kind;
+      comb_event lost[$];
+      comb_event after[$];
+      int small_sizes[$];
+      int dc_all[LAYERS];
+      int ss_any[LAYERS];
+      int write_id;
+      int read_id;
+      logic [PATTERN_W:0] write_word;
+      bit offer_beat;
+
+      kind = pulse_kind_t'(round % 3);
+      scenario.clear();
+      for (int i = 0; i < 3; i++) begin
+        lost.push_back(below_cap_event($sformatf("lost to pulse %0d.%0d", round, i)));
+      end
+      repeat ($urandom_range(1, 6)) small_sizes.push_back($urandom_range(1, 8));
+      after.push_back(scenario.sized_event($sformatf("after pulse %0d.0", round), small_sizes, 1'b0
+                      ));
+      for (int i = 1; i < 3; i++) begin
+        after.push_back(below_cap_event($sformatf("after pulse %0d.%0d", round, i)));
+      end
+      load_patterns();
+
+      // At a marker the pattern of the next event's first road is written in the first cycle
+      // after the reset, over a word of wildcards that would give the road no combinations
+      offer_beat = kind != PULSE_AT_MARKER;
+      write_id = -1;
+      write_word = '0;
+      read_id = kind == PULSE_ANY_CYCLE ? PATTERNS + round : lost[round%3].roads[0];
+      if (!offer_beat) begin
+        write_id = after[0].roads[0];
+        write_word = scenario.pattern[write_id];
+        dc_all = '{3, 3, 3, 3, 3, 3};
+        ss_any = '{0, 0, 0, 0, 0, 0};
+        @(posedge clk);
+        table_write <= '{
+            valid: 1'b1,
+            target: TGT_PATTERN,
+            addr: LOADER_ADDR_W'(write_id),
+            data: LOADER_DATA_W'(scenario.make_pattern(ss_any, dc_all))
+        };
+        @(posedge clk);
+        table_write <= '0;
+      end
+
+      ready_percent = round % 2 == 1 ? 60 : 100;
+      foreach (lost[i]) issue_event(lost[i], cycle);
+      while (lost[0].first_comb < 0) @(posedge clk);
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      #1;
+      case (kind)
+        PULSE_AFTER_COMB: begin
+          bit sent;
+          sent = 1'b0;
+          while (!sent) begin
+            for (int lane = 0; lane < LANES; lane++) sent |= comb[lane].valid;
+            @(posedge clk);
+            #1;
+          end
+        end
+        PULSE_AT_MARKER: begin
+          while (!comb[0].last) begin
+            @(posedge clk);
+            #1;
+          end
+        end
+        default: begin
+          repeat ($urandom_range(0, 300)) @(posedge clk);
+          #1;
+        end
+      endcase
+      one_cycle_reset(after[0], offer_beat, write_id, write_word, read_id);
+
+      for (int i = 1; i < 3; i++) issue_event(after[i], cycle);
+      wait_idle();
+      foreach (after[i]) begin
+        checks++;
+        if (after[i].report_cycle < 0) fail($sformatf("%s: no marker", after[i].name));
+        check_whole(after[i]);
+      end
+      if (write_id >= 0) check_readback(write_id);
+    end
+    ready_percent = 100;
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
@@ -1965,6 +2180,7 @@ module tb_eam_comb
       "event_end": end_cases();
       "abort": abort_cases();
       "reset": reset_cases();
+      "reset_pulse": reset_pulse_cases();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
