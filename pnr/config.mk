@@ -100,6 +100,14 @@ endif
 # short at the fast corner after routing.
 export HOLD_SLACK_MARGIN = 10
 
+# comb's pattern copies and road buffers take their addresses from staging registers one
+# inverter away from the macros, whose hold time is 50 ps at the fast corner. In two layouts
+# routing took 12 and 16 ps of the margin on such a path and left it short at the fast
+# corner, so comb is repaired 30 ps past zero.
+ifeq ($(DESIGN_NICKNAME),eam_comb)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # ============================================================================
 # HOOKS
 # ============================================================================
