@@ -22,16 +22,6 @@ module tb_eam_top;
 
   eam_tb_if port_if (.clk(clk));
 
-`ifndef GATE_LEVEL
-  // comb takes its reset from a register, which holds any value until the first clock edge, so
-  // its assertions start after the second edge
-  initial begin
-    $assertoff(0, dut.u_comb);
-    repeat (2) @(posedge clk);
-    $asserton(0, dut.u_comb);
-  end
-`endif
-
   initial begin
     port_if.rst_n = 1'b0;
     port_if.stub_tvalid = '0;
@@ -268,5 +258,16 @@ module tb_eam_top;
     stream_sink::assertion_failures++;
     $error("loader ready or track valid high during reset");
   end
+
+`ifndef GATE_LEVEL
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // the register is held low until then, which keeps comb's assertions off. This block stands
+  // last, so that the random seeds of the blocks above stay as they were.
+  initial begin
+    force dut.u_comb.rst_n_r = 1'b0;
+    @(posedge clk);
+    #1 release dut.u_comb.rst_n_r;
+  end
+`endif
 
 endmodule
