@@ -129,22 +129,23 @@ module eam_comb_count
     );
   end
 
+  // comb leaves reset a cycle after the block, so a readback asked for in its last reset cycle
+  // is taken as the reset value
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_pending_r <= 1'b0;
+      read_pending_r <= read_request && read_in_range;
       read_served_r <= 1'b0;
       read_done_r <= 1'b0;
-      read_empty_r <= 1'b0;
     end else begin
       read_pending_r <= read_pending_nxt;
       read_served_r <= read_serve;
       read_done_r <= read_served_r;
-      read_empty_r <= read_request && !read_in_range;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_addr_r <= read_addr_nxt;
+    read_addr_r  <= read_addr_nxt;
+    read_empty_r <= read_request && !read_in_range;
   end
 
   // The data is zero unless valid, because the top ORs the readback of every table owner
@@ -183,14 +184,17 @@ module eam_comb_count
     end
   end
 
+  // No reset on the first register, so that it takes a road beat of comb's last reset cycle
+  always_ff @(posedge i_clk) begin
+    request_r <= fetch_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      request_r <= '0;
       fetch_r <= '0;
       head_meta_r <= '0;
       head_read_r <= '0;
     end else begin
-      request_r <= fetch_nxt;
       fetch_r <= request_r;
       head_meta_r[0] <= fetch_r;
       for (int d = 1; d <= HEAD_DELAY; d++) begin
@@ -428,21 +432,28 @@ module eam_comb_count
   // ==========================================================================
 `ifndef SYNTHESIS
   a_no_write_with_road :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pattern_write |-> !(|road_read))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) pattern_write |-> !(|road_read))
   else $error("pattern write while a road is read");
 
   a_one_readback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_request |-> !read_pending_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_request |-> !read_pending_r)
   else $error("pattern readback while one is pending");
 
   a_readback_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_pending_r |-> ##[0:64] read_serve)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_pending_r |-> ##[0:64] read_serve)
   else $error("pattern readback starved");
 
   a_unfittable_no_combs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      counted_r.valid |-> (!counted_r.road[0].unfittable || counted_r.road[0].combs == '0)
-      && (!counted_r.road[1].unfittable || counted_r.road[1].combs == '0))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) counted_r.valid |-> (!counted_r.road[0].unfittable || counted_r.road[0].combs == '0) &&
+      (!counted_r.road[1].unfittable || counted_r.road[1].combs == '0))
   else $error("unfittable road with combinations");
 `endif
 

@@ -261,4 +261,15 @@ module tb_eam_top;
     $error("loader ready or track valid high during reset");
   end
 
+`ifndef GATE_LEVEL
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // the register is held low until then, which keeps comb's assertions off. This block stands
+  // last, so that the random seeds of the blocks above stay as they were.
+  initial begin
+    force dut.u_comb.rst_n_r = 1'b0;
+    @(posedge clk);
+    #1 release dut.u_comb.rst_n_r;
+  end
+`endif
+
 endmodule
