@@ -5,6 +5,7 @@ interface eam_tb_if (
   import eam_tb_pkg::*;
 
   logic rst_n;
+  logic test_mode;
 
   // Stub streams
   logic [LAYERS-1:0] stub_tvalid;

@@ -383,6 +383,7 @@ package eam_tb_pkg;
     bit filter_enable[FIT_SETS];
     bit filter_known[FIT_SETS][FILTER_ENTRIES+1];
     int beats_written;
+    int group_writes[int];  // pattern writes by group of 64 patterns (fewer in a smaller bank)
 
     function new(int banks, int patterns_per_bank);
       this.banks = banks;
@@ -417,7 +418,11 @@ package eam_tb_pkg;
       if (!address_ok(beat)) return 0;
       beats_written++;
       case (target)
-        TARGET_PATTERN: pattern[int'(address)] = data[72:0];
+        TARGET_PATTERN: begin
+          int group = int'(address) / (patterns_per_bank < 64 ? patterns_per_bank : 64);
+          pattern[int'(address)] = data[72:0];
+          group_writes[group] = group_writes.exists(group) ? group_writes[group] + 1 : 1;
+        end
         TARGET_MAP: module_map[layer*MODULES+int'(address[11:0])] = data[47:0];
         TARGET_HOT: begin
           hot[layer][address[3:0]] = data[63:0];

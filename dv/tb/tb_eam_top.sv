@@ -7,6 +7,7 @@ module tb_eam_top;
   import eam_tb_probe_pkg::*;
   import eam_tb_rate_pkg::*;
   import eam_tb_filter_pkg::*;
+  import eam_tb_gate_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -24,6 +25,7 @@ module tb_eam_top;
 
   initial begin
     port_if.rst_n = 1'b0;
+    port_if.test_mode = 1'b0;
     port_if.stub_tvalid = '0;
     port_if.stub_tdata = '0;
     port_if.stub_tuser = '0;
@@ -118,6 +120,14 @@ module tb_eam_top;
       .i_out_ready(i_track_ready)
   );
 
+  bind eam_clock_gate eam_tb_gate_monitor u_gate_monitor (
+      .i_clk(i_clk),
+      .i_enable(i_enable),
+      .i_test(i_test),
+      .i_rst_n(tb_eam_top.port_if.rst_n),
+      .i_test_mode(tb_eam_top.port_if.test_mode)
+  );
+
   bind eam_filter eam_tb_filter_monitor u_filter_monitor (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -203,6 +213,7 @@ module tb_eam_top;
     tb_five_param_tests five_param_tests;
     tb_rate_tests       rate_tests;
     tb_filter_tests     filter_tests;
+    tb_gate_tests       gate_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -223,6 +234,9 @@ module tb_eam_top;
     end else if (name.substr(0, 10) == "top_filter_") begin
       filter_tests = new(env);
       filter_tests.run(name);
+    end else if (name.substr(0, 8) == "top_gate_") begin
+      gate_tests = new(env);
+      gate_tests.run(name);
     end else begin
       tests = new(env);
       tests.run(name);

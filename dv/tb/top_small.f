@@ -11,10 +11,12 @@ eam_tb_tests_pkg.sv
 eam_tb_sweep_pkg.sv
 eam_tb_rate_pkg.sv
 eam_tb_filter_pkg.sv
+eam_tb_gate_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
 eam_tb_dup_monitor.sv
 eam_tb_filter_monitor.sv
+eam_tb_gate_monitor.sv
 eam_tb_road_side_monitor.sv
 eam_tb_road_enc_check.sv
 eam_tb_road_enc_bind.sv
