@@ -284,3 +284,34 @@ Weaknesses found by reasoning or in review
   use. The model's six-layer run has left-out combinations and is not run on the RTL. At 40
   noise stubs per layer every combination that the filter vetoes is also above the chi-square
   cut, so the physics runs cannot show that a veto removes a track.
+
+Clock gates of the banks
+------------------------
+
+The gate monitor (``dv/tb/eam_tb_gate_monitor.sv``, bound to every ``eam_clock_gate``) and the
+``top_gate_*`` tests check the gates against the floor of the specification. What they do not
+cover is listed here.
+
+- A gate counts as open at an edge when its enable or test input is high just before the edge,
+  which is the rule of the clock gate. The pulses of its output clock are not counted, so a
+  gate cell that passes the clock against its inputs would not be seen.
+- The copy cycle is not visible at the ports. The monitor takes it from the flag gate, which
+  opens only at copies. Each count check compares the flag gates' open edges with the events
+  accepted since the check before, and a bank that no busy event enables is checked edge by edge
+  (copy gates closed, latch gates open exactly at the flag gates' edges). A bank counts as
+  enabled from the edge after its event's opening to the edge after its trailer is taken, which
+  is wider than the time its beats and copy take, so a stray opening close to an event that
+  enables the bank is not caught.
+- The scan gate is checked to open at most once per event that is not frozen. That it opens
+  exactly once per scanned event is printed for bank 0 and not checked, because which events are
+  skipped is known only as a range above the rated rate.
+- Edges with test mode high are not checked. In a span with such edges the counts are checked
+  as upper bounds only.
+- The first edge after power-up is left out of the reset check, because the gates' state before
+  the first reset edge is unknown.
+- The share of clock edges removed is measured in the simulator on streams at the caps
+  (``top_gate_share``, ``top_gate_share_large``, ``top_gate_share_half_large``). It counts the
+  registers of the specification's table, not the gated flops of a netlist, and no power was
+  estimated.
+- The whole large build's pattern load and readback (``top_gate_load_groups_full_large``) runs
+  only with ``TAGS=long``. In CI every group of every bank gets two random writes.

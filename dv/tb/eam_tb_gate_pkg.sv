@@ -604,6 +604,7 @@ package eam_tb_gate_pkg;
         end
         previous = ev;
       end
+      foreach (env.tables.group_writes[key]) coverage.sample_group(key % groups);
       if (gate_log::test_edges > 0) coverage.sample_test_mode();
     endfunction
 
@@ -886,6 +887,9 @@ package eam_tb_gate_pkg;
     // ------------------------------------------------------------------------
     // Pairs of events in which the second's beats follow the first's trailers on every link,
     // with a gap swept from pair to pair, and the bank mask changed between the two openings.
+    // In two pairs of three the first event's layer 0 is longer, so the second event opens on
+    // the other layers while the first still waits for layer 0, and its beats queue behind the
+    // first's in the broadcast.
     // The n-th open edge of a bank's flag gate is the copy of the n-th event, so the first
     // open edge of the copy gate after the copy before tells where the second event's first
     // beat reached a bank that the first event leaves out. The pairs are spaced by the event
@@ -919,6 +923,7 @@ package eam_tb_gate_pkg;
       gate_log::clear_times();
       gate_log::keep_times = 1;
       first = env.model.serial;
+      allow_cuts(2 * pairs);
       for (int p = 0; p < pairs; p++) begin
         tb_event leading = empty_event(0);
         tb_event trailing;
@@ -938,7 +943,8 @@ package eam_tb_gate_pkg;
         end
         write_mask(lead_mask);
         for (int layer = 0; layer < LAYERS; layer++) begin
-          while (leading.layer[layer].stubs.size() < FIRST_STUBS) begin
+          int wanted = FIRST_STUBS + (layer == 0 && p % 3 != 0 ? 2 + p * 7 % 9 : 0);
+          while (leading.layer[layer].stubs.size() < wanted) begin
             int ss;
             logic [31:0] word = env.geometry.random_stub(layer, ss);
             if (!env.hot(layer, ss)) leading.layer[layer].stubs.push_back(word);
@@ -1103,7 +1109,6 @@ package eam_tb_gate_pkg;
             data[72] = ($urandom % 4) != 0;
             beats.push_back(loader_beat(TARGET_PATTERN, address, data));
             loaded.push_back(address);
-            gates.coverage.sample_group(g);
           end
         end
       end
@@ -1134,9 +1139,7 @@ package eam_tb_gate_pkg;
       $display("%0d: %0d patterns read back in %0d cycles", env.now, loaded.size(),
                env.now - started);
 
-      // A track's pattern loaded into a bank that the events before left out
-      env.road_taken.delete();
-      foreach (env.tables.pattern[address]) env.road_taken[address] = 1;
+      // A track's pattern written over one of a bank that the events before left out
       random_tracks(4, tracks);
       target_bank = $urandom % env.banks;
       env.axil_write(REG_MAJORITY, 32'd6);
@@ -1146,12 +1149,7 @@ package eam_tb_gate_pkg;
       env.send(env.make_event(next_id++, tracks, 4, 2), env.now + LEAD_IN);
       env.drain();
       env.set_run(0);
-      do
-        road = target_bank * env.patterns_per_bank + $urandom % env.patterns_per_bank;
-      while (env.road_taken.exists(
-          road
-      ));
-      env.road_taken[road] = 1;
+      road = target_bank * env.patterns_per_bank + $urandom % env.patterns_per_bank;
       begin
         int code[LAYERS];
         foreach (code[layer]) code[layer] = 0;
@@ -1363,6 +1361,10 @@ package eam_tb_gate_pkg;
         env.fail($sformatf("stimulus: %0d events busy as reset starts", env.model.busy.size()));
       end
       $display("%0d: reset with %0d events busy", env.now, env.model.busy.size());
+      for (int b = 0; b < env.banks; b++) begin
+        if ((resting >> b) & 1 && !gates.quiet[b])
+          env.fail($sformatf("stimulus: bank %0d enabled by a busy event as reset starts", b));
+      end
       gates.before_reset();
       env.reset_in_traffic(GATE_RESET_LENGTH);
       restored = wildcards[wildcards.size()-1];
