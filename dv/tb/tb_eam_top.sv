@@ -58,6 +58,7 @@ module tb_eam_top;
   ) dut (
       .i_clk(clk),
       .i_rst_n(port_if.rst_n),
+      .i_test_mode(port_if.test_mode),
       .i_stub_tvalid(port_if.stub_tvalid),
       .o_stub_tready(port_if.stub_tready),
       .i_stub_tdata(port_if.stub_tdata),
