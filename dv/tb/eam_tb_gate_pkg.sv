@@ -136,7 +136,7 @@ package eam_tb_gate_pkg;
     int mask_kind;  // 0 no bank, 1 every bank, 2 some
     int group;
     int test_mode;
-    int beat_offset;  // first beat of an event at the bank's copy, from the copy edge
+    int beat_offset;  // edges from a copy to the next event's first beat at the bank
 
     covergroup gate_state_cg;
       gate_kind: coverpoint kind {bins kinds[] = {[GATE_PATTERN : GATE_SCAN]};}
@@ -158,7 +158,7 @@ package eam_tb_gate_pkg;
     endgroup
 
     covergroup copy_beat_cg;
-      coverpoint beat_offset {bins held_at_copy = {-1}; bins taken_at_copy = {0};}
+      coverpoint beat_offset {bins taken_at_copy = {0};}
     endgroup
 
     function new();
@@ -322,7 +322,9 @@ package eam_tb_gate_pkg;
       return count;
     endfunction
 
+    // The monitors register themselves at time zero, so the list is read an edge later
     task start();
+      @(posedge env.vif.clk);
       armed = inventory();
       inventory_done = 1;
       baseline();
@@ -892,7 +894,8 @@ package eam_tb_gate_pkg;
     // first's in the broadcast.
     // The n-th open edge of a bank's flag gate is the copy of the n-th event, so the first
     // open edge of the copy gate after the copy before tells where the second event's first
-    // beat reached a bank that the first event leaves out. The pairs are spaced by the event
+    // beat reached a bank that the first event leaves out. A pair lands when the bank's bus
+    // copy takes that beat at the first event's copy edge. The pairs are spaced by the event
     // period, and the counts are checked against the model.
     task copy_overlap(int pairs);
       localparam int GAP_FIRST = -2;
@@ -1001,8 +1004,10 @@ package eam_tb_gate_pkg;
           end
           offset = int'((first_beat - copy_edge) / period);
           histogram[offset] = histogram.exists(offset) ? histogram[offset] + 1 : 1;
-          if (offset == -1 || offset == 0) gates.coverage.sample_copy_beat(offset);
-          if (offset == -1) landed++;
+          if (offset == 0) begin
+            gates.coverage.sample_copy_beat(offset);
+            landed++;
+          end
         end
       end
       foreach (histogram[offset])
