@@ -1,4 +1,4 @@
-// Bound monitor of one clock gate of a bank, recording the edges at which the gate is open.
+// Bound monitor of one clock gate of a bank.
 module eam_tb_gate_monitor (
     input logic i_clk,
     input logic i_enable,

@@ -1,5 +1,4 @@
-// Top-level tests of the banks' clock gates, the record of each gate's open edges and the
-// checks of the floor that the specification sets for them.
+// Top-level tests of the banks' clock gates, and the gate monitor's record and checks.
 package eam_tb_gate_pkg;
   import eam_tb_pkg::*;
   import eam_tb_model_pkg::*;
@@ -201,8 +200,9 @@ package eam_tb_gate_pkg;
   // FLOOR CHECKS
   // ==========================================================================
   // The edge checks run at every negative edge for the positive edge before it. A bank is quiet
-  // at an edge when no event busy at the edge before enables it, since an event's beats reach
-  // the banks some cycles after its opening and its copy comes before its trailer is taken.
+  // at an edge when no event that was busy two edges before enables it, since an event's beats
+  // reach the banks some cycles after its opening and its copy comes before its trailer is
+  // taken.
   // The count checks compare the open edges since the last check with the events accepted
   // and the pattern writes of the model.
   class gate_checker;
@@ -211,7 +211,6 @@ package eam_tb_gate_pkg;
     int groups;
     int group_size;
     int index[][][GATE_KINDS];  // by bank, group and kind, -1 when absent
-    bit inventory_done;
     bit armed;
     bit quiet[];
     bit quiet_at_edge[];
@@ -244,7 +243,6 @@ package eam_tb_gate_pkg;
         quiet_at_edge[b] = 0;
       end
       armed = 0;
-      inventory_done = 0;
       copy_violations = 0;
       latch_violations = 0;
       edges_checked = 0;
@@ -266,6 +264,7 @@ package eam_tb_gate_pkg;
     // Every bank has the gates of the specification's table, once each, and no other
     function bit inventory();
       int found = 0;
+      int missing = 0;
       if (gate_log::path.size() == 0) begin
         env.fail("no clock gate found in the block");
         return 0;
@@ -295,13 +294,14 @@ package eam_tb_gate_pkg;
           for (int k = 0; k < GATE_KINDS; k++) begin
             if (k == GATE_SCAN && g > 0) continue;
             if (index[b][g][k] < 0) begin
+              missing++;
               env.fail($sformatf("no %s in group %0d of bank %0d", gate_name(k), g, b));
             end
           end
         end
       end
       $display("%0d clock gates in %0d banks of %0d groups", found, env.banks, groups);
-      return found > 0;
+      return found > 0 && missing == 0;
     endfunction
 
     // Takes the counts as they stand as the start of the next count check
@@ -326,7 +326,6 @@ package eam_tb_gate_pkg;
     task start();
       @(posedge env.vif.clk);
       armed = inventory();
-      inventory_done = 1;
       baseline();
       fork
         run();
@@ -403,7 +402,7 @@ package eam_tb_gate_pkg;
       bit enabled[] = new[env.banks];
       int problems = 0;
       if (!armed) begin
-        env.fail({what, ": no clock gate to check"});
+        env.fail({what, ": the gates differ from the specification's table, so none is checked"});
         return;
       end
       if (reset_cut) begin
