@@ -299,12 +299,16 @@ cover is listed here.
   opens only at copies. Each count check compares the flag gates' open edges with the events
   accepted since the check before, and a bank that no busy event enables is checked edge by edge
   (copy gates closed, latch gates open exactly at the flag gates' edges). A bank counts as
-  enabled from the edge after its event's opening to the edge after its trailer is taken, which
-  is wider than the time its beats and copy take, so a stray opening close to an event that
-  enables the bank is not caught.
+  enabled from the second edge after the opening of an event that enables it to the edge after
+  the event's trailer is taken, which is wider than the time its beats and copy take, so a stray
+  opening close to such an event is not caught.
 - The scan gate is checked to open at most once per event that is not frozen. That it opens
   exactly once per scanned event is printed for bank 0 and not checked, because which events are
   skipped is known only as a range above the rated rate.
+- In ``top_gate_copy_overlap`` the second event's first beat reaches a bank's bus copy at the
+  first event's copy edge in most pairs of both builds, and one to nine edges later in the
+  others. A first beat that the bus copy already holds at that edge, one edge earlier, came in
+  no draw.
 - Edges with test mode high are not checked. In a span with such edges the counts are checked
   as upper bounds only.
 - The first edge after power-up is left out of the reset check, because the gates' state before
