@@ -318,4 +318,5 @@ cover is listed here.
   registers of the specification's table, not the gated flops of a netlist, and no power was
   estimated.
 - The whole large build's pattern load and readback (``top_gate_load_groups_full_large``) runs
-  only with ``TAGS=long``. In CI every group of every bank gets two random writes.
+  only with ``TAGS=long``. It passed in the simulator (620 s, 16,384 patterns written and read
+  back) and was not run in Verilator. In CI every group of every bank gets two random writes.
