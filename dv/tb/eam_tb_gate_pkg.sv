@@ -555,18 +555,9 @@ package eam_tb_gate_pkg;
         if (edges > cycles) cycles = edges;
       end
       for (int k = 0; k < GATE_KINDS; k++) begin
-        text = {
-          text,
-          $sformatf(
-              " %s %0.1f%%",
-              gate_name(
-                  k
-              ).substr(
-                  7, gate_name(k).len() - 1
-              ),
-              kind_total[k] > 0 ? 100.0 * kind_removed[k] / kind_total[k] : 0.0
-          )
-        };
+        string name = gate_name(k);
+        real   share = kind_total[k] > 0 ? 100.0 * kind_removed[k] / kind_total[k] : 0.0;
+        text = {text, $sformatf(" %s %0.1f%%", name.substr(7, name.len() - 1), share)};
       end
       $display(
           "GATED CLOCK SHARE %s: %0.1f%% of the gated flops' clock edges removed over %0d cycles, by gate:%s",
