@@ -320,3 +320,6 @@ cover is listed here.
 - The whole large build's pattern load and readback (``top_gate_load_groups_full_large``) runs
   only with ``TAGS=long``. It passed in the simulator (620 s, 16,384 patterns written and read
   back) and was not run in Verilator. In CI every group of every bank gets two random writes.
+- The large build's ``top_gate_*_large`` tests passed in the simulator. Their Verilator build
+  was stopped unfinished after 68 minutes on two cores of a shared machine, so they have not run
+  in Verilator. The small build's gate tests passed in both simulators.
