@@ -7,6 +7,7 @@ module tb_eam_top;
   import eam_tb_probe_pkg::*;
   import eam_tb_rate_pkg::*;
   import eam_tb_filter_pkg::*;
+  import eam_tb_gate_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -120,6 +121,14 @@ module tb_eam_top;
       .i_out_ready(i_track_ready)
   );
 
+  bind eam_clock_gate eam_tb_gate_monitor u_gate_monitor (
+      .i_clk(i_clk),
+      .i_enable(i_enable),
+      .i_test(i_test),
+      .i_rst_n(tb_eam_top.port_if.rst_n),
+      .i_test_mode(tb_eam_top.port_if.test_mode)
+  );
+
   bind eam_filter eam_tb_filter_monitor u_filter_monitor (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -205,6 +214,7 @@ module tb_eam_top;
     tb_five_param_tests five_param_tests;
     tb_rate_tests       rate_tests;
     tb_filter_tests     filter_tests;
+    tb_gate_tests       gate_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -225,6 +235,9 @@ module tb_eam_top;
     end else if (name.substr(0, 10) == "top_filter_") begin
       filter_tests = new(env);
       filter_tests.run(name);
+    end else if (name.substr(0, 8) == "top_gate_") begin
+      gate_tests = new(env);
+      gate_tests.run(name);
     end else begin
       tests = new(env);
       tests.run(name);
