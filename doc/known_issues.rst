@@ -284,3 +284,14 @@ Weaknesses found by reasoning or in review
   use. The model's six-layer run has left-out combinations and is not run on the RTL. At 40
   noise stubs per layer every combination that the filter vetoes is also above the chi-square
   cut, so the physics runs cannot show that a veto removes a track.
+- The clock gating nearly doubles the C++ that Verilator makes of the large build's top-level
+  testbench, with the options of the Verilator build of ``make test``: 245 MB in 318 files
+  against 128 MB in 249 before (2.30 against 1.37 million lines), and 85 s of verilation against
+  49 s. Most of the growth comes from the compare, latch and next-value logic that the bank now
+  writes once per pattern group, and about 40 MB from the bank's gate checks. In a trial the
+  compare written as one loop over the whole bank brought the C++ down to 187 MB. That version is
+  not in the RTL. The large build's Verilator test build (``make test
+  TESTS=top_sweep_reset_large SIMS=verilator``, on two cores of a loaded machine) failed after 56
+  minutes, when the compiler was killed for lack of memory on one of its two combined source
+  files, so no large-build test has run in Verilator on the gated RTL. The small build's
+  Verilator build took 750 s and its tests pass.
