@@ -626,6 +626,17 @@ event to event, whatever the input rate. Backpressure on the track stream holds
 records and trailers in the block. Events whose trailers cannot leave keep
 their slots, and once all eight are busy new events are refused.
 
+The start of a record is counted from the cycle in which out takes the
+record's track from dup. The first record of an event starts 5 cycles after
+the later of that cycle and the cycle in which the previous trailer is taken.
+Each further record starts 4 cycles after out takes its track, or in the cycle
+after the second beat of the record before it is taken, whichever is later.
+Records thus leave back to back on a free stream while dup keeps ahead of
+them. A record that these times place after ``D - 2`` is dropped with the
+records after it. Out takes the tracks from dup inside the block, so at the
+ports alone a first record is known to start no sooner than 5 cycles after the
+previous trailer is taken.
+
 An output latency below the stage deadlines can bring ``D`` before the event
 has left duplicate removal. The rule above still holds for its records, so a
 record that is not started by ``D - 2`` is dropped. The trailer then waits
