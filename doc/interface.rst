@@ -617,8 +617,8 @@ A record is started (its first beat first presented) only in a cycle up to
 ``D - 2``, so that it can end by ``D - 1``. The records that are not started by
 then are dropped, the trailer's track count gives the records sent, and the
 event's status gets bit 13. A record that has started is always completed.
-The trailer is presented in cycle ``D`` once the records sent have left, or as
-soon as possible after that, and then it carries the late bit.
+The trailer is presented in cycle ``D`` once the records sent have left, or
+later when it has to wait (see below), and then it carries the late bit.
 
 So a trailer is late only when the track stream held a record or the trailer,
 or held the previous trailer past ``D - 2``. Lateness does not build up from
@@ -637,11 +637,19 @@ records after it. Out takes the tracks from dup inside the block, so at the
 ports alone a first record is known to start no sooner than 5 cycles after the
 previous trailer is taken.
 
+A trailer is presented in the latest of these cycles:
+
+- ``D``,
+- the cycle after the last record beat of the event is taken,
+- the cycle after the previous trailer is taken,
+- 3 cycles after out takes dup's end marker of the event, if out takes it in or
+  after the cycle in which the previous trailer is taken.
+
 An output latency below the stage deadlines can bring ``D`` before the event
 has left duplicate removal. The rule above still holds for its records, so a
 record that is not started by ``D - 2`` is dropped. The trailer then waits
-until duplicate removal has ended, and carries the late bit if that is after
-``D``.
+for dup's end marker as given above, and carries the late bit if it is
+presented after ``D``.
 
 With the default registers and one event every 144 cycles, every trailer
 leaves exactly at ``T_open + 576`` with every kept record, which is within 600
