@@ -30,6 +30,7 @@ module eam_tb_dup_monitor
     pass[slot].tracks_in = 0;
     pass[slot].tracks_out = 0;
     pass[slot].ready_low = 0;
+    dup_timing::handed_at[slot].delete();
   endfunction
 
   function automatic void end_pass(int slot);
@@ -72,12 +73,15 @@ module eam_tb_dup_monitor
         automatic int slot = int'(i_out.track.slot);
         if (!input_open[slot] && !output_open[slot] && i_out.last) begin_pass(slot, -1);
         if (output_open[slot]) begin
-          if (i_out.valid) pass[slot].tracks_out++;
+          if (i_out.valid) begin
+            pass[slot].tracks_out++;
+            dup_timing::handed_at[slot].push_back(cycle);
+          end
           if (i_out.last) begin
             pass[slot].end_out = cycle;
             dup_timing::end_out_at[slot] = cycle;
             dup_timing::tracks_out_at[slot] = pass[slot].tracks_out;
-            output_open[slot]  = 0;
+            output_open[slot] = 0;
             end_pass(slot);
           end
         end

@@ -8,8 +8,9 @@ package eam_tb_env_pkg;
   localparam int READBACK_LIMIT = 200;
   localparam int MISMATCH_PRINT_LIMIT = 40;
   localparam int RESET_CYCLES = 8;
-  localparam int OUT_START_SLACK = 8;  // cycles from a previous trailer or dup's end to a record
-  localparam int OUT_TRAILER_SLACK = 4;  // cycles from the last beat taken to a late trailer
+  localparam int FIRST_RECORD_LAG = 5;  // cycles to an event's first record, see record_start
+  localparam int NEXT_RECORD_LAG = 4;
+  localparam int TRAILER_END_LAG = 3;  // cycles from dup's end of the event to a late trailer
   localparam int STAGE_MARGIN = 16;  // output latency past every stage deadline of a fixed time
 
   // Usage cover points: the scanned event, and how a count was read
@@ -474,6 +475,7 @@ package eam_tb_env_pkg;
     longint record_last;
     logic [15:0] trailer_ids[$];
     longint record_starts[$];  // first presentation of each record of the current event
+    longint record_ends[$];  // cycle each record's second beat was taken
     bit out_stalled;  // a beat of the current event was presented and not taken
     longint previous_taken;  // cycle the previous trailer was taken, -1 after reset
     bit previous_held;  // the previous event's output was held by the stream
@@ -721,6 +723,7 @@ package eam_tb_env_pkg;
       out_held = 0;
       trailer_seen = 0;
       record_starts.delete();
+      record_ends.delete();
       out_stalled = 0;
       previous_taken = -1;
       previous_held = 0;
@@ -905,6 +908,7 @@ package eam_tb_env_pkg;
             fail($sformatf("record beat of type %0d out of order", vif.trk_tuser));
           end
           if (out_beats.size() == 0) record_first = now;
+          if (vif.trk_tuser == OUT_SECOND) record_ends.push_back(now);
           record_last = now;
           out_beats.push_back(vif.trk_tdata);
         end
@@ -913,7 +917,8 @@ package eam_tb_env_pkg;
           check_trailer(vif.trk_tdata);
           out_beats.delete();
           record_starts.delete();
-          out_stalled = 0;
+          record_ends.delete();
+          out_stalled  = 0;
           trailer_seen = 0;
         end
         default: fail("track beat of type 3");
@@ -1013,8 +1018,8 @@ package eam_tb_env_pkg;
         end
       end
 
-      // Timing. A trailer leaves at its due cycle unless the stream held the event's own beats,
-      // or held the previous event's output until past D - 2.
+      // Timing. A trailer leaves at its due cycle unless its records, the previous trailer or
+      // dup's end of the event hold it (trailer_cycle).
       ev.presented = trailer_first;
       ev.records_first = out_beats.size() > 0 ? record_first : -1;
       ev.records_last = out_beats.size() > 0 ? record_last : -1;
@@ -1026,37 +1031,31 @@ package eam_tb_env_pkg;
       begin
         bit held = out_stalled || (previous_held && previous_taken > ev.due() - 2);
         bit fixed_time = timing_checks || fixed_output_time(ev);
-        longint bound = ev.due();
-        if (out_beats.size() > 0 && record_last + OUT_TRAILER_SLACK > bound)
-          bound = record_last + OUT_TRAILER_SLACK;
-        if (previous_taken + OUT_TRAILER_SLACK > bound) bound = previous_taken + OUT_TRAILER_SLACK;
+        longint expected = trailer_cycle(ev);
         coverage.sample_rate(0, 0, held && late);
-        if (fixed_time && !held) begin
-          if (late) fail({ev.name(), ": late bit set, and the track stream did not hold it"});
-          if (trailer_first != ev.due()) begin
-            fail($sformatf(
-                 "%s: trailer presented at %0d, due at %0d, and the track stream did not hold it",
-                 ev.name(),
-                 trailer_first,
-                 ev.due()
-                 ));
-          end
-        end else if (late != (trailer_first > ev.due())) begin
+        if (fixed_time && !held && trailer_first != ev.due()) begin
+          fail($sformatf(
+               "%s: trailer presented at %0d, due at %0d, and the track stream did not hold it",
+               ev.name(),
+               trailer_first,
+               ev.due()
+               ));
+        end else if (trailer_first != expected) begin
+          fail($sformatf(
+               "%s: trailer presented at %0d, expected at %0d, due at %0d",
+               ev.name(),
+               trailer_first,
+               expected,
+               ev.due()
+               ));
+        end
+        if (late != (trailer_first > ev.due())) begin
           fail($sformatf(
                "%s: late bit %0d, presented at %0d, due at %0d",
                ev.name(),
                late,
                trailer_first,
                ev.due()
-               ));
-        end
-        if (fixed_time && held && trailer_first > bound) begin
-          fail($sformatf(
-               "%s: held trailer presented at %0d, due at %0d, and the stream was free from %0d",
-               ev.name(),
-               trailer_first,
-               ev.due(),
-               bound - OUT_TRAILER_SLACK
                ));
         end
         if (timing_checks && !held && ev.any_trailer
@@ -1067,7 +1066,7 @@ package eam_tb_env_pkg;
                trailer_first - ev.last_trailer_cycle
                ));
         end
-        previous_held = held;
+        previous_held  = held;
         previous_taken = now;
       end
 
@@ -1104,18 +1103,58 @@ package eam_tb_env_pkg;
       return int'(ev.snap.out_latency) >= latest + STAGE_MARGIN;
     endfunction
 
+    // A trailer is presented at its due cycle, or later in the cycle after the last record beat
+    // or the previous trailer is taken. When dup ends the event in or after the cycle the
+    // previous trailer is taken, it also waits TRAILER_END_LAG cycles from that end. A netlist
+    // has no dup monitor, so there the trailer must not wait for dup at all.
+    function longint trailer_cycle(ref_event ev);
+      longint cycle = ev.due();
+      longint dup_end = dup_timing::end_out_at[ev.slot];
+      if (previous_taken >= 0 && previous_taken + 1 > cycle) cycle = previous_taken + 1;
+      if (out_beats.size() > 0 && record_last + 1 > cycle) cycle = record_last + 1;
+      if (!internal_streams) return cycle;
+      if (dup_end < ev.t_open) begin
+        fail({ev.name(), ": trailer without dup's end of the event"});
+      end else if (dup_end >= previous_taken && dup_end + TRAILER_END_LAG > cycle) begin
+        cycle = dup_end + TRAILER_END_LAG;
+        $display("%0d: %s trailer waits for dup's end at %0d", now, ev.name(), dup_end);
+      end
+      return cycle;
+    endfunction
+
+    // Cycle in which record k of the current event must first be presented, on the stream as
+    // it was, from the cycle dup handed its track to out. The first record waits for the
+    // previous trailer to be taken, every later one for the second beat before it.
+    function longint record_start(int k, longint handed);
+      longint start;
+      if (k == 0) begin
+        start = handed + FIRST_RECORD_LAG;
+        if (previous_taken >= 0 && previous_taken + FIRST_RECORD_LAG > start) begin
+          start = previous_taken + FIRST_RECORD_LAG;
+        end
+      end else begin
+        start = handed + NEXT_RECORD_LAG;
+        if (record_ends[k-1] + 1 > start) start = record_ends[k-1] + 1;
+      end
+      return start;
+    endfunction
+
     // Records not started by D - 2 are dropped, and the trailer counts those sent with bit 13.
-    // The cut must come no earlier than the stream allowed: once the previous trailer was taken
-    // and dup had handed on the event's tracks, records follow back to back.
+    // Every record sent must start exactly at record_start, and the first one left out must
+    // have had its start after D - 2. A record whose track dup never handed on cannot start, so
+    // it is left out by dup's deadline or by out's discard, which reaches dup at D - 1 at the
+    // earliest.
     function void settle_output(ref_event ev, logic [63:0] trailer);
       int sent = out_beats.size() / 2;
-      int handed = -1;  // kept tracks dup handed on, where the monitor saw the pass
       longint last_start = ev.due() - 2;
-      if (internal_streams && dup_timing::end_out_at[ev.slot] >= ev.t_open) begin
-        handed = dup_timing::tracks_out_at[ev.slot];
-      end
+      longint dup_end = dup_timing::end_out_at[ev.slot];
+      bit timed = internal_streams && dup_end >= ev.t_open;
+      longint handed[$];
+      if (timed) handed = dup_timing::handed_at[ev.slot];
       ev.out_cut = 0;
       ev.sent_records = -1;
+
+      // Records sent
       foreach (record_starts[i]) begin
         if (record_starts[i] > last_start) begin
           fail($sformatf(
@@ -1129,31 +1168,59 @@ package eam_tb_env_pkg;
           break;
         end
       end
-      if (out_beats.size() < ev.records.size() || handed > sent) begin
-        longint earliest = sent > 0 ? record_last + 1 : previous_taken + 1;
-        longint ready = ev.t_open + longint'(ev.snap.dup_deadline) + 2 * TRACK_CAP;
-        if (internal_streams && dup_timing::end_out_at[ev.slot] >= ev.t_open) begin
-          ready = dup_timing::end_out_at[ev.slot];
+      if (timed && sent > handed.size()) begin
+        fail($sformatf(
+             "%s: %0d records sent, %0d tracks handed on by dup", ev.name(), sent, handed.size()));
+      end else if (timed) begin
+        int waited = 0;  // records whose start was set by dup's hand-over
+        for (int k = 0; k < sent; k++) begin
+          longint start = record_start(k, handed[k]);
+          if (k == 0 ? handed[k] > previous_taken : start > record_ends[k-1] + 1) waited++;
+          if (record_starts[k] != start) begin
+            fail($sformatf(
+                 "%s: record %0d started at %0d, expected at %0d (track handed on at %0d)",
+                 ev.name(),
+                 k,
+                 record_starts[k],
+                 start,
+                 handed[k]
+                 ));
+            break;
+          end
         end
-        if (previous_taken >= 0 && previous_taken + OUT_START_SLACK > earliest) begin
-          earliest = previous_taken + OUT_START_SLACK;
-        end
-        if (ready + OUT_START_SLACK > earliest) earliest = ready + OUT_START_SLACK;
+        if (waited > 0) $display("%0d: %s %0d records waited for dup", now, ev.name(), waited);
+      end
+
+      // Records left out
+      if (out_beats.size() < ev.records.size() || handed.size() > sent) begin
         ev.out_cut = 1;
         ev.sent_records = sent;
         out_cuts++;
         coverage.sample_rate(1, 0, 0);
-        $display("%0d: %s output cut after %0d records, %0d kept by the model and %0d by dup, stream free from %0d",
-                 now, ev.name(), sent, ev.records.size() / 2, handed, earliest);
-        if (earliest <= last_start) begin
+        $display("%0d: %s output cut after %0d records, %0d kept by the model and %0d by dup", now,
+                 ev.name(), sent, ev.records.size() / 2, handed.size());
+        if (!timed) begin
+          fail({ev.name(), ": output cut, and dup's timing of the event is not known"});
+        end else if (sent < handed.size()) begin
+          longint start = record_start(sent, handed[sent]);
+          if (start <= last_start) begin
+            fail($sformatf(
+                 "%s: %0d of %0d records sent, though record %0d could start at %0d, by D - 2 = %0d",
+                 ev.name(),
+                 sent,
+                 ev.records.size() / 2,
+                 sent,
+                 start,
+                 last_start
+                 ));
+          end
+        end else if (dup_end < ev.due() - 1 && !dup_may_cut) begin
           fail($sformatf(
-               "%s: %0d of %0d records sent, though record %0d could start from %0d, by D - 2 = %0d",
+               "%s: dup ended the event at %0d after %0d of %0d records, before out's cut",
                ev.name(),
+               dup_end,
                sent,
-               ev.records.size() / 2,
-               sent,
-               earliest,
-               last_start
+               ev.records.size() / 2
                ));
         end
       end

@@ -19,6 +19,7 @@ package eam_tb_probe_pkg;
     static dup_pass_t passes[$];
     static longint end_out_at[8] = '{default: -1};  // last end taken at dup's output, per slot
     static int tracks_out_at[8] = '{default: 0};  // kept tracks handed on in that pass
+    static longint handed_at[8][$];  // cycle each kept track of the slot's pass was taken
 
     // Takes the oldest pass of the slot, returns 0 when there is none
     static function bit take(int slot, output dup_pass_t pass);
