@@ -75,14 +75,19 @@ Weaknesses found by reasoning or in review
   140 cycles. Counts after such events are checked as ranges, and counter 21 between the frozen
   events and the frozen plus the possibly skipped ones. The rate tests add the exact check that
   the all-wildcard pattern's count plus counter 21 equals the events accepted.
-- The output cut at ``D - 2`` is checked from the port. A record left out counts as cut too early
-  only when the stream was free by ``D - 2`` and at least 8 cycles after the previous trailer was
-  taken and after dup's end marker for the event. The specification gives no such latency, so
-  a cut up to 8 cycles early passes.
-- A late trailer is accepted when a beat of its own event was held, or when the previous event
-  was held and its trailer was taken after ``D - 2``, and it must then be presented within 4
-  cycles of the last beat taken. Where the output latency is within 16 cycles of a stage
-  deadline, the late bit is checked against the presentation cycle only.
+- The start of every record, the output cut at ``D - 2`` and the cycle of every trailer are
+  checked exactly, from the beats taken at the port and from the cycles in which out takes each
+  kept track and dup's end marker, which the monitor bound to dup's ports records. A record
+  whose track dup never handed on is left out of out's rule. It passes as dropped by out's
+  discard when dup's end marker came at ``D - 1`` or later, and otherwise only where dup's
+  deadline may have ended the event. Which of those tracks dup would have handed on without the
+  discard is not checked.
+- Where the output latency is within 16 cycles of a stage deadline, or a test clears the timing
+  checks, a trailer after ``D`` on a free stream passes when dup's end marker came late enough
+  to hold it. Whether dup should have ended the event sooner is checked there only through the
+  stage deadline bits.
+- The gate-level run (``make gates``) has no monitor inside the netlist. There any record left
+  out fails the test, and the trailer must leave as if dup had ended the event in time.
 - In the fast streams with 64 kept tracks (``top_rate_frames_*``) bit 13 is taken as the output
   cut alone, since dup hands on every track long before its deadline there. Elsewhere an event
   that may reach dup's deadline can carry bit 13 from either, and the output cut is then told by
