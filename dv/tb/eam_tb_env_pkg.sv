@@ -482,6 +482,7 @@ package eam_tb_env_pkg;
     bit dup_may_cut;  // bit 13 of the trailer being checked may come from dup's deadline
     int out_cuts;
     int trailers_late;
+    int trailers_after_dup;  // trailers whose cycle dup's end of the event set
     bit keep_taken;
     logic [65:0] taken_beats[$];  // type and data of every beat taken, when keep_taken is set
 
@@ -521,6 +522,7 @@ package eam_tb_env_pkg;
       out_held = 0;
       trailer_seen = 0;
       trailers_late = 0;
+      trailers_after_dup = 0;
       out_cuts = 0;
       previous_taken = -1;
       previous_held = 0;
@@ -1117,6 +1119,7 @@ package eam_tb_env_pkg;
         fail({ev.name(), ": trailer without dup's end of the event"});
       end else if (dup_end >= previous_taken && dup_end + TRAILER_END_LAG > cycle) begin
         cycle = dup_end + TRAILER_END_LAG;
+        trailers_after_dup++;
         $display("%0d: %s trailer waits for dup's end at %0d", now, ev.name(), dup_end);
       end
       return cycle;

@@ -87,6 +87,7 @@ package eam_tb_tests_pkg;
         "top_comb_heavy_light": comb_heavy_light(8);
         "top_full_over_left_out": full_over_left_out(8);
         "top_latency_change": latency_change();
+        "top_latency_short": latency_short();
         "top_reset": reset_in_traffic();
         "top_soft_flush": soft_flush();
         "top_deadlines": deadlines();
@@ -1164,6 +1165,35 @@ package eam_tb_tests_pkg;
           check_value($sformatf("trailer cycle of %s", ev.name()), ev.presented, ev.due());
         end
       end
+    endtask
+
+    // An output latency far below the time through the block brings every due cycle ahead of
+    // dup's end, so each event drops its records and its trailer waits for that end
+    task latency_short();
+      localparam int EVENTS = 6;
+      localparam logic [31:0] SHORT_LATENCY = 32'd32;
+      tb_track tracks[$];
+      int roads[$];
+      longint open;
+      int waited;
+      start(8, 0, 0);
+      random_tracks(30, tracks);
+      env.load_patterns(tracks, roads, 10);
+      env.axil_write(REG_OUT_LATENCY, SHORT_LATENCY);
+      env.set_run(1);
+      env.timing_checks = 0;
+      waited = env.trailers_after_dup;
+      open = env.now + LEAD_IN;
+      for (int i = 0; i < EVENTS; i++) env.send(tracks_event(tracks, 3, 4, 4), open + i * PERIOD);
+      env.drain();
+      if (env.trailers_after_dup - waited != EVENTS) begin
+        env.fail($sformatf(
+                 "stimulus: %0d of %0d trailers waited for dup's end",
+                 env.trailers_after_dup - waited,
+                 EVENTS
+                 ));
+      end
+      if (env.out_cuts == 0) env.fail("stimulus: no record was dropped");
     endtask
 
     // ------------------------------------------------------------------------
@@ -3981,8 +4011,8 @@ package eam_tb_tests_pkg;
         check_value({what, ": model count"}, low, expected);
         check_value({what, ": model count range"}, high, expected);
       end else if (expected < low || expected > high) begin
-        env.fail($sformatf("%s: count %0d outside the model's range %0d to %0d", what, expected,
-                           low, high));
+        env.fail($sformatf(
+                 "%s: count %0d outside the model's range %0d to %0d", what, expected, low, high));
       end
       check_usage(road, what);
     endtask
@@ -4786,8 +4816,14 @@ package eam_tb_tests_pkg;
           check_value({what, ": model count, least"}, model_low, low[b]);
           check_value({what, ": model count, most"}, model_high, high[b]);
         end else if (model_low < low[b] || model_high > high[b]) begin
-          env.fail($sformatf("%s: model range %0d to %0d outside %0d to %0d", what, model_low,
-                             model_high, low[b], high[b]));
+          env.fail($sformatf(
+                   "%s: model range %0d to %0d outside %0d to %0d",
+                   what,
+                   model_low,
+                   model_high,
+                   low[b],
+                   high[b]
+                   ));
         end
         check_usage(wildcards[b], what);
       end
