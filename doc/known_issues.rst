@@ -82,6 +82,10 @@ Weaknesses found by reasoning or in review
   discard when dup's end marker came at ``D - 1`` or later, and otherwise only where dup's
   deadline may have ended the event. Which of those tracks dup would have handed on without the
   discard is not checked.
+- In the simulator runs of every top-level test, a trailer's wait for dup's end set its cycle
+  only in ``top_latency_short``. In none of them did a record after an event's first wait for
+  its track, since dup hands on an event's kept tracks faster than out sends them, so the rule
+  that such a record starts 4 cycles after out takes its track is not tested.
 - Where the output latency is within 16 cycles of a stage deadline, or a test clears the timing
   checks, a trailer after ``D`` on a free stream passes when dup's end marker came late enough
   to hold it. Whether dup should have ended the event sooner is checked there only through the
