@@ -550,6 +550,20 @@ still in the count stage and the grant plus that one, and holds its road ready
 low in reset. Up to 14 beats are in flight between the road port and the queue
 write, and comb asserts that bound.
 
+comb's registers are reset from a register of the reset input (``rst_n_r``) and
+leave reset one cycle after the rest of the block, because the input's path
+through the reset's buffer tree missed setup at the slow corner in comb's
+layout. The input reaches only ``rst_n_r``, a second register (``out_on_r``),
+the road ready and the gates at comb's outputs. The gates hold every output
+valid low from the first cycle of reset through the second cycle after it,
+since comb's registers keep their values to the end of the first cycle after
+reset, and the readback data and the high-water mark read zero after reset. In
+the first cycle after reset the road ready is high, and a road beat, a readback
+request and the abort are taken by registers whose reset values take them, while
+a pattern write goes straight to the pattern copies. comb asserts that its
+outputs are quiet from the first cycle of reset through the first cycle after
+it.
+
 Grants against the event cap happen in road order. Combinations are numbered
 by a running index of ``INDEX_W`` (12) bits that runs on across events and
 wraps. Each event starts at the group of ``LANES`` after the previous event's

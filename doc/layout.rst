@@ -116,7 +116,8 @@ lead, the filter's counter index), none of which their tops read. In this round:
   full bank in 992 s of flow. Equivalence checks of 11 s, 144 s and 236 s.
 - dup once its drain list took out's discard, and out once it loads the next event's trailer as
   the current one is taken. Equivalence checks of 382 s and 4 s.
-- comb at a lower placement density, and once with its reset registered on entry (below).
+- comb at a lower placement density, once with its reset registered on entry, and twice with
+  its reset registered and its outputs held low through reset (below).
 
 Each passed on its first attempt but comb. The road encoder and fit_const were laid out in an
 earlier round on sources equal in every file that their tops read, apart from package
@@ -213,7 +214,7 @@ did not route: 187 violations were left after detailed routing, 68 of them short
 spot near (60, 560) um with more nets than tracks, and extraction then found 122 nets touching
 others. Its flow took 2,374 s.
 
-comb was then laid out with its cells spread further (``eam_comb``), by
+comb was then laid out with its cells spread further (``eam_comb, reset from input``), by
 ``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads. At a placement density of 0.55 in place of 0.60 it routed without DRC
 violations and was proved equal to its RTL (256 s), but it missed setup at the slow corner by
 42 ps and hold at the fast corner by 6 ps:
@@ -242,16 +243,53 @@ A third attempt took comb's reset from a register on entry, so that no path ran 
 input through the reset's buffer tree within one cycle. From the same config at 0.55 on four
 threads it routed without DRC violations, met setup and hold at both corners (+55 ps WC setup,
 +1 ps BC hold) and was proved equal to its RTL (``eam_comb, registered reset``, flow 1,515 s).
-That RTL does not ship. With the reset registered, comb leaves reset a cycle after the rest of
-the block, and a reset of one cycle leaves comb's outputs of the cycle before the reset live in
-the block's first cycle after it: the top-level test ``top_sweep_reset_large`` (a one-cycle
-reset during a usage scan) then failed the event manager's and the banks' assertions. The RTL
-that ships takes its reset from the input, and its layout is the second attempt.
+That RTL was not kept. comb left reset a cycle after the rest of the block with its outputs
+untouched, so after a one-cycle reset its outputs of the cycle before the reset lived on into
+the block's first cycle after it. The top-level test ``top_sweep_reset_large`` failed the event
+manager's and the banks' assertions on that RTL. ``top_sweep_reset`` fails the same way on the
+RTL with the reset taken from the input once a block added ahead of the testbench's stimulus
+shifts its random draws and puts a one-cycle reset in a usage scan (``doc/known_issues.rst``),
+so that failure need not have come from comb.
+
+comb now resets its registers from ``rst_n_r`` and holds its outputs low from the first cycle of
+reset through the second cycle after it (``doc/architecture.rst``), and the reset input drives
+five cells. Two layouts were made of this RTL from the same config on four threads:
+
+- The first (``eam_comb, hold margin 10``, by ``make build/pnr/eam_comb/layout.json
+  build/pnr/eam_comb/equivalence.done``) routed without DRC violations and met setup at both
+  corners, with +231 ps at the slow corner on a path from the road input (``i_road``) to a
+  pattern copy's staged write enable. It missed hold at the fast corner by 2 ps on one endpoint,
+  from a pattern copy's staged address register (``group_addr_r``) through one inverter to the
+  address pin of a ``fakeram7_2048x39`` tile, whose hold time is 50 ps. Hold repair had left
+  every path 10 ps past zero, and routing took 12 ps of that on this one, as it had taken 16 ps
+  on a road buffer's address in the layout with the reset from the input.
+- Its tree reached the 77,901 sinks at 589 to 699 ps at the slow corner (110 ps of skew). After
+  the tree 4,919 endpoints missed hold, and hold repair closed them with 44,637 buffers, and
+  2,144 endpoints with 20,504 more after global routing. The flow took 3,319 s while the machine
+  was loaded to 40 to 70 (clock-tree synthesis 805 s) and peaked at 6.9 GB in detailed routing.
+  Its equivalence check was ended by the kernel after 593 s, when the machine ran out of memory,
+  and gave no answer.
+- The config now repairs comb's hold 30 ps past zero (``HOLD_SLACK_MARGIN``). The second layout
+  (``eam_comb``, by ``make build/try2/pnr/eam_comb/layout.json
+  build/try2/pnr/eam_comb/equivalence.done OUT=build/try2``, the same targets in a second build
+  folder) passes. It routed without DRC violations and was proved equal to its RTL (327 s).
+  Its least setup slack at the slow corner (+121 ps) lies on a path from the road valid
+  (``i_road_valid``) to a pattern copy's staged write data, and its least hold slack at the fast
+  corner (+11 ps) on that staged write data into its RAM macro.
+- The tree was the same as in the first. After it 36,320 endpoints fell short of the wider
+  margin, and hold repair closed them with 77,660 buffers, and 3,670 endpoints with 27,773 more
+  after global routing, so the layout has 39,503 cells more than the first.
+- Its first two runs of clock-tree synthesis were ended by the kernel when the machine ran out
+  of memory, and the flow was resumed there from the first run's placement with the same config.
+  The run time (1,516 s) is the sum of the flow's own step times, with clock-tree synthesis at
+  424 s, and the flow peaked at 7.1 GB in detailed routing.
 
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                      Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
-eam_comb                    466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
+eam_comb                    516,579  232     671 x 671  121 / 0     61 / 0       553 / 0   11 / 0      0    0         1516   equal
+eam_comb, hold margin 10    477,076  232     671 x 671  231 / 0     37 / 0       604 / 0   -2 / -2     0    0         3319   no answer
+eam_comb, reset from input  466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal
 eam_comb, registered reset  462,423  232     671 x 671  55 / 0      25 / 0       1065 / 0  1 / 0       0    0         1515   equal
 eam_comb, registered abort  500,980  232     671 x 671  126 / 0     35 / 0       573 / 0   7 / 0       0    0         3984   equal
 eam_comb, deadline bit      -        232     671 x 671  -           -            -         -           187  -         2374   -
@@ -290,7 +328,9 @@ Notes
 -----
 
 - Hold is repaired with 10 ps of margin (``HOLD_SLACK_MARGIN``). Without it, flops of the
-  configuration counters that feed themselves were left 1.3 ps short at the fast corner.
+  configuration counters that feed themselves were left 1.3 ps short at the fast corner. comb's
+  hold is repaired with 30 ps, because routing took 12 and 16 ps of the margin at its macros'
+  address pins in two layouts.
 - The clock keeps 50 ps of uncertainty for setup and 20 ps for hold, since period jitter does
   not count in a check between launch and capture on one edge. With 50 ps on hold as well,
   ``eam_out`` missed hold at the fast corner by 5 ps over 219 endpoints, because hold repair
@@ -329,7 +369,7 @@ eam_am_bank       389,242    89,778     +288      8       +932           33
 eam_top_small     1,833,229  390,553    +11       45      -427           151
 eam_top_large     1,800,581  324,724    +20       55      -244           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          353,931    77,467     +17       6       +164           92
+eam_comb          353,582    77,469     +17       6       +59            37
 eam_cfg           24,837     5,142      +122      3       +664           2
 eam_evt_mgr       25,367     3,329      +11       51      +34            8
 eam_data_org      118,635    25,112     +641      22      +578           91
@@ -380,9 +420,9 @@ through its buffer tree to the write ready of the AXI port (3 levels), which the
 input and output delays leave 977 ps of the cycle.
 
 comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
-6 levels) and +164 ps in the netlist's own timing (inside its count stage, from ``pair_r`` to
-``others_r``, 41 levels), with its abort registered on entry. Its run took 92 s. It has 353,931
-cells and 232 macros (32 ``fakeram7_2048x39``, 96
+6 levels) and +59 ps in the netlist's own timing (inside its count stage, from ``pair_r`` to
+``others_r``, 38 levels), with its abort and its reset registered on entry. Its run took 37 s. It
+has 353,582 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
