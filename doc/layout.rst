@@ -252,8 +252,8 @@ shifts its random draws and puts a one-cycle reset in a usage scan (``doc/known_
 so that failure need not have come from comb.
 
 comb now resets its registers from ``rst_n_r`` and holds its outputs low from the first cycle of
-reset through the second cycle after it (``doc/architecture.rst``), and the reset input drives
-five cells. Two layouts were made of this RTL from the same config on four threads:
+reset through the second cycle after it (``doc/architecture.rst``). In its synthesized netlist
+the reset input drives five cells. Two layouts were made of this RTL from the same config on four threads:
 
 - The first (``eam_comb, hold margin 10``, by ``make build/pnr/eam_comb/layout.json
   build/pnr/eam_comb/equivalence.done``) routed without DRC violations and met setup at both

@@ -90,14 +90,6 @@ module tb_eam_comb
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // comb takes its reset from a register, which holds any value until the first clock edge, so
-  // its assertions start after the second edge
-  initial begin
-    $assertoff(0, u_dut);
-    repeat (2) @(posedge clk);
-    $asserton(0, u_dut);
-  end
-
   int cycle;
   int checks;
   int errors;
@@ -2231,6 +2223,15 @@ module tb_eam_comb
     $error("watchdog: %0d cycles", WATCHDOG_CYCLES);
     $error("TEST FAILED");
     $finish;
+  end
+
+  // comb takes its reset from a register, which holds any value until the first clock edge, so
+  // its assertions start after the second edge. This block stands last, so that the random
+  // seeds of the blocks above stay as they were.
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (2) @(posedge clk);
+    $asserton(0, u_dut);
   end
 
 endmodule
