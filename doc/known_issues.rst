@@ -240,9 +240,10 @@ Weaknesses found by reasoning or in review
   +518 ps or more.
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
   masks are not visible at the encoder. The unit test and the proof check them.
-- The road-stall test forces the ready between the encoder and comb. In the simulator the
-  force does not reach comb's own port, so there the valid is forced low too and the hold is
-  checked at the unit-port monitors.
+- The road-stall test forces the ready between the encoder and comb, and forces the valid into
+  comb low as well in both simulators, because comb decides a take by its own room and not by
+  the ready at its port. comb's own hold of a beat it refuses is not exercised by this test, and
+  the hold is checked at the unit-port monitors.
 - The one-port RAM wrapper reads the old word when a read meets a write of the same word, as
   the readback rule of the specification needs, and relies on the kit's one-port macros to do
   the same. The register-file wrapper no longer relies on its macros for this.
