@@ -12,16 +12,15 @@ Missed targets
 --------------
 
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +20 ps large and
-  +11 ps small). The large build misses by 244 ps inside dup, from the fill bank's valid bits to
-  the resolve stage's kept count (57 levels), where dup alone has +447 ps. The small build misses
-  by 427 ps inside the event manager, from a slot's age order (``older_r``) to the last opened
-  ID (48 levels), where the event manager alone has +34 ps. Every unit alone meets the clock in
-  both timings. In the whole builds the area wire loads of the large die make each long net
-  slow, which the estimate's buffer trees repair. Before this round the large build missed by
-  592 ps in the event manager's header rules and the small build by 910 ps in comb's merge
-  group. The event manager's one-hot slots and comb's lane copies of its merge group took both
-  paths out of the worst endpoints. No attempt was made at the two paths that lead now.
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +52 ps large and
+  +50 ps small, both on paths from the reset input to a port's ready). The large build misses
+  by 368 ps inside the event manager, from a slot's age order (``older_r``) to the last refused
+  ID (46 levels), and the small build by 135 ps inside the event manager, from a slot's age
+  order to a layer's last ID (45 levels), where the event manager alone has +34 ps. Every unit
+  alone meets the clock in both timings. In the whole builds the area wire loads of the large
+  die make each long net slow, which the estimate's buffer trees repair. In the previous round
+  the large build missed by 244 ps inside dup and the small build by 427 ps inside the event
+  manager. No attempt was made at these paths this round.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,582
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+59 ps).
@@ -209,7 +208,7 @@ Weaknesses found by reasoning or in review
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left and the lane chain to the kept count. It has +17 ps
   by the synthesis estimate and +447 ps in the netlist's own timing at 2,777 ps, and this path
-  leads the whole large build's own timing (-244 ps).
+  led the whole large build's own timing in the previous round (-244 ps).
   Most of the estimate's loss is in the high fanout of the valid bits and of the lane
   decisions. The estimate was +52 ps before each entry grew by the track's kind and
   parameter 4 (19 bits, which the rules do not read), and +5 ps with the wider entries until
@@ -264,19 +263,14 @@ Weaknesses found by reasoning or in review
   (9,600 s by default).
 - dup's list and resolve stages each hold the same saturated thermometer add (``count_add``),
   because each takes its width from its own ``LANES`` parameter.
-- ``make coverage`` in the last CI run read every Verilator run of ``make test`` on the RTL
-  that ships: 99.7% of lines (908 of 911), 99.0% of branches (1,220 of 1,232) and all 357 bins
-  of the top-level testbench, one more ignored.
-- On two cores CI has not been run on this tree, which has 789 runs in CI against 283 in the
-  tree that passed on two cores in 3,524 s. It would likely take well over an hour there, and
-  its 7,200 s limit is at risk.
-- CI on 8 cores took 1,906 s on a clean clone (README, CI time), above the half hour it aims at,
-  and is bound by the work of ``make test``, which grew by the rate and filter tests. Moving the second seed of the small
-  build's top-level tests to the long tag would take off about 15% of that work, but we have not
-  shown that every cover point of the testbench stays hit without those seeds. After seeds 3 and
-  4 of the small build's random, error, mix and count-settings tests moved to the long tag,
-  ``make coverage`` on a clean clone missed one bin (header rule 4 on layer 5), which only seed 4
-  of ``top_errors`` hit, so that seed runs in CI again, and the next run hit every bin.
+- On two cores CI has not been run on this tree. It would likely take well over an hour there,
+  and its 7,200 s limit is at risk.
+- CI on 8 cores is above the half hour it aims at (README, CI time). The large build's
+  Verilator copies of small-build tests and its longest simulator streams run only with
+  ``TAGS=long``, and the Verilator builds are split and compiled at ``-O1``, which shortened the
+  critical path, but the test step is bound by the total work of its runs. Moving the second
+  seed of the small build's top-level tests to the long tag would take off about 15% of that
+  work, but we have not shown that every cover point stays hit without those seeds.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in ssid_map, because the draws did not land there. The fine filter's

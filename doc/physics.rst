@@ -485,9 +485,10 @@ Results on the RTL
 The sample is the first 500 events of the acceptance run, with 2,000 tracks in
 acceptance, of which 1,542 are covered by the bank. The run takes about 90,000
 cycles, 17,000 of them for the loader. In the last run of ``make physics`` on a
-shared machine the tracker took 5.7 minutes, and the simulator 5.6 minutes on
-this sample, 4.3 minutes on the displaced one and 3.1 minutes on the filtered
-one. The target took 19 minutes in all, so it stays outside CI.
+shared machine, on the RTL with the banks' clock gates, the tracker took 8.6
+minutes and the target 16 minutes in all, so it stays outside CI. Its found fractions,
+largest parameter differences and veto count were the same as in the run before
+the gates.
 
 .. list-table::
    :header-rows: 1

@@ -10,10 +10,12 @@ event, at a fixed latency after the event's opening. The block runs on one
 cycles. Every signal between units leaves a register, apart from the readies
 of valid-ready pairs and RAM read data. Above the rated rate the deadlines and
 out's cut at each trailer's due cycle keep every trailer on time unless the track
-stream holds it. Synthesis of the whole large build meets 2,777 ps at the slow
-corner with 20 ps to spare by its estimate of the layout (`make synth`), and the
-small build with 11 ps. The netlist's own timing without placement is negative in
-both (see the results). This is release 1.0, and the VERSION register reads 1.0.
+stream holds it. The banks clock their patterns, match latches, flags and scan
+buffers through clock gates that open only in the cycles in which those registers
+can change. Synthesis of the whole large build meets 2,777 ps at the slow corner
+with 52 ps to spare by its estimate of the layout (`make synth`), and the small
+build with 50 ps. The netlist's own timing without placement is negative in both
+(see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -65,6 +67,12 @@ both (see the results). This is release 1.0, and the VERSION register reads 1.0.
   a stub outside its window clears the track's pass bit. Seven filter sets
   (loader target 4), an enable in the snapshot (`FILTER_CTRL`) and a counter
   of vetoed combinations, with no change to the latency.
+- Clock gates in every bank, per group of 64 patterns: the pattern words open only
+  for loader writes into the group, the bus copies and match latches only for beats
+  of events whose bank mask includes the bank (and the copy), the flags, masks and
+  scan buffer only when they are loaded. A test-mode input (`i_test_mode`) opens
+  every gate. Nothing else at the ports changes, and the block gives the same stream
+  with the gates.
 
 The small build for outer sectors has 2 banks, two lanes and fitters, and a
 cap of 256 combinations, with the same ports and latency.
@@ -93,8 +101,8 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and the Makefile |
 | `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests and seeds), with Verilator counting coverage |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each in a copy of the RTL against its test, and eqy on the survivors marked proved |
-| `make formal` | SymbiYosys proofs of event-slot ownership, of road order at small sizes and of the link receiver's token queue bound (`formal/`) |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (48 rows), each in a copy of the RTL against its test, and eqy on the survivors marked proved |
+| `make formal` | SymbiYosys proofs of event-slot ownership, of road order at small sizes, of the link receiver's token queue bound and of the bank's clock gates (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL and the testbench's cover points, from the Verilator runs of `make test` (tests without current data run first) |
 | `make synth` | synthesis and timing at the slow corner: every unit at large-build size, the whole small build, and the whole large build with the bank's timing model for its 16 banks |
 | `make pnr` | synthesis, layout under the stock OpenROAD flow at the slow and fast corners, and the equivalence check of each routed netlist, for the layouts listed in `doc/layout.rst` |
@@ -212,17 +220,23 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts of every pattern against the reference model, streams at one event per 144 cycles with freeze, clear, masked banks, flushes, deadlines and reset during scans, and each USAGE_CTRL setting on each kind of event (with flags, without, road-capped, input deadline, masked bank, flushed, encoder deadline) | equal | equal in both builds on the sampled patterns, and all 16,384 of the large build in the simulator (229,376 cycles); the test of each setting on each kind of event in both simulators on the small build and in the simulator alone on the large build (known issue) | `make test` (`top_count_*`), `make test TAGS=long` (`top_count_full_large`) |
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | 99.7% of lines (908 of 911), 99.0% of branches (1,220 of 1,232), all 357 bins of the top-level testbench (one more ignored, the saturated usage count) | `make coverage` |
-| planted faults caught | 30, at most 2 waived | 42 rows: 37 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows and the fine filter's 6, drawn from their new lines, are caught or proved | `make mutants` |
+| output timing exact: each record's first beat, the records cut at D - 2 and each trailer's cycle, from out's hand-over of tracks from dup (specification, Output timing) | exact, no tolerance | exact in every top-level test, both builds, in the simulator; a short output latency whose trailers wait for dup's end (`top_latency_short`) in both simulators | `make test` |
+| comb's outputs quiet from the first cycle of reset to the first cycle after it, with resets of one cycle in mid-traffic, after a combination and in the cycle of an end marker, and an access in the first cycle after each | always | as required, both simulators, both lane counts | `make test` (`comb_reset_pulse`, `comb_reset_pulse_small`, `top_sweep_reset`, `top_comb_reset`) |
+| clock gates at the top, both builds: BANK_ENABLE changed next to every opening with banks leaving and joining, masks 0 and all banks, an event's first beat at the previous event's copy, empty, one-layer and spaced single beats under changing masks, loads into every pattern group with readback, usage counts, clears and sweeps of left-out banks, a skipped clear passed to an event that leaves a bank out, reset with gates closed, one stream with test mode low, high and toggled | bit-exact, the gate monitor's floor met | bit-exact, and every gate within the floor of the specification, in both simulators on the small build and in the simulator on the large build (its Verilator runs only with `TAGS=long`, not run) | `make test` (`top_gate_*`) |
+| clock gates in the bank: single beats one, two and three cycles apart under changing masks, every pattern group written, test mode toggling; every gated clock edge compared with the stimulus | as specified | as specified, both simulators | `make test` (`am_bank_gate`, `am_bank_gate_p64`, `am_bank_gate_test_mode`) |
+| bank clock gates: every gated register keeps its value while its gate's enable is low, and a valid bus copy holds what its input stage held in the cycle before | proved | proved unbounded (k-induction, depth 6) with every input free, on a bank of 16 patterns (one group) and of 128 patterns (two groups), with a gate model that passes every edge | `make formal` |
+| share of the gated registers' clock edges removed, one event per 144 cycles at the caps | no target | 92.7% with every bank enabled (both builds), 96.3% with BANK_ENABLE 0x00FF (large build); counted over the registers of the specification's gate table | `make test` (`top_gate_share`, `top_gate_share_large`, `top_gate_share_half_large`) |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | COVERAGE_FIGURES | `make coverage` |
+| planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; fit +115 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; comb +59 ps) | `make synth` |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +11 ps by the synthesis estimate (inside the event manager, 45 levels); the netlist's own timing -427 ps (inside the event manager, from a slot's age order to the last opened ID, 48 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +20 ps by the synthesis estimate (inside dup, 55 levels); the netlist's own timing -244 ps (inside dup, from the fill bank's valid bits to the kept count, 57 levels, known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass on the RTL that ships: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. comb's layout routes without DRC violations but misses WC setup by 42 ps and BC hold by 6 ps, after three attempts, the third of which passed on an RTL that does not ship (known issue, `make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`). Some layouts were made before the package gained constants that their tops do not read (`doc/layout.rst`) | `make pnr` |
-| routed netlists equal to their RTL | proved | all 16 layouts, comb's among them, proved equal to the RTL they were made from | `make equiv` |
-| synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
+| clock at the slow corner, whole small build | 2,777 ps | +50 ps by the synthesis estimate (from the reset input to the loader's ready, 5 levels); the netlist's own timing -135 ps (inside the event manager, from a slot's age order to a layer's last ID, 45 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +52 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels; inside the bank +211 ps); the netlist's own timing -368 ps (inside the event manager, from a slot's age order to the last refused ID, 46 levels, known issue) | `make synth` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing; comb's passes with its registered reset. fit_const and filter_const were laid out before their readback register moved into a shared module (`doc/layout.rst`) | `make pnr` |
+| routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from, the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
+| synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
 | the same two figures on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.7%, and 100% of 2,823,616 (largest 0.69 LSB) | `make physics` |
@@ -238,23 +252,21 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 ### Synthesis
 
-`make synth` at 2,777 ps at the slow corner, slack in ps, on the RTL that ships apart from the
-two whole builds, which predate the fine filter. The estimate
-places the cells, adds the clock tree and buffers wide nets, and decides. The netlist's own
-timing takes an ideal clock and area wire loads. `doc/layout.rst` gives cells, levels and run
-times. Every row was taken on the RTL that ships, the units by their own targets
-(`make build/synth/<unit>/summary.json`).
+`make synth` at 2,777 ps at the slow corner, slack in ps, every row from one run of `make synth`
+on the RTL that ships. The estimate places the cells, adds the clock tree and buffers wide
+nets, and decides. The netlist's own timing takes an ideal clock and area wire loads.
+`doc/layout.rst` gives cells, levels and run times.
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +20 | -244 |
-| whole small build | +11 | -427 |
-| am_bank (1,024 patterns) | +288 | +932 |
+| whole large build (bank's timing model for its 16 instances) | +52 | -368 |
+| whole small build | +50 | -135 |
+| am_bank (1,024 patterns) | +211 | +917 |
 | road_enc | +133 | +493 |
-| comb | +17 | +164 |
-| cfg | +122 | +664 |
+| comb | +17 | +59 |
+| cfg | +79 | +608 |
 | evt_mgr | +11 | +34 |
-| data_org | +641 | +578 |
+| data_org | +718 | +668 |
 | ssid_map | +316 | +951 |
 | link_rx | +378 | +503 |
 | fit | +174 | +115 |
@@ -269,8 +281,9 @@ times. Every row was taken on the RTL that ships, the units by their own targets
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all were made on the RTL that ships.
-comb's misses setup at WC and hold at BC (known issue).
+has every net routed and no router DRC violation, and all were made on the RTL that ships,
+but fit_const and filter_const, which were made before their readback register moved into a
+module of its own (`eam_table_readback`) and were not laid out again.
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -287,17 +300,21 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
 | filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
-| comb | 466,623 | 671 x 671 | -42 | 21 | 535 | -6 | 0 | equal |
-| am_bank, 64 patterns | 31,825 | 100 x 100 | 1,348 | 41 | 1,608 | 10 | 0 | equal |
-| am_bank, 256 patterns | 123,180 | 193 x 193 | 1,107 | 43 | 1,501 | 10 | 0 | equal |
-| am_bank, 1,024 patterns | 434,877 | 356 x 356 | 771 | 46 | 1,332 | 10 | 0 | equal |
+| comb | 516,579 | 671 x 671 | 121 | 61 | 553 | 11 | 0 | equal |
+| am_bank, 64 patterns | 31,058 | 100 x 100 | 1,342 | 42 | 1,606 | 12 | 0 | equal |
+| am_bank, 256 patterns | 124,019 | 192 x 192 | 884 | 46 | 1,404 | 10 | 0 | equal |
+| am_bank, 1,024 patterns | 438,393 | 354 x 354 | 604 | 42 | 1,265 | 10 | 0 | equal |
 
-comb passes since it registers its abort and its reset on entry, its clock tree is held to 5%
-skew and its cells are placed at a density of 0.55. Without the abort register and the skew
-limit it missed WC setup by 49 ps on paths from its abort input, and hold by 11 ps (WC) and 9 ps
-(BC) from its windows' register files to the merge. At a density of 0.60 it left 187 router
-violations in one congested spot, and with its reset taken straight from the input it missed
-WC setup by 42 ps. ssid_map passes with the usual
+comb passes with its abort and its reset registered on entry (its outputs held low from the
+first cycle of reset to the first cycle after it), its clock tree held to 5% skew, its cells
+placed at a density of 0.55 and its hold repaired to 30 ps, since routing took up to 16 ps of
+the usual 10 ps at its macros' address pins. With its reset taken straight from the input it
+had missed WC setup by 42 ps, and its first layout with the registered reset missed BC hold by
+2 ps at a pattern copy's address pin. The bank's gates were first laid out at 256 patterns:
+the layout flow kept every gate cell (17 before and after), gated and free registers met within
+29 ps of insertion delay at WC, and hold repair put 4,322 buffers on 954 endpoints after the
+clock tree and 1,576 more after global routing.
+ssid_map passes with the usual
 hold margin since it registers the loader's writes and readback requests on entry.
 data_org is laid out by one of its six layer lanes (84 macros in columns, with M5 kept off their
 pin edges), because the router did not converge on the whole unit (504 macros at four lanes,
