@@ -275,12 +275,12 @@ with its current one, so it can be proved on a model with one clock. Three cases
    * - A bank outside an event's mask was to take the clock only in the copy cycle. If its scan buffer is not loaded at that event's take, a clearing scan writes the flags of an earlier event (bank 3 counts pattern 5 in event 1, event 2 leaves bank 3 out and carries the clear, and the count reads 1 instead of 0). A clear passed on from a skipped event is lost in such a bank if the count RAM's write enable follows only the event's own clear bit.
      - medium
      - Every bank's scan buffer takes every scanned event, whatever the mask. The count RAM of a bank outside the mask is read and written only by a scan that clears the counts, and its writes follow the scan's effective clear, a clear carried from a skipped event included.
-     - bank unit tests ``am_bank_gate`` and ``am_bank_gate_test_mode`` (clears in events outside the mask, some carried from skipped events, counts against the model). The top-level tests of a clear carried by an event that leaves a bank out after that bank counted, and of a skipped event carrying the clear followed by such an event, have not landed yet.
+     - bank unit tests ``am_bank_gate`` and ``am_bank_gate_test_mode`` (clears in events outside the mask, some carried from skipped events, counts against the model).; top-level tests ``top_gate_usage`` (a clear carried by an event that leaves banks out after they counted) and ``top_gate_skip_clear`` (a skipped event carrying the clear, then an event that leaves a bank out), both builds, counts exact against the model.
    * - Every bus copy was to open on the valid bit of the bank's input stage. A second level of copies opened that way would open a cycle early and stay closed in the cycle its source takes a single beat, so its valid bit is set beside an older superstrip and the compare sets or misses a layer.
      - high if built so
      - Each level of copies opens on the valid bit of the stage it copies. The bank asserts that a valid copy equals what its source held in the cycle before.
-     - bank unit tests ``am_bank_gate``, ``am_bank_gate_test_mode`` and ``am_bank_gate_p64`` (single beats on one layer one, two and three cycles apart, with the bank in, out of and back in the mask), and the assertion in every test of the bank and the top. Top-level tests of the same beats have not landed yet.
+     - bank unit tests ``am_bank_gate``, ``am_bank_gate_test_mode`` and ``am_bank_gate_p64`` (single beats on one layer one, two and three cycles apart, with the bank in, out of and back in the mask), and the assertion in every test of the bank and the top.; top-level test ``top_gate_sparse`` (the same beats under a mask changed at every event), both builds; the bank's proof in ``make formal``.
    * - The clock tree is built below each gate, so skew between the trees falls on hold at every copy bit, because the path from the free-running input stage to the gated copies is a bare wire. A clock tree tool that clones gates leaves a routed netlist with gate cells that the RTL does not have, which an equivalence check that pairs gates one to one cannot prove.
      - medium
      - An early trial layout of the 256-pattern bank with its gates records skew, hold repair and the equivalence result. Gate cloning is turned off in the layout config, or the check maps the clones, if either fails.
-     - ``make pnr`` and ``make equiv`` on the bank at 64, 256 and 1,024 patterns, at WC and BC, not run yet.
+     - ``make pnr`` and ``make equiv`` on the bank at 64, 256 and 1,024 patterns, at WC and BC: all pass and are proved equal, after a trial layout at 256 patterns in which the flow kept all 17 gate cells and gated and free registers met within 29 ps of insertion delay at WC (``doc/layout.rst``). Cloning was left at the flow's default.
