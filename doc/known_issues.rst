@@ -240,8 +240,10 @@ Weaknesses found by reasoning or in review
 - The top-level road encoder checker cannot check matched-layer masks, because the banks'
   masks are not visible at the encoder. The unit test and the proof check them.
 - The road-stall test forces the ready between the encoder and comb, and forces the valid into
-  comb low as well in both simulators, because comb decides a take by its own room and not by
-  the ready at its port. comb's own hold of a beat it refuses is not exercised by this test, and
+  comb low as well, because comb decides a take by its own room and not by the ready at its
+  port. In the simulator the valid is forced on the net, which the force keeps apart from the
+  encoder's driver. In Verilator, where a force reaches both ends of the net, it is forced at
+  comb's input port. comb's own hold of a beat it refuses is not exercised by this test, and
   the hold is checked at the unit-port monitors.
 - The one-port RAM wrapper reads the old word when a read meets a write of the same word, as
   the readback rule of the specification needs, and relies on the kit's one-port macros to do

@@ -163,7 +163,8 @@ module tb_eam_top;
   // them, because no port of the block can hold that stream at a chosen beat. The valid into
   // comb is forced low as well, or comb would take the held beat every cycle: a four-state
   // simulator keeps the port's driver apart from the forced net, and comb decides a take by its
-  // own room rather than by the ready at its port.
+  // own room rather than by the ready at its port. Where the force reaches both ends of the net,
+  // the valid is forced at comb's port alone, so that the encoder's side still sees its beat.
   longint cycle = 0;
 
   always @(posedge clk) cycle++;
@@ -192,13 +193,15 @@ module tb_eam_top;
     if (road_stall::armed && !road_stall::holding && port_if.rst_n && dut.road_valid === 1'b1
         && int'(dut.road.slot) == road_stall::slot && stall_due()) begin
       force dut.road_ready = 1'b0;
-      force dut.road_valid = 1'b0;
+      if (road_stall::force_reaches_comb) force dut.u_comb.i_road_valid = 1'b0;
+      else force dut.road_valid = 1'b0;
       road_stall::holding = 1;
       road_stall::started = cycle + 1;
       road_stall::roads_before = road_stall::sent.size();
     end else if (road_stall::holding && cycle >= road_stall::last_held) begin
       release dut.road_ready;
-      release dut.road_valid;
+      if (road_stall::force_reaches_comb) release dut.u_comb.i_road_valid;
+      else release dut.road_valid;
       road_stall::holding = 0;
       road_stall::armed   = 0;
       road_stall::ended   = cycle;
