@@ -438,11 +438,11 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       383,308    90,604     +211      8       +917           86
-eam_top_small     1,833,229  390,553    +11       45      -427           151
-eam_top_large     1,800,581  324,724    +20       55      -244           372
+eam_top_small     1,833,229  390,553    +50       5       -135           151
+eam_top_large     1,800,581  324,724    +52       4       -368           372
 eam_road_enc      134,728    24,378     +133      1       +493           18
 eam_comb          353,582    77,469     +17       6       +59            37
-eam_cfg           24,837     5,142      +122      3       +664           2
+eam_cfg           24,837     5,142      +79       3       +608           2
 eam_evt_mgr       25,367     3,329      +11       51      +34            8
 eam_data_org      118,633    25,080     +718      6       +668           48
 eam_ssid_map      143,301    34,449     +316      2       +951           19
@@ -461,21 +461,23 @@ organizer were synthesized again by their targets once the bank gated its clocks
 broadcast carried the bank enables. Both least slacks by the estimate now run from the reset
 input, in the bank to a match latch behind a gate (``g_group[5].latch_r``). The bank's 65 gate
 cells are kept as written, and the least slack at their enable and test inputs is +1,263 ps
-(``gates.rpt``). The whole builds were not synthesized again with the gates.
+(``gates.rpt``). The whole builds and cfg were synthesized again with the gates and the fine
+filter by ``make synth``, which gave the slacks and levels above. Their cells, registers and
+wall times are those of the run before, because that run's reports were not kept.
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +20 ps, inside dup, from the fill bank's valid bits to the resolve stage's kept
-count (55 levels), and the whole small build's +11 ps, inside the event manager, from a slot's
-age order to the last opened ID (45 levels). Synthesis trades spare time for area, so a unit's
+estimate is +52 ps, from the reset input to a stub ready (4 levels), and the whole small
+build's +50 ps, from the reset input to the loader's ready (5 levels). Synthesis trades spare time for area, so a unit's
 estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
 not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
 several square millimetres make every long net slow without the buffer trees that the estimate
-adds. The large build misses by 244 ps on the same dup path as its estimate (57 levels), where
-dup alone has +447 ps, and the small build by 427 ps inside the event manager, from a slot's age
-order (``older_r``) to the last opened ID (48 levels), where the event manager alone has +34 ps.
-Before this round the large build missed by 592 ps inside the event manager's header rules and
+adds. The large build misses by 368 ps inside the event manager, from a slot's age order
+(``older_r``) to the last refused ID (46 levels), and the small build by 135 ps inside the event
+manager, from a slot's age order to a layer's last ID (45 levels), where the event manager alone
+has +34 ps. In the run before the gates the large build missed by 244 ps inside dup (57 levels)
+and the small build by 427 ps inside the event manager (48 levels). Before this round the large build missed by 592 ps inside the event manager's header rules and
 the small build by 910 ps inside comb, from the merge's group register to the lanes' window
 valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took
 both paths out of the worst endpoints. The event manager alone now has +34 ps in its own
@@ -492,7 +494,7 @@ The filter's least slack lies in the half products of stage 2 in both timings, a
 fitter's, from a seed coordinate copy (``seed_a_r``) to a half product (44 levels by the
 estimate). Its constant store's lies on a loader write into the coefficient flops by the
 estimate and on the readback in the netlist's own timing. With the filter's register and veto
-counter, cfg's estimate is +60 ps, where it was +189 ps, on the path from the reset input
+counter, cfg's estimate is +79 ps in the last run (+189 ps before them), on the path from the reset input
 through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
