@@ -326,9 +326,16 @@ cover is listed here.
 - The whole large build's pattern load and readback (``top_gate_load_groups_full_large``) runs
   only with ``TAGS=long``. It passed in the simulator (620 s, 16,384 patterns written and read
   back) and was not run in Verilator. In CI every group of every bank gets two random writes.
-- The large build's ``top_gate_*_large`` tests passed in the simulator. Their Verilator build
-  was stopped unfinished after 68 minutes on two cores of a shared machine, so they have not run
-  in Verilator. The small build's gate tests passed in both simulators.
+- The large build's ``top_gate_*_large`` tests run in Verilator only with ``TAGS=long``. All ten
+  passed there on 8 cores (``make test TAGS=long SIMS=verilator``), with the simulator's shares.
+- Found in review and not mended: the bank's gate-open assertions on the copy, flag and scan
+  clocks look two or three cycles back into a short reset and can fail falsely after a reset of
+  one to three cycles in traffic; ``a_copy_from_source`` holds by construction; the latch and
+  pattern gates are checked open only on their enables; the gate monitor does not fail when it
+  checked no quiet bank edge; the road-stall test's count of beats comb took is zero by its
+  force; the model takes an output cut's count from the design's hand-over time, so a cut on a
+  rated free stream is not refused outright; the gate proof checks the next-value signals, not
+  the registers themselves.
 - The clock gating nearly doubles the C++ that Verilator makes of the large build's top-level
   testbench, with the options of the Verilator build of ``make test``: 245 MB in 318 files
   against 128 MB in 249 before (2.30 against 1.37 million lines), and 85 s of verilation against
@@ -338,5 +345,7 @@ cover is listed here.
   not in the RTL. The large build's Verilator test build (``make test
   TESTS=top_sweep_reset_large SIMS=verilator``, on two cores of a loaded machine) failed after 56
   minutes, when the compiler was killed for lack of memory on one of its two combined source
-  files, so no large-build test has run in Verilator on the gated RTL. The small build's
-  Verilator build took 750 s and its tests pass.
+  files. The small build's Verilator build took 750 s and its tests pass. On 8 cores CI has
+  since built the large top-level testbench in Verilator and passed its Verilator runs of
+  ``top_random_large``, ``top_caps_large``, ``top_errors_large``, ``top_count_stream_large`` and
+  ``top_deadline_cut_large`` (README, CI time).

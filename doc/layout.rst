@@ -12,7 +12,7 @@ netlist equal to its RTL at the same parameters.
 What is laid out
 ----------------
 
-The large build is far past what one layout run takes (one bank alone has 431,000 cells after
+The large build is far past what one layout run takes (one bank alone has 438,393 cells after
 routing), so we lay out every unit on its own. A unit is laid out at its large-build size where
 the flow completes on it, which holds for every unit but the road encoder and the data
 organizer, whose layer lane is laid out in its place.
@@ -137,9 +137,9 @@ eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   1
 eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         355    equal
 eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
 eam_fit            207,194  0       346 x 346  230 / 0     53 / 0    1088 / 0  8 / 0     0    0         861    equal
-eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         534    equal
+eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         531    equal
 eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         149    equal
-eam_filter_const   44,014   0       167 x 167  1064 / 0    76 / 0    1468 / 0  25 / 0    0    0         798    equal
+eam_filter_const   45,420   0       167 x 167  1040 / 0    75 / 0    1474 / 0  24 / 0    0    0         314    equal
 eam_am_bank_p64    31,058   0       100 x 100  1342 / 0    42 / 0    1606 / 0  12 / 0    0    0         194    equal
 eam_am_bank_p256   124,019  0       192 x 192  884 / 0     46 / 0    1404 / 0  10 / 0    0    0         516    equal
 eam_am_bank        438,393  2       354 x 354  604 / 0     42 / 0    1265 / 0  10 / 0    0    0         1109   equal

@@ -162,7 +162,7 @@ the other tests that `make mutants` uses.
 ### CI time
 
 On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
-1,906 s on the RTL that ships (789 runs, all passed, no test listed as known to fail). Verilator
+1,528 s on the RTL that ships (765 runs, all passed, no test listed as known to fail). The test step is bound by the total work of its runs: the large top-level testbench's Verilator build ended after 673 s and the longest run took 203 s (`top_count_kinds_large` in the simulator). Verilator
 builds comb's unit testbench without optimization (`dv/tests.list` gives the reason).
 
 On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
@@ -176,11 +176,11 @@ files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 42 | 60 |
-| `make test` | 1,745 | 2,797 |
-| `make elab` | 15 | 35 |
-| `make mutants`, with `make formal` beside it | 88 and 198 | 450 and 625 |
-| `make coverage` | 16 | 6 |
+| `make lint` | 35 | 60 |
+| `make test` | 1,316 | 2,797 |
+| `make elab` | 11 | 35 |
+| `make mutants`, with `make formal` beside it | 70 and 156 | 450 and 625 |
+| `make coverage` | 10 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -222,11 +222,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | output timing exact: each record's first beat, the records cut at D - 2 and each trailer's cycle, from out's hand-over of tracks from dup (specification, Output timing) | exact, no tolerance | exact in every top-level test, both builds, in the simulator; a short output latency whose trailers wait for dup's end (`top_latency_short`) in both simulators | `make test` |
 | comb's outputs quiet from the first cycle of reset to the first cycle after it, with resets of one cycle in mid-traffic, after a combination and in the cycle of an end marker, and an access in the first cycle after each | always | as required, both simulators, both lane counts | `make test` (`comb_reset_pulse`, `comb_reset_pulse_small`, `top_sweep_reset`, `top_comb_reset`) |
-| clock gates at the top, both builds: BANK_ENABLE changed next to every opening with banks leaving and joining, masks 0 and all banks, an event's first beat at the previous event's copy, empty, one-layer and spaced single beats under changing masks, loads into every pattern group with readback, usage counts, clears and sweeps of left-out banks, a skipped clear passed to an event that leaves a bank out, reset with gates closed, one stream with test mode low, high and toggled | bit-exact, the gate monitor's floor met | bit-exact, and every gate within the floor of the specification, in both simulators on the small build and in the simulator on the large build (its Verilator runs only with `TAGS=long`, not run) | `make test` (`top_gate_*`) |
+| clock gates at the top, both builds: BANK_ENABLE changed next to every opening with banks leaving and joining, masks 0 and all banks, an event's first beat at the previous event's copy, empty, one-layer and spaced single beats under changing masks, loads into every pattern group with readback, usage counts, clears and sweeps of left-out banks, a skipped clear passed to an event that leaves a bank out, reset with gates closed, one stream with test mode low, high and toggled | bit-exact, the gate monitor's floor met | bit-exact, and every gate within the floor of the specification, in both simulators on the small build and in the simulator on the large build (its Verilator runs, only with `TAGS=long`, also pass: `make test TAGS=long SIMS=verilator`, shares 92.7% and 96.3% there too) | `make test` (`top_gate_*`) |
 | clock gates in the bank: single beats one, two and three cycles apart under changing masks, every pattern group written, test mode toggling; every gated clock edge compared with the stimulus | as specified | as specified, both simulators | `make test` (`am_bank_gate`, `am_bank_gate_p64`, `am_bank_gate_test_mode`) |
 | bank clock gates: every gated register keeps its value while its gate's enable is low, and a valid bus copy holds what its input stage held in the cycle before | proved | proved unbounded (k-induction, depth 6) with every input free, on a bank of 16 patterns (one group) and of 128 patterns (two groups), with a gate model that passes every edge | `make formal` |
 | share of the gated registers' clock edges removed, one event per 144 cycles at the caps | no target | 92.7% with every bank enabled (both builds), 96.3% with BANK_ENABLE 0x00FF (large build); counted over the registers of the specification's gate table | `make test` (`top_gate_share`, `top_gate_share_large`, `top_gate_share_half_large`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | COVERAGE_FIGURES | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | line 99.7% (916 of 919), branch 99.0% (1,226 of 1,238), cover points 397 of 397 | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
@@ -234,7 +234,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +50 ps by the synthesis estimate (from the reset input to the loader's ready, 5 levels); the netlist's own timing -135 ps (inside the event manager, from a slot's age order to a layer's last ID, 45 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +52 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels; inside the bank +211 ps); the netlist's own timing -368 ps (inside the event manager, from a slot's age order to the last refused ID, 46 levels, known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing; comb's passes with its registered reset. fit_const and filter_const were laid out before their readback register moved into a shared module (`doc/layout.rst`) | `make pnr` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing; comb's passes with its registered reset. | `make pnr` |
 | routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from, the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
@@ -281,9 +281,7 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all were made on the RTL that ships,
-but fit_const and filter_const, which were made before their readback register moved into a
-module of its own (`eam_table_readback`) and were not laid out again.
+has every net routed and no router DRC violation, and all were made on the RTL that ships.
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
@@ -298,7 +296,7 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | fit | 207,194 | 346 x 346 | 230 | 53 | 1,088 | 8 | 0 | equal |
 | fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
 | filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
-| filter_const | 44,014 | 167 x 167 | 1,064 | 76 | 1,468 | 25 | 0 | equal |
+| filter_const | 45,420 | 167 x 167 | 1,040 | 75 | 1,474 | 24 | 0 | equal |
 | dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
 | comb | 516,579 | 671 x 671 | 121 | 61 | 553 | 11 | 0 | equal |
 | am_bank, 64 patterns | 31,058 | 100 x 100 | 1,342 | 42 | 1,606 | 12 | 0 | equal |
