@@ -267,12 +267,9 @@ Weaknesses found by reasoning or in review
   because each takes its width from its own ``LANES`` parameter.
 - On two cores CI has not been run on this tree. It would likely take well over an hour there,
   and its 7,200 s limit is at risk.
-- CI on 8 cores is above the half hour it aims at (README, CI time). The large build's
-  Verilator copies of small-build tests and its longest simulator streams run only with
-  ``TAGS=long``, and the Verilator builds are split and compiled at ``-O1``, which shortened the
-  critical path, but the test step is bound by the total work of its runs. Moving the second
-  seed of the small build's top-level tests to the long tag would take off about 15% of that
-  work, but we have not shown that every cover point stays hit without those seeds.
+- CI on 8 cores takes about 25 minutes (README, CI time), close to the half hour it aims at,
+  so a machine much slower than this one may pass it. The test step is bound by the total work
+  of its runs, not by one build or run.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in ssid_map, because the draws did not land there. The fine filter's
@@ -328,14 +325,19 @@ cover is listed here.
   back) and was not run in Verilator. In CI every group of every bank gets two random writes.
 - The large build's ``top_gate_*_large`` tests run in Verilator only with ``TAGS=long``. All ten
   passed there on 8 cores (``make test TAGS=long SIMS=verilator``), with the simulator's shares.
-- Found in review and not mended: the bank's gate-open assertions on the copy, flag and scan
-  clocks look two or three cycles back into a short reset and can fail falsely after a reset of
-  one to three cycles in traffic; ``a_copy_from_source`` holds by construction; the latch and
-  pattern gates are checked open only on their enables; the gate monitor does not fail when it
-  checked no quiet bank edge; the road-stall test's count of beats comb took is zero by its
-  force; the model takes an output cut's count from the design's hand-over time, so a cut on a
-  rated free stream is not refused outright; the gate proof checks the next-value signals, not
-  the registers themselves.
+- Found in review and not mended:
+
+  - The bank's gate-open assertions on the copy, flag and scan clocks look two or three cycles
+    back into a short reset, so they can fail falsely after a reset of one to three cycles in
+    traffic.
+  - ``a_copy_from_source`` holds by construction.
+  - The latch and pattern gates are checked open only on their enables.
+  - The gate monitor does not fail when it checked no quiet bank edge.
+  - The road-stall test's count of beats comb took is zero because of its force.
+  - The model takes an output cut's count from the design's hand-over time, so a cut on a rated
+    free stream is not refused outright.
+  - The gate proof checks the next-value signals, not the registers themselves.
+
 - The clock gating nearly doubles the C++ that Verilator makes of the large build's top-level
   testbench, with the options of the Verilator build of ``make test``: 245 MB in 318 files
   against 128 MB in 249 before (2.30 against 1.37 million lines), and 85 s of verilation against

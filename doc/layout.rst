@@ -123,8 +123,9 @@ lead, the filter's counter index), none of which their tops read. In this round:
   its reset registered and its outputs held low through reset (below).
 
 Each passed on its first attempt but comb and the gated bank at 1,024 patterns, whose first
-flow was ended by the kernel (below). The road encoder and fit_const were laid out in an
-earlier round on sources equal in every file that their tops read, apart from package
+flow was ended by the kernel (below). fit_const and filter_const were laid out again once
+their readback moved into ``eam_table_readback``. The road encoder was laid out in an
+earlier round on sources equal in every file that its top reads, apart from package
 constants that they do not use.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
@@ -467,8 +468,8 @@ wall times are those of the run before, because that run's reports were not kept
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
 estimate is +52 ps, from the reset input to a stub ready (4 levels), and the whole small
-build's +50 ps, from the reset input to the loader's ready (5 levels). Synthesis trades spare time for area, so a unit's
-estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
+build's +50 ps, from the reset input to the loader's ready (5 levels). Synthesis trades spare
+time for area, so a unit's estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
 not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
@@ -477,7 +478,8 @@ adds. The large build misses by 368 ps inside the event manager, from a slot's a
 (``older_r``) to the last refused ID (46 levels), and the small build by 135 ps inside the event
 manager, from a slot's age order to a layer's last ID (45 levels), where the event manager alone
 has +34 ps. In the run before the gates the large build missed by 244 ps inside dup (57 levels)
-and the small build by 427 ps inside the event manager (48 levels). Before this round the large build missed by 592 ps inside the event manager's header rules and
+and the small build by 427 ps inside the event manager (48 levels). Before this round the large
+build missed by 592 ps inside the event manager's header rules and
 the small build by 910 ps inside comb, from the merge's group register to the lanes' window
 valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took
 both paths out of the worst endpoints. The event manager alone now has +34 ps in its own
@@ -494,8 +496,8 @@ The filter's least slack lies in the half products of stage 2 in both timings, a
 fitter's, from a seed coordinate copy (``seed_a_r``) to a half product (44 levels by the
 estimate). Its constant store's lies on a loader write into the coefficient flops by the
 estimate and on the readback in the netlist's own timing. With the filter's register and veto
-counter, cfg's estimate is +79 ps in the last run (+189 ps before them), on the path from the reset input
-through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
+counter, cfg's estimate is +79 ps in the last run (+189 ps before them), on the path from the
+reset input through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
 comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
