@@ -126,7 +126,7 @@ Each passed on its first attempt but comb and the gated bank at 1,024 patterns, 
 flow was ended by the kernel (below). fit_const and filter_const were laid out again once
 their readback moved into ``eam_table_readback``. The road encoder was laid out in an
 earlier round on sources equal in every file that its top reads, apart from package
-constants that they do not use.
+constants that it does not use.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
