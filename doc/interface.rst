@@ -237,6 +237,9 @@ several layers in one cycle are handled in layer order, 0 first.
 7. **Jump.** A new event opens with the ID-jump status bit, and the expected
    ID becomes this ID plus one.
 
+Beats dropped until the next header after a dead, stale or refused header are
+counted in no class.
+
 After reset no layer has a last ID and there is no last opening. The first
 header that reaches rule 5 after reset is taken as carrying the expected ID,
 so the first event opens without the ID-jump bit.
@@ -261,7 +264,8 @@ so a header can open an event in it from the next cycle on. A refused header
 is counted (refused header on the layer, refused events), the layer drops
 beats until its next header, the expected ID becomes the ID plus one, and the
 ID becomes the last refused ID. A later header with the last refused ID is
-refused too while no open event has that ID.
+refused too, where it would open an event, while no open event has that ID. A
+refused rule-5 header still closes the events that await the layer (skipped).
 
 At the opening the event takes a snapshot of the threshold registers
 (majority, dead layers, bank enable, the two chi-square cuts, duplicate
@@ -275,8 +279,8 @@ Input close and validity
 A layer leaves an event by its trailer, by a later header, or by an abort. At
 ``T_open`` plus the input deadline, every layer still in the event is closed
 (missing trailer, invalid, input-deadline status bit), and every live layer
-that never joined is skipped (invalid). The event's input closes when every
-live layer has left or been skipped.
+that never joined is skipped (invalid). An input deadline of 0 acts as 1. The
+event's input closes when every live layer has left or been skipped.
 
 A layer is valid for an event when it joined, left by a trailer with a right
 count and CRC and no bad beat, and the broadcast of its stubs did not overflow.
@@ -445,7 +449,8 @@ seven chi-square components, for tracks that miss the beam line::
    pass     = chi2 <= five-parameter chi-square cut of the snapshot, and not vetoed
 
 Nothing else changes with the kind. A set with a missing layer has two
-coordinates less, so its rows 10 and 11 are loaded as zero whatever its kind.
+coordinates less, so software loads its rows 10 and 11 as zero whatever its
+kind.
 A track of a five-parameter set is a five-parameter track. Events may mix both
 kinds, because the kind follows the set of each combination.
 
@@ -606,7 +611,7 @@ combinations granted. The event ID is the agreed ID.
      - a layer's broadcast overflowed (the layer is invalid)
    * - 15
      - link error
-     - a layer had a CRC, count or bad-beat error, or left the event by a header without its trailer (a layer closed by the input deadline sets bit 4 only)
+     - a layer left by a trailer with a CRC, count or bad-beat error, or left by a header without its trailer (a layer closed by the input deadline sets bit 4 only, whatever errors it had)
 
 Truncation happens only past a cap or at a deadline, and always sets its
 status bit.
@@ -654,6 +659,11 @@ has left duplicate removal. The rule above still holds for its records, so a
 record that is not started by ``D - 2`` is dropped. The trailer then waits
 for dup's end marker as given above, and carries the late bit if it is
 presented after ``D``.
+
+A trailer that leaves while its event's input is open closes the input with it.
+The layers that have not left are invalid, bit 4 stays clear, no missing
+trailer or skipped event is counted, and a layer still inside counts its beats
+up to its next header as late beats.
 
 With the default registers and one event every 144 cycles, every trailer
 leaves exactly at ``T_open + 576`` with every kept record, which is within 600
@@ -796,7 +806,7 @@ A loader beat is a complete table write.
      - data
    * - 0
      - pattern
-     - road ID
+     - road ID (the whole address field)
      - [71:0] six layer words (layer L in [12L+11:12L]), [72] loaded
    * - 1
      - module map
@@ -822,11 +832,12 @@ Data bits of a filter-constant beat outside the fields above are ignored and
 read back as zero.
 
 A beat is written when the run bit is clear and no slot is busy. While the run
-bit is clear and a slot is busy, ``o_ld_tready`` is low. While the run bit is
+bit is clear and a slot is busy, ``o_ld_tready`` is low, and it is high again
+by the second cycle after the last busy slot's trailer is taken. While the run bit is
 set, beats are taken and discarded, the discard flag is set and the discard
 counter counts. A beat with an unknown target or an address outside the build
 (a road ID beyond the build's patterns, a layer above 5, a set above 6, a row
-above 11, a mask word above 15, a filter entry above 12) is discarded and counted the same way, with no
+above 11, a filter entry above 12) is discarded and counted the same way, with no
 effect on any table. Other address bits are ignored.
 
 Readback is indirect. A write to READBACK_ADDR reads the table entry at that
@@ -934,8 +945,11 @@ Registers
 All registers are 32 bits wide. Unused bits read as zero. Unmapped addresses
 read as zero, and writes to them or to read-only registers are ignored. Every
 response is OKAY. WSTRB is honoured per byte, so the pulse and clear bits of
-CTRL and LOADER_STATUS act only when byte 0 is written. A write takes effect in
-the cycle in which BVALID rises. The slave takes one write and one read at a
+CTRL and LOADER_STATUS act only when byte 0 is written. Address bits 1 and 0
+are ignored. A write takes effect in the cycle in which BVALID rises. Headers and
+loader beats of that cycle see the new run bit, while the header rules (the
+dead-layer mask of rule 0) and the snapshot take the other registers as they
+were at the start of the cycle. The slave takes one write and one read at a
 time.
 
 .. list-table::
@@ -1174,13 +1188,13 @@ of its combinations reached the fit is not specified.
    * - 12
      - flushed events
    * - 13
-     - ID jumps
+     - ID jumps (events opened by rule 7)
    * - 14
      - events with an unfittable road
    * - 15
      - loader beats discarded
    * - 16
-     - high-water mark: busy slots
+     - high-water mark: busy slots, after each cycle's openings and releases
    * - 17
      - high-water mark: broadcast FIFO entries on any layer (stored stubs and one end marker per queued event)
    * - 18
@@ -1188,7 +1202,7 @@ of its combinations reached the fit is not specified.
    * - 19
      - high-water mark: combinations in an event
    * - 20
-     - high-water mark: trailer age at release (cycles after opening)
+     - high-water mark: trailer age when the trailer is taken (cycles after opening)
    * - 21
      - events not scanned (usage counts frozen or skipped)
    * - 22
@@ -1280,8 +1294,8 @@ Requests that meet
      - taken and discarded, flagged and counted
    * - a loader beat while run is clear and a slot is busy
      - waits (TREADY low) until no slot is busy
-   * - run set in the cycle a loader beat is written
-     - the beat is written (the write was decided with run clear)
+   * - a loader beat in the cycle in which a write of the run bit takes effect
+     - the beat follows the new run bit (discarded, flagged and counted when the write sets run, written when it clears run and no slot is busy)
    * - a counter increment and a counter clear in one cycle
      - the counter is zero
    * - a readback and a loader write of the same entry in one cycle

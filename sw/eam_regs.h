@@ -117,7 +117,7 @@
 #define EAM_LOADER_DATA_BITS      96  /* bits 95:0 */
 
 enum eam_target {
-  EAM_TGT_PATTERN    = 0, /* address: road ID; data [71:0] words, [72] loaded */
+  EAM_TGT_PATTERN    = 0, /* address: road ID, the whole field; data [71:0] words, [72] loaded */
   EAM_TGT_MODULE_MAP = 1, /* address [14:12] layer, [11:0] module; data [47:0] */
   EAM_TGT_HOT_MASK   = 2, /* address [14:12] layer, [3:0] word; data [63:0] */
   EAM_TGT_FIT_CONST  = 3, /* address [8:6] set, [5:2] row, [1:0] group */
@@ -211,7 +211,7 @@ enum eam_event_counter {
   EAM_EV_INPUT_DEADLINE   = 10,
   EAM_EV_LATE             = 11,
   EAM_EV_FLUSHED          = 12,
-  EAM_EV_ID_JUMP          = 13,
+  EAM_EV_ID_JUMP          = 13, /* events opened by rule 7 */
   EAM_EV_UNFITTABLE_ROAD  = 14,
   EAM_EV_LOADER_DISCARD   = 15,
   EAM_HWM_SLOTS           = 16,
