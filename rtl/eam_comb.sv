@@ -57,8 +57,11 @@ module eam_comb
   // ROAD INPUT
   // ==========================================================================
   // A beat is taken only when the road queue can hold every beat still in the
-  // count pipeline plus this one, so nothing behind the pattern reads stalls.
+  // count pipeline plus this one, so nothing behind the pattern reads stalls. A pattern
+  // readback that has waited long enough holds the port for one cycle.
   logic road_room;
+  logic road_hold;
+  logic road_open;
   logic accept;
   logic beat_done;
   logic [INFLIGHT_W-1:0] inflight_r;
@@ -70,8 +73,9 @@ module eam_comb
   // In comb's last reset cycle the ready is high, and the beat goes into the count stage's first
   // register and the in-flight count, whose reset value takes it. The accept leaves out the reset
   // port: a beat taken while the port is low is cleared at the count stage's second register.
-  assign accept = i_road_valid && (!rst_n_r || road_room);
-  assign o_road_ready = i_rst_n && (!rst_n_r || road_room);
+  assign road_open = !rst_n_r || road_room && !road_hold;
+  assign accept = i_road_valid && road_open;
+  assign o_road_ready = i_rst_n && road_open;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -118,6 +122,7 @@ module eam_comb
       .i_table_write(i_table_write),
       .i_table_read(i_table_read),
       .o_table_rdata(table_rdata),
+      .o_road_hold(road_hold),
       .o_counted(counted)
   );
 

@@ -16,6 +16,7 @@ module eam_comb_count
     input  table_write_t                    i_table_write,
     input  table_read_t                     i_table_read,
     output table_rdata_t                    o_table_rdata,
+    output logic                            o_road_hold,
     output counted_beat_t                   o_counted
 );
 
@@ -68,6 +69,10 @@ module eam_comb_count
   logic [ADDR_W-1:0] read_addr_r;
   logic [ADDR_W-1:0] read_addr_nxt;
   logic read_serve;
+  logic [READBACK_WAIT_W-1:0] read_wait_r;
+  logic [READBACK_WAIT_W-1:0] read_wait_nxt;
+  logic read_hold_r;
+  logic read_hold_nxt;
   logic read_served_r;
   logic read_done_r;
   logic read_empty_r;
@@ -86,9 +91,15 @@ module eam_comb_count
     assign road_read[k] = i_accept && i_road.valid[k];
   end
 
-  // A readback waits while copy 0 serves a road or a write to another word
+  // A readback waits while copy 0 serves a road or a write to another word. After
+  // READBACK_WAIT cycles it holds the road port for a cycle, which it takes unless a write to
+  // another word comes then.
   assign read_serve = read_pending_r && !road_read[0]
       && (!pattern_write || write_addr == read_addr_r);
+
+  assign read_wait_nxt = !read_pending_nxt || read_request ? '0
+      : read_wait_r == READBACK_WAIT_W'(READBACK_WAIT) ? read_wait_r : read_wait_r + 1'b1;
+  assign read_hold_nxt = read_pending_nxt && read_wait_nxt == READBACK_WAIT_W'(READBACK_WAIT);
 
   always_comb begin
     read_pending_nxt = read_pending_r;
@@ -134,10 +145,14 @@ module eam_comb_count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_pending_r <= read_request && read_in_range;
+      read_wait_r <= '0;
+      read_hold_r <= 1'b0;
       read_served_r <= 1'b0;
       read_done_r <= 1'b0;
     end else begin
       read_pending_r <= read_pending_nxt;
+      read_wait_r <= read_wait_nxt;
+      read_hold_r <= read_hold_nxt;
       read_served_r <= read_serve;
       read_done_r <= read_served_r;
     end
@@ -161,6 +176,7 @@ module eam_comb_count
   end
 
   assign o_table_rdata = table_rdata_r;
+  assign o_road_hold   = read_hold_r;
 
   // ==========================================================================
   // HEAD ROW READS
@@ -446,8 +462,24 @@ module eam_comb_count
   a_readback_served :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) read_pending_r |-> ##[0:64] read_serve)
+  )) read_pending_r |-> ##[0:READBACK_WAIT] read_serve)
   else $error("pattern readback starved");
+
+  a_hold_no_road :
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_hold_r |-> !i_accept)
+  else $error("road taken in a cycle held for a readback");
+
+  a_hold_served :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_hold_r && !(pattern_write && write_addr != read_addr_r) |-> read_serve)
+  else $error("readback not served in its held cycle");
+
+  a_hold_after_wait :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_hold_r |-> read_pending_r && read_wait_r == READBACK_WAIT_W'(READBACK_WAIT))
+  else $error("road port held without a readback that waited");
 
   a_unfittable_no_combs :
   assert property (@(posedge i_clk) disable iff (!$sampled(

@@ -29,6 +29,13 @@ package eam_comb_pkg;
   // a lane interleaves that many walks to keep its read port busy
   localparam int CONTEXTS = STUB_READ_LATENCY + 1;
 
+  // A pattern readback that has waited READBACK_WAIT cycles for a cycle without a road takes
+  // the next road cycle from the road port. Its data reach o_table_rdata READBACK_LATENCY cycles
+  // after the serve (the copy's two cycles and the output register).
+  localparam int READBACK_WAIT = 32;
+  localparam int READBACK_WAIT_W = 6;
+  localparam int READBACK_LATENCY = 3;
+
   localparam int END_DEPTH = SLOTS;  // event ends between the deal and the merge, one per slot
 
   // Combinations are numbered on across events, and each event starts at the group after the

@@ -2085,6 +2085,112 @@ module tb_eam_comb
   endtask
 
   // ==========================================================================
+  // READBACKS DURING A ROAD STREAM
+  // ==========================================================================
+  // Light events back to back keep a beat at the road port in every cycle with room in the
+  // queue, so a road cycle is refused only for a readback.
+  localparam int READBACK_BOUND = eam_comb_pkg::READBACK_WAIT + eam_comb_pkg::READBACK_LATENCY + 1;
+  localparam int READBACK_EVENTS = 6;
+  localparam int READBACK_ROADS = 240;  // roads of one combination per event
+  localparam int READBACK_LEAST = 8;  // readbacks with a beat offered in every cycle of the wait
+  localparam int READBACK_GIVE_UP = 4000;
+
+  bit count_refusals;
+  int refused_cycles;
+
+  always @(posedge clk) begin
+    if (count_refusals && rst_n && road_valid && !road_ready) refused_cycles++;
+  end
+
+  task automatic stream_readback(int id, ref int busy_readbacks, ref int held_cycles);
+    logic [LOADER_DATA_W-1:0] expected;
+    bit busy;
+    int waited;
+    int refused;
+    expected = id < PATTERNS ? LOADER_DATA_W'(scenario.pattern[id]) : '0;
+    @(posedge clk);
+    table_read <= '{valid: 1'b1, target: TGT_PATTERN, addr: LOADER_ADDR_W'(id)};
+    @(posedge clk);
+    table_read <= '0;
+    busy = 1'b1;
+    waited = 0;
+    refused = 0;
+    while (waited < READBACK_GIVE_UP) begin
+      @(posedge clk);
+      waited++;
+      if (table_rdata.valid) break;
+      busy &= road_valid;
+      if (road_valid && !road_ready) begin
+        refused++;
+        if (waited <= eam_comb_pkg::READBACK_WAIT) begin
+          fail($sformatf("road refused %0d cycles into the readback of pattern %0d", waited, id));
+        end
+      end
+    end
+    checks++;
+    if (!table_rdata.valid) begin
+      fail($sformatf("no readback data for pattern %0d in %0d cycles", id, waited));
+    end else if (waited > READBACK_BOUND) begin
+      fail($sformatf(
+           "readback of pattern %0d took %0d cycles, bound %0d", id, waited, READBACK_BOUND));
+    end else if (table_rdata.data != expected) begin
+      fail($sformatf("pattern %0d reads back %h, expected %h", id, table_rdata.data, expected));
+    end
+    checks++;
+    if (refused > 1) fail($sformatf("readback of pattern %0d cost %0d road cycles", id, refused));
+    busy_readbacks += int'(busy && id < PATTERNS);
+    held_cycles += refused;
+  endtask
+
+  task automatic readback_stream_cases();
+    comb_event events[$];
+    int ids[$];
+    int busy_readbacks;
+    int held_cycles;
+    int readbacks;
+    scenario.clear();
+    for (int i = 0; i < READBACK_EVENTS; i++) begin
+      int sizes[$];
+      repeat (READBACK_ROADS) sizes.push_back(1);
+      events.push_back(scenario.sized_event($sformatf("readback stream %0d", i), sizes, 1'b0));
+    end
+    load_patterns();
+    foreach (scenario.pattern[id]) ids.push_back(id);
+    busy_readbacks = 0;
+    held_cycles = 0;
+    readbacks = 0;
+    refused_cycles = 0;
+    count_refusals = 1'b1;
+    fork
+      issue_events(events, 0);
+      begin
+        while (beats.size() == 0) @(posedge clk);
+        while (beats.size() > 2 * READBACK_BOUND) begin
+          int id;
+          id = $urandom_range(0, 7) == 0 ? PATTERNS + $urandom_range(0, 15) :
+              ids[$urandom_range(0, ids.size()-1)];
+          stream_readback(id, busy_readbacks, held_cycles);
+          readbacks++;
+          repeat ($urandom_range(0, 12)) @(posedge clk);
+        end
+      end
+    join
+    count_refusals = 1'b0;
+    $display("%0d readbacks, %0d with a beat waiting throughout, %0d road cycles held", readbacks,
+             busy_readbacks, held_cycles);
+    checks++;
+    if (busy_readbacks < READBACK_LEAST) begin
+      fail($sformatf("only %0d pattern readbacks met a busy road port", busy_readbacks));
+    end
+    checks++;
+    if (refused_cycles != held_cycles) begin
+      fail($sformatf(
+           "%0d road cycles refused, %0d of them for readbacks", refused_cycles, held_cycles));
+    end
+    foreach (events[i]) check_whole(events[i]);
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
@@ -2110,6 +2216,7 @@ module tb_eam_comb
     offer_in_reset = 1'b0;
     flush_request = 1'b0;
     in_reset_r = 1'b0;
+    count_refusals = 1'b0;
     checks = 0;
     errors = 0;
     cycle = 0;
@@ -2173,6 +2280,7 @@ module tb_eam_comb
       "abort": abort_cases();
       "reset": reset_cases();
       "reset_pulse": reset_pulse_cases();
+      "readback_stream": readback_stream_cases();
       default: fail($sformatf("unknown test %s", test));
     endcase
 
