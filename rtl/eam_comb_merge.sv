@@ -283,9 +283,9 @@ module eam_comb_merge
         report_r.status[ST_COMB_DEADLINE] <= i_abort[report_slot_r];
         report_r.count <= count_r;
       end
-      if (report_r.valid) begin
-        hwm_r <= 16'(report_r.count);
-      end
+      // The mark is shown for the cycle after the report alone, because cfg keeps the larger of
+      // its mark and this value in every cycle and would take a held count again after a clear
+      hwm_r <= report_r.valid ? 16'(report_r.count) : '0;
     end
   end
 
@@ -440,6 +440,16 @@ module eam_comb_merge
       o_end_pop && i_end_valid, 2
   ))
   else $error("event marker without its end entry, or an end entry without its marker");
+
+  a_hwm_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_hwm_combs == ($past(
+      o_report.valid
+  ) ? 16'($past(
+      o_report.count
+  )) : 16'(0)))
+  else $error("high-water mark not the last report's count for exactly one cycle");
 
   a_report_cap :
   assert property (@(posedge i_clk) disable iff (!$sampled(

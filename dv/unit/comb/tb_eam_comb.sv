@@ -427,6 +427,7 @@ module tb_eam_comb
   int strobe_truncated;
   int strobe_comb_cap;
   bit in_reset_r;
+  int hwm_model;  // combinations of the event last reported
   bit reset_rule;  // checks the outputs in reset, in the reset test
 
   always @(posedge clk) in_reset_r <= !rst_n;
@@ -494,6 +495,7 @@ module tb_eam_comb
     end
     e.aborted = cut;
     e.report_cycle = cycle;
+    hwm_model <= cut ? int'(report.count) : e.expected.size();
   endtask
 
   always @(posedge clk) begin
@@ -570,8 +572,8 @@ module tb_eam_comb
     end
   end
 
-  // The high-water mark follows the report by one cycle
-  int hwm_expected;
+  // The high-water mark shows the event's count in the cycle after its report and zero in every
+  // other cycle. A cut event's count is the report's, which check_end bounds.
   bit hwm_check;
 
   always @(posedge clk) begin
@@ -579,12 +581,14 @@ module tb_eam_comb
       hwm_check <= 1'b0;
     end else begin
       hwm_check <= report.valid;
-      hwm_expected <= int'(report.count);
       if (hwm_check) begin
         checks++;
-        if (int'(hwm_combs) != hwm_expected) begin
-          fail($sformatf("combination high-water mark %0d, expected %0d", hwm_combs, hwm_expected));
+        if (int'(hwm_combs) != hwm_model) begin
+          fail($sformatf("combination high-water mark %0d, expected %0d", hwm_combs, hwm_model));
         end
+      end else if (hwm_combs != '0) begin
+        fail($sformatf(
+             "combination high-water mark %0d in a cycle without a report before it", hwm_combs));
       end
     end
   end
