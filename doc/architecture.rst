@@ -626,6 +626,15 @@ still in the count stage and the grant plus that one, and holds its road ready
 low in reset. Up to 14 beats are in flight between the road port and the queue
 write, and comb asserts that bound.
 
+A pattern readback reads copy 0 in a cycle without a road beat. Once it has
+waited ``READBACK_WAIT`` (32) cycles, comb holds its road ready low for one
+cycle and serves it then, so comb's readback data come at most 36 cycles after
+the request, and a readback costs the road stream at most that one cycle. At
+most one readback is in flight, and the next can start only after the first
+has its data, so held cycles are at least 38 cycles apart, four in any 144
+cycles. An event of 256 roads takes 129 beats, which leaves 11 of the 140
+remaining cycles to spare.
+
 comb's registers are reset from a register of the reset input (``rst_n_r``) and
 leave reset one cycle after the rest of the block, because the input's path
 through the reset's buffer tree missed setup at the slow corner in comb's
