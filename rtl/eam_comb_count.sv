@@ -465,6 +465,12 @@ module eam_comb_count
   )) read_pending_r |-> ##[0:READBACK_WAIT] read_serve)
   else $error("pattern readback starved");
 
+  a_readback_latency :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_serve |-> ##READBACK_LATENCY table_rdata_r.valid)
+  else $error("pattern readback data not in the output register after the copy's latency");
+
   a_hold_no_road :
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_hold_r |-> !i_accept)
   else $error("road taken in a cycle held for a readback");
