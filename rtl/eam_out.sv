@@ -528,7 +528,7 @@ module eam_out
     end
   end
 
-  assign o_tvalid = beat_valid_r || trailer_due;
+  assign o_tvalid = i_rst_n && (beat_valid_r || trailer_due);
   assign o_tdata  = trailer_r ? WORD_W'(trailer_data_r) : beat_data_r;
   assign o_tuser  = trailer_r ? OUT_TRAILER : beat_user_r;
   assign o_tlast  = trailer_r;
@@ -611,6 +611,10 @@ module eam_out
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  a_no_valid_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tvalid)
+  else $error("track valid high in reset");
+
   a_tvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tvalid && !i_tready |=> o_tvalid && $stable(

@@ -561,11 +561,156 @@ module tb_eam_out;
   endtask
 
   // ==========================================================================
+  // RESET UNDER A HELD BEAT
+  // ==========================================================================
+  // A beat is held with ready low, then reset is applied with the sink ready. Track valid must
+  // be low in every reset cycle, and the first beat taken from the reset on must be the first
+  // record of the event opened after it.
+  int reset_cycles = 0;
+  int reset_cases = 0;
+  bit taking = 1'b0;  // collect the beats taken
+  logic [65:0] taken[$];  // tuser and tdata
+
+  task automatic step();
+    @(posedge clk);
+    if (rst_n === 1'b0) begin
+      reset_cycles++;
+      if (tvalid !== 1'b0) error($sformatf("track valid %b in a reset cycle", tvalid));
+    end
+    if (taking && tvalid === 1'b1 && tready === 1'b1) taken.push_back({tuser, tdata});
+    cycle++;
+  endtask
+
+  task automatic feed(int number, int records);
+    for (int index = 0; index <= records; index++) begin
+      track.valid <= index < records;
+      track.last  <= index == records;
+      track.track <= record_of(number, index);
+      do step(); while (track_ready !== 1'b1);
+    end
+    track <= '0;
+  endtask
+
+  task automatic wait_valid(string what);
+    int waited = 0;
+    while (tvalid !== 1'b1 && waited < 100) begin
+      step();
+      waited++;
+    end
+    if (tvalid !== 1'b1) error($sformatf("no %s presented", what));
+  endtask
+
+  // Events use numbers that are multiples of SLOTS, so their records carry slot 0
+  task automatic reset_case(int length, bit hold_trailer, int old_number, int new_number);
+    logic [65:0] beat;
+    trailer_word_t word;
+    logic [EVENT_ID_W-1:0] new_id = EVENT_ID_W'(16'h7000 + new_number);
+
+    // Clean start, so that a failed case leaves nothing to the next
+    reset_cases++;
+    rst_n <= 1'b0;
+    slot_status <= '0;
+    due <= '0;
+    track <= '0;
+    tready <= 1'b1;
+    repeat (2) step();
+    rst_n <= 1'b1;
+    step();
+
+    // Event in slot 0 with its first beat held
+    tready <= 1'b0;
+    slot_status[0] <= '{
+        event_id: EVENT_ID_W'(16'h6000 + old_number),
+        status: '0,
+        invalid_layers: '0,
+        roads: '0,
+        combs: '0
+    };
+    step();
+    if (hold_trailer) begin
+      feed(old_number, 0);
+      due[0] <= 1'b1;
+      wait_valid("held trailer");
+      if (tlast !== 1'b1) error("held beat is not the trailer");
+    end else begin
+      feed(old_number, 3);
+      wait_valid("held record");
+      if (tuser !== OUT_TRACK_0 || tdata !== word_of(old_number, 0, 1'b0)) begin
+        error($sformatf("held beat %h of type %0d", tdata, tuser));
+      end
+    end
+    repeat (3) step();
+
+    // Reset with the sink ready. The inputs from registers upstream hold for the first reset
+    // cycle and are cleared from the second.
+    taking = 1'b1;
+    rst_n  <= 1'b0;
+    tready <= 1'b1;
+    step();
+    slot_status <= '0;
+    due <= '0;
+    track <= '0;
+    repeat (length - 1) step();
+    rst_n <= 1'b1;
+    step();
+
+    // New event in slot 0
+    slot_status[0] <= '{
+        event_id: new_id,
+        status: '0,
+        invalid_layers: '0,
+        roads: '0,
+        combs: '0
+    };
+    step();
+    feed(new_number, 2);
+    while (taken.size() < 4 && cycle < WATCHDOG_CYCLES) step();
+    due[0] <= 1'b1;
+    while (taken.size() < 5 && cycle < WATCHDOG_CYCLES) step();
+    taking = 1'b0;
+    due[0] <= 1'b0;
+    slot_status[0] <= '0;
+    repeat (3) step();
+
+    // Beats taken from the reset on
+    checks++;
+    if (taken.size() != 5) begin
+      error($sformatf("reset of %0d: %0d beats taken, expected 5", length, taken.size()));
+    end
+    for (int index = 0; index < 4 && index < taken.size(); index++) begin
+      beat = {index % 2 ? OUT_TRACK_1 : OUT_TRACK_0, word_of(new_number, index / 2, index % 2)};
+      if (taken[index] !== beat) begin
+        error($sformatf(
+              "reset of %0d: beat %0d taken %h, expected %h", length, index, taken[index], beat));
+      end
+    end
+    if (taken.size() >= 5) begin
+      word = trailer_word_t'(taken[4][63:0]);
+      if (taken[4][65:64] !== OUT_TRAILER || word.event_id !== new_id || word.tracks != 2) begin
+        error($sformatf("reset of %0d: trailer taken %h", length, taken[4]));
+      end
+    end
+    taken.delete();
+  endtask
+
+  task automatic run_reset();
+    repeat (4) step();
+    rst_n <= 1'b1;
+    step();
+    reset_case(1, 1'b0, 8, 16);
+    reset_case(5, 1'b0, 24, 32);
+    reset_case(1, 1'b1, 40, 48);
+    reset_case(5, 1'b1, 56, 64);
+  endtask
+
+  // ==========================================================================
   // SEQUENCE
   // ==========================================================================
   initial begin
     automatic int seed;
+    automatic string test = "timing";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("TEST=%s", test));
     foreach (slot_owner[slot]) slot_owner[slot] = -1;
     stalls[0] = 0;
     build_directed();
@@ -576,6 +721,18 @@ module tb_eam_out;
     flush = 1'b0;
     flushed = '0;
     tready = 1'b1;
+    if (test == "reset") begin
+      run_reset();
+      $display("checks %0d, errors %0d, reset cases %0d, reset cycles %0d", checks, errors,
+               reset_cases, reset_cycles);
+      if (errors == 0 && checks == 4 && reset_cycles == 4 + 4 * 2 + 2 * (1 + 5)) begin
+        $display("TEST PASSED");
+      end else begin
+        $error("%0d errors", errors);
+        $display("TEST FAILED");
+      end
+      $finish;
+    end
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
