@@ -557,11 +557,12 @@ module eam_evt_mgr_header
   // ==========================================================================
   // REFUSED IDS
   // ==========================================================================
-  // A refusal of the last refused ID counts no second time, also where an earlier layer of the
-  // same cycle left that ID. Refusals take place only ahead of the opening.
+  // A refusal of the last refused ID counts no second time, whatever refuses it, also where an
+  // earlier layer of the same cycle left that ID. Refusals take place only ahead of the opening,
+  // so the facts handed on before it hold.
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      refused_new[layer] = rule_refuse[layer] && !pre_repeat[layer];
+      refused_new[layer] = rule_refuse[layer] && !was_refused[layer];
     end
   end
 

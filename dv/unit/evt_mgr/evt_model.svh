@@ -197,7 +197,7 @@ class evt_model;
     again = last_refused == id && !id_open;
     if (busy[s] || freed_now[s] || !run || again) begin
       layer_strobe[l][CLS_REFUSED_HEADER] = 1;
-      if (!again) refused_count++;
+      if (last_refused != id) refused_count++;
       expected = (id + 1) % 65536;
       last_refused = id;
       drop(l);

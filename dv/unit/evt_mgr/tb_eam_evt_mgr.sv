@@ -968,6 +968,76 @@ module tb_eam_evt_mgr;
     drain();
   endtask
 
+  // Refusals by the run bit of a header that carries the last refused ID count no second time,
+  // also while an open event has that ID. Event 3000 opens on layers 0 to 3 and awaits 4 and 5.
+  task automatic test_refused_open_id();
+    int s;
+    do_reset();
+    clear_seen();
+    all_hdr(3000, 6'b001111);
+    tick(50);
+    run = 1'b0;
+    tick(60);
+    hdr(5, 3001);  // skips 3000 and is refused as the next ID
+    tick(40);
+    hdr(5, 3000);  // refused as a jump while 3000 is open
+    tick(10);
+    hdr(5, 3000);
+    tick(10);
+    hdr(5, 3000);
+    tick(30);
+    hdr(4, 3000);
+    tick(6);
+    check(strobe_seen[5][CLS_SKIPPED] == 1, "refused open ID: layer 5 skips 3000");
+    check(strobe_seen[5][CLS_REFUSED_HEADER] == 4, $sformatf(
+          "refused open ID: layer 5 refused %0d headers, expected 4",
+          strobe_seen[5][CLS_REFUSED_HEADER]
+          ));
+    check(event_seen[EV_REFUSED] == 2, $sformatf(
+          "refused open ID: %0d refused IDs counted, expected 2", event_seen[EV_REFUSED]));
+    check(event_seen[EV_ACCEPTED] == 1, "refused open ID: only 3000 opened");
+    expect_event(3000, 6'b011111, "refused open ID");
+    run = 1'b1;
+    drain();
+
+    // Layers 4 and 5 dead at the opening and live later, so 3100 never awaits them. The two
+    // refuse 3100 in one cycle, twice.
+    do_reset();
+    active.dead_layers = 6'b110000;
+    tick(2);
+    clear_seen();
+    all_hdr(3100, 6'b001111);
+    tick(6);
+    active.dead_layers = '0;
+    tick(44);
+    run = 1'b0;
+    tick(60);
+    hdr(5, 3101);
+    tick(40);
+    hdr(4, 3100);
+    hdr(5, 3100);
+    tick(10);
+    hdr(4, 3100);
+    hdr(5, 3100);
+    tick(6);
+    check(strobe_seen[4][CLS_REFUSED_HEADER] == 2 && strobe_seen[5][CLS_REFUSED_HEADER] == 3,
+          $sformatf(
+          "refused open ID, two layers: %0d and %0d refused headers, expected 2 and 3",
+          strobe_seen[4][CLS_REFUSED_HEADER],
+          strobe_seen[5][CLS_REFUSED_HEADER]
+          ));
+    check(event_seen[EV_REFUSED] == 2 && refused_peak == 1, $sformatf(
+          "refused open ID, two layers: %0d refused IDs counted, %0d in a cycle, expected 2 and 1",
+          event_seen[EV_REFUSED],
+          refused_peak
+          ));
+    s = slot_of(3100);
+    check(s != NO_EVENT && !input_closed[s] && joined[s] == 6'b001111,
+          "refused open ID, two layers: 3100 open on layers 0 to 3");
+    run = 1'b1;
+    drain();
+  endtask
+
   task automatic test_input_deadline();
     int s;
     do_reset();
@@ -1212,6 +1282,7 @@ module tb_eam_evt_mgr;
     test_boundaries();
     test_refusal();
     test_refused_ids();
+    test_refused_open_id();
     test_input_deadline();
     test_flush();
     test_flush_started();
