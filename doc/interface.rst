@@ -1107,7 +1107,9 @@ write that clears the discard flag leaves the flag set.
 
 Each counter counts once per occurrence as listed, with these details. Refused
 events count once per refused ID, while the layer counter counts every refused
-header. Skipped events count once per layer and cycle in which the layer skips
+header. A refused header counts as a refused event only when its ID differs from
+the last refused ID as it stands before that header, in layer order, whatever
+the reason for the refusal. Skipped events count once per layer and cycle in which the layer skips
 one or more events. Events closed by the input deadline and flushed events are
 counted when their trailer leaves. Event counter 22 counts every vetoed
 combination once, in the event's fit, which is before its trailer leaves. For
