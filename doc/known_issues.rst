@@ -168,8 +168,6 @@ Weaknesses found by reasoning or in review
   rows, so the readback of the aborted event failed. We take this to lie outside legal input,
   because that abort comes at the match and encode deadline, long after a layer can join (not
   confirmed). The draws of where each end goes were moved to a random stream of their own.
-- The data organizer's unit test seeds its random streams from ``+seed``, which the test runner
-  does not pass, so its seeds 1 and 2 run the same stimulus.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.

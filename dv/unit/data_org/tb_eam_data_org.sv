@@ -10,10 +10,9 @@ module tb_eam_data_org;
   localparam int END_GAP = BANK_LATENCY + 1;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int COORD_W = $bits(coord_t);
-  localparam int RNG_STREAMS = LAYERS + 3;
+  localparam int RNG_STREAMS = LAYERS + 2;
   localparam int RNG_OPENER = LAYERS;
   localparam int RNG_MISC = LAYERS + 1;
-  localparam int RNG_PLACE = LAYERS + 2;  // where ends go, apart from the events' contents
 
   typedef enum int {
     GEN_HAZARD,
@@ -322,9 +321,9 @@ module tb_eam_data_org;
                      RNG_OPENER));
           end
           if (stubs > 0) begin
-            end_place[slot][layer] = end_place_e'(pick(RNG_PLACE, 0, 2));
+            end_place[slot][layer] = end_place_e'(pick(RNG_OPENER, 0, 2));
           end else begin
-            end_place[slot][layer] = chance(RNG_PLACE, 50) ? END_ON_START : END_ALONE;
+            end_place[slot][layer] = chance(RNG_OPENER, 50) ? END_ON_START : END_ALONE;
           end
         end
       end
@@ -333,16 +332,16 @@ module tb_eam_data_org;
         // The late layer joins open events back to back, each with up to two stubs and its
         // end on the next START. The other layers send short events.
         for (int layer = 0; layer < LAYERS; layer++) begin
-          int stubs = layer == LATE_LAYER ? pick(RNG_PLACE, 0, 2) : pick(RNG_PLACE, 0, 6);
+          int stubs = layer == LATE_LAYER ? pick(RNG_OPENER, 0, 2) : pick(RNG_OPENER, 0, 6);
           for (int k = 0; k < stubs; k++) begin
-            add_stub(slot, layer, pick(RNG_PLACE, 0, SUPERSTRIPS - 1), 0);
+            add_stub(slot, layer, pick(RNG_OPENER, 0, SUPERSTRIPS - 1), 0);
           end
           if (layer == LATE_LAYER) begin
             start_gap[slot][layer] = 0;
             join_lead[slot][layer] = 1;
             end_place[slot][layer] = END_ON_START;
           end else begin
-            end_place[slot][layer] = stubs > 0 && chance(RNG_PLACE, 50) ? END_ON_STUB : END_ALONE;
+            end_place[slot][layer] = stubs > 0 && chance(RNG_OPENER, 50) ? END_ON_STUB : END_ALONE;
           end
         end
       end
@@ -843,12 +842,14 @@ module tb_eam_data_org;
     int saved_overflow[LAYERS];
     int saved_exp_capped[LAYERS];
     int saved_exp_overflow[LAYERS];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // The streams start from the simulator's seed, which +seed overrides
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    seed = int'($urandom % 1000000);
     for (int stream = 0; stream < RNG_STREAMS; stream++) begin
       rng_state[stream] = 32'h9E37_79B9 * (seed + 1) + 32'h85EB_CA6B * (stream + 1);
       void'(next_random(stream));
     end
-    $display("seed %0d", seed);
+    $display("stream seed %0d", seed);
     for (int layer = 0; layer < LAYERS; layer++) token_drive[layer] = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_free[slot] = 1'b1;
