@@ -304,7 +304,11 @@ discarded). When every layer is done and the banks' flag buffer is free,
 data_org drives ``o_match_end`` for one cycle, after the last broadcast of the
 event, with the enabled mask (live and valid layers), threshold and bank
 enables. ``i_abort`` (the match and encode deadline) ends the broadcast of the
-slot early: its remaining entries are discarded. Every broadcast beat also
+slot early: its remaining entries are discarded. The input of an aborted event
+can still be open, so a layer can join it after its match end. A slot whose
+match end has been sent takes no START until the event manager opens a new
+event in it (``i_slot_busy`` rises), and the entries of a layer whose START it
+refused are popped and discarded up to that layer's end. Every broadcast beat also
 carries the bank enables of its event (``bcast_t.bank_enable``), taken from the
 snapshot of the slot being broadcast, as for the match end. A beat in the
 cycle of a match end already belongs to the next slot and carries its enables.

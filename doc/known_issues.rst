@@ -162,12 +162,6 @@ Weaknesses found by reasoning or in review
   allows a rise of zero or one on every loaded pattern for such an event. Since late-closed
   events now usually carry that bit, these reads are checked more tightly than the
   specification asks. No test has failed on it.
-- The data organizer's unit test aborts a slot once two of its layers have sent their ends.
-  With other random draws than the ones it now takes, a layer that had not yet joined started
-  the slot after the abort had finished it, and that START opened the slot again and cleared its
-  rows, so the readback of the aborted event failed. We take this to lie outside legal input,
-  because that abort comes at the match and encode deadline, long after a layer can join (not
-  confirmed). The draws of where each end goes were moved to a random stream of their own.
 - The event manager was split into six modules, one of them per layer. The split is covered
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.

@@ -10,6 +10,7 @@ module eam_data_org
     // Slot state from the event manager
     input  snapshot_t      [ SLOTS-1:0]             i_snapshot,
     input  slot_status_t   [ SLOTS-1:0]             i_slot_status,
+    input  logic           [ SLOTS-1:0]             i_slot_busy,
     input  logic           [ SLOTS-1:0]             i_input_closed,
     input  logic           [ SLOTS-1:0][LAYERS-1:0] i_joined,
     input  logic           [ SLOTS-1:0]             i_abort,
@@ -91,6 +92,7 @@ module eam_data_org
       .o_open(open),
       .i_snapshot(i_snapshot),
       .i_slot_status(i_slot_status),
+      .i_slot_busy(i_slot_busy),
       .i_input_closed(i_input_closed),
       .i_joined(i_joined),
       .i_abort(i_abort),

@@ -19,6 +19,7 @@ module eam_data_org_bcast
     // Slot state
     input  snapshot_t    [ SLOTS-1:0]             i_snapshot,
     input  slot_status_t [ SLOTS-1:0]             i_slot_status,
+    input  logic         [ SLOTS-1:0]             i_slot_busy,
     input  logic         [ SLOTS-1:0]             i_input_closed,
     input  logic         [ SLOTS-1:0][LAYERS-1:0] i_joined,
     input  logic         [ SLOTS-1:0]             i_abort,
@@ -44,10 +45,9 @@ module eam_data_org_bcast
   logic [LAYERS-1:0] done_nxt;
   logic [LAYERS-1:0][SLOTS-1:0] discard_r;  // aborted slot, entries still to drop
   logic [LAYERS-1:0][SLOTS-1:0] discard_nxt;
-  logic [LAYERS-1:0][SLOTS-1:0] started_r;
-  logic [LAYERS-1:0][SLOTS-1:0] started_nxt;
-  logic [LAYERS-1:0][SLOTS-1:0] late_r;  // joined a finished slot, START still to come
-  logic [LAYERS-1:0][SLOTS-1:0] late_nxt;
+  logic [SLOTS-1:0] finished_r;  // match end sent, the event takes no more STARTs
+  logic [SLOTS-1:0] finished_nxt;
+  logic [SLOTS-1:0] busy_r;
   logic [END_GAP_W-1:0] end_gap_r;
   logic [SLOTS-1:0] open_nxt;
   logic [END_GAP_W-1:0] end_gap_nxt;
@@ -71,6 +71,7 @@ module eam_data_org_bcast
   logic end_allowed;
   logic finish;
   logic [LAYERS-1:0] start;
+  logic [LAYERS-1:0] start_refused;
   logic first_start;
   logic [SLOT_W-1:0] first_slot;
 
@@ -117,33 +118,33 @@ module eam_data_org_bcast
       if (finish && i_joined[slot_r][layer] && !done_r[layer] && !take_end[layer]) begin
         discard_nxt[layer][slot_r] = 1'b1;
       end
+      if (start_refused[layer]) begin
+        discard_nxt[layer][i_start_slot[layer]] = 1'b1;
+      end
     end
   end
 
   // ==========================================================================
   // SLOT SEQUENCE
   // ==========================================================================
-  // The START token trails the join by the link pipeline, so an abort can
-  // finish a slot before a joined layer's START arrives. That START is
-  // ignored, or it would arm the slot again and clear the other layers' rows.
+  // An abort finishes a slot while its input is open, so a layer can still
+  // join the event and send its START. A finished slot refuses every START up
+  // to the next opening in the slot, and the layer's entries of the event are
+  // dropped up to its END. Arming the slot again would clear the other layers'
+  // rows and leave the entries at the head of the layer's FIFO.
   always_comb begin
-    started_nxt = started_r;
-    late_nxt = late_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
-      start[layer] = i_start[layer] && !late_r[layer][i_start_slot[layer]]
-          && !(finish && i_start_slot[layer] == slot_r);
-      if (i_start[layer]) begin
-        late_nxt[layer][i_start_slot[layer]] = 1'b0;
-      end
-      if (start[layer]) begin
-        started_nxt[layer][i_start_slot[layer]] = 1'b1;
-      end
-      if (finish) begin
-        started_nxt[layer][slot_r] = 1'b0;
-        late_nxt[layer][slot_r] = i_joined[slot_r][layer] && !started_r[layer][slot_r]
-            && !(i_start[layer] && i_start_slot[layer] == slot_r);
-      end
+      start_refused[layer] = i_start[layer] && (finished_r[i_start_slot[layer]]
+          || finish && i_start_slot[layer] == slot_r);
+      start[layer] = i_start[layer] && !start_refused[layer];
     end
+
+    // A new event in the slot clears it, also against a finish in that cycle
+    finished_nxt = finished_r;
+    if (finish) begin
+      finished_nxt[slot_r] = 1'b1;
+    end
+    finished_nxt = finished_nxt & ~(i_slot_busy & ~busy_r);
   end
 
   // The slot sequence starts at the first event after reset, whichever slot
@@ -211,8 +212,8 @@ module eam_data_org_bcast
       armed_r <= '0;
       done_r <= '0;
       discard_r <= '0;
-      started_r <= '0;
-      late_r <= '0;
+      finished_r <= '0;
+      busy_r <= '0;
       end_gap_r <= '0;
       o_bcast <= '0;
       o_match_end <= '0;
@@ -223,8 +224,8 @@ module eam_data_org_bcast
       armed_r <= armed_nxt;
       done_r <= done_nxt;
       discard_r <= discard_nxt;
-      started_r <= started_nxt;
-      late_r <= late_nxt;
+      finished_r <= finished_nxt;
+      busy_r <= i_slot_busy;
       end_gap_r <= end_gap_nxt;
       o_bcast <= bcast_nxt;
       o_match_end <= match_end_nxt;
@@ -266,6 +267,41 @@ module eam_data_org_bcast
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       armed_r[slot_r] |-> discard_current == '0)
   else $error("slot %0d restarted with entries of its aborted event left", slot_r);
+
+  // A finished slot is never armed again, and an entry of its event at a FIFO
+  // head is dropped at once, never broadcast
+  a_finished_unarmed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (finished_r & armed_r) == '0)
+  else $error("finished slot armed again");
+
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_finished_head
+    a_finished_head_dropped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_head_valid[layer] && finished_r[i_head_slot[layer]] |-> drop_head[layer])
+    else
+      $error("layer %0d FIFO head holds an entry of finished slot %0d", layer, i_head_slot[layer]);
+  end
+
+  a_finished_not_broadcast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_head != '0 |-> !finished_r[slot_r]);
+
+  // Layers whose START the slot took, for the check of a normal finish
+  logic [LAYERS-1:0][SLOTS-1:0] started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= '0;
+    end else begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (start[layer]) begin
+          started_r[layer][i_start_slot[layer]] <= 1'b1;
+        end
+        if (finish) begin
+          started_r[layer][slot_r] <= 1'b0;
+        end
+      end
+    end
+  end
 
   logic [LAYERS-1:0] owed;
   always_comb begin

@@ -281,6 +281,7 @@ module eam_top
       .i_token(ss_token),
       .i_snapshot(snapshot),
       .i_slot_status(slot_status),
+      .i_slot_busy(slot_busy),
       .i_input_closed(input_closed),
       .i_joined(joined),
       .i_abort(abort_enc),

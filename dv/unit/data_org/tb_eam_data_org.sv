@@ -20,7 +20,8 @@ module tb_eam_data_org;
     GEN_OVERFLOW_LEAD,
     GEN_OVERFLOW_FILL,
     GEN_ABORT_SLOW,
-    GEN_LATE_JOIN
+    GEN_LATE_JOIN,
+    GEN_JOIN_AFTER_FINISH
   } gen_e;
 
   // Where a layer's end of an event goes
@@ -32,6 +33,8 @@ module tb_eam_data_org;
 
   localparam int LATE_LAYER = 5;
   localparam int LATE_AHEAD = 3;  // events the late layer lets open before it joins
+  localparam int FINISHED_EVENTS = 2;  // events finished by an abort before the late layer joins
+  localparam int FINISHED_JOIN_GAP = 300;
 
   // ==========================================================================
   // DUT
@@ -42,6 +45,7 @@ module tb_eam_data_org;
   ss_token_t [LAYERS-1:0] token;
   snapshot_t [SLOTS-1:0] snapshot;
   slot_status_t [SLOTS-1:0] slot_status;
+  logic [SLOTS-1:0] slot_busy;
   logic [SLOTS-1:0] input_closed;
   logic [SLOTS-1:0][LAYERS-1:0] joined;
   logic [SLOTS-1:0] abort;
@@ -66,6 +70,7 @@ module tb_eam_data_org;
       .i_token(token),
       .i_snapshot(snapshot),
       .i_slot_status(slot_status),
+      .i_slot_busy(slot_busy),
       .i_input_closed(input_closed),
       .i_joined(joined),
       .i_abort(abort),
@@ -86,6 +91,7 @@ module tb_eam_data_org;
   // ==========================================================================
   ss_token_t token_drive[LAYERS];
   bit joined_drive[SLOTS][LAYERS];
+  bit busy_drive[SLOTS];
   bit closed_drive[SLOTS];
   bit abort_drive[SLOTS];
   head_read_t head_read_drive[2];
@@ -102,6 +108,7 @@ module tb_eam_data_org;
       end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_busy[slot] = busy_drive[slot];
       input_closed[slot] = closed_drive[slot];
       abort[slot] = abort_drive[slot];
       for (int layer = 0; layer < LAYERS; layer++) begin
@@ -346,6 +353,24 @@ module tb_eam_data_org;
         end
       end
 
+      GEN_JOIN_AFTER_FINISH: begin
+        // Short events on every layer. In the first events of the phase the late layer joins
+        // long after the others, once an abort has finished the slot, and its end rides on
+        // its next START.
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int stubs = pick(RNG_OPENER, 1, 4);
+          for (int k = 0; k < stubs; k++) begin
+            add_stub(slot, layer, pick(RNG_OPENER, 0, SUPERSTRIPS - 1), 0);
+          end
+          end_place[slot][layer] = chance(RNG_OPENER, 50) ? END_ON_STUB : END_ALONE;
+        end
+        if (number < phase_base + FINISHED_EVENTS) begin
+          if (number == phase_base) start_gap[slot][LATE_LAYER] = FINISHED_JOIN_GAP;
+          end_place[slot][LATE_LAYER]  = END_ON_START;
+          ev_invalid[slot][LATE_LAYER] = 1'b1;
+        end
+      end
+
       GEN_OVERFLOW_LEAD: begin
         for (int layer = 0; layer < LAYERS; layer++) begin
           for (int k = 0; k < 10; k++) add_stub(slot, layer, 100 + k, 0);
@@ -461,6 +486,7 @@ module tb_eam_data_org;
       report_status[slot] = '0;
       report_invalid[slot] = '0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] <= 1'b0;
+      busy_drive[slot] <= 1'b1;
       closed_drive[slot] <= 1'b0;
       snapshot[slot] <= '{
           majority: 3'(pick(RNG_OPENER, 0, 6)),
@@ -798,6 +824,8 @@ module tb_eam_data_org;
       // An aborted event may still be written by a slow layer
       wait (ends_sent[slot] == $countones(ev_join[slot]));
       repeat (8) @(posedge clk);
+      // The slot is free for the DUT from here, with a gap before the next opening
+      busy_drive[slot] <= 1'b0;
       for (int step = 0; step < ROWS / 2; step++) begin
         for (int port = 0; port < 2; port++) begin
           head_read_drive[port] <= '{
@@ -853,6 +881,7 @@ module tb_eam_data_org;
     for (int layer = 0; layer < LAYERS; layer++) token_drive[layer] = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_free[slot] = 1'b1;
+      busy_drive[slot] = 1'b0;
       closed_drive[slot] = 1'b0;
       abort_drive[slot] = 1'b0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] = 1'b0;
@@ -936,6 +965,7 @@ module tb_eam_data_org;
     for (int layer = 0; layer < LAYERS; layer++) token_drive[layer] <= '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_free[slot] = 1'b1;
+      busy_drive[slot]   <= 1'b0;
       closed_drive[slot] <= 1'b0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] <= 1'b0;
     end
@@ -966,6 +996,30 @@ module tb_eam_data_org;
     finish_phase(24);
     late_ahead = 0;
     $display("late join phase done, %0d checks", checks);
+
+    // The late layer joins events that an abort has finished without it, and the events after
+    // them are whole
+    run_phase(GEN_JOIN_AFTER_FINISH, 6, 6);
+    for (int number = 0; number < FINISHED_EVENTS; number++) begin
+      automatic int slot = (slot_base + number) % SLOTS;
+      wait (events_opened > number);
+      exp_bcast[slot][LATE_LAYER].delete();
+      for (int layer = 0; layer < LATE_LAYER; layer++) begin
+        wait (observed[layer].size() == exp_bcast[slot][layer].size());
+      end
+      abort_drive[slot] <= 1'b1;
+      @(posedge clk iff (match_end.valid && match_end.slot == SLOT_W'(slot)));
+      check(!joined_drive[slot][LATE_LAYER], $sformatf(
+            "late layer joined slot %0d before the abort finished it", slot));
+      // The monitor clears the beats seen at this match end
+      @(posedge clk);
+    end
+    wait (events_checked >= FINISHED_EVENTS);
+    for (int number = 0; number < FINISHED_EVENTS; number++) begin
+      abort_drive[(slot_base+number)%SLOTS] <= 1'b0;
+    end
+    finish_phase(6);
+    $display("join after finish phase done, %0d checks", checks);
 
     // Totals
     for (int layer = 0; layer < LAYERS; layer++) begin
