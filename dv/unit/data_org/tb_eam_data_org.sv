@@ -10,10 +10,9 @@ module tb_eam_data_org;
   localparam int END_GAP = BANK_LATENCY + 1;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int COORD_W = $bits(coord_t);
-  localparam int RNG_STREAMS = LAYERS + 3;
+  localparam int RNG_STREAMS = LAYERS + 2;
   localparam int RNG_OPENER = LAYERS;
   localparam int RNG_MISC = LAYERS + 1;
-  localparam int RNG_PLACE = LAYERS + 2;  // where ends go, apart from the events' contents
 
   typedef enum int {
     GEN_HAZARD,
@@ -21,7 +20,8 @@ module tb_eam_data_org;
     GEN_OVERFLOW_LEAD,
     GEN_OVERFLOW_FILL,
     GEN_ABORT_SLOW,
-    GEN_LATE_JOIN
+    GEN_LATE_JOIN,
+    GEN_JOIN_AFTER_FINISH
   } gen_e;
 
   // Where a layer's end of an event goes
@@ -33,6 +33,8 @@ module tb_eam_data_org;
 
   localparam int LATE_LAYER = 5;
   localparam int LATE_AHEAD = 3;  // events the late layer lets open before it joins
+  localparam int FINISHED_EVENTS = 2;  // events finished by an abort before the late layer joins
+  localparam int FINISHED_JOIN_GAP = 300;
 
   // ==========================================================================
   // DUT
@@ -43,6 +45,7 @@ module tb_eam_data_org;
   ss_token_t [LAYERS-1:0] token;
   snapshot_t [SLOTS-1:0] snapshot;
   slot_status_t [SLOTS-1:0] slot_status;
+  logic [SLOTS-1:0] slot_busy;
   logic [SLOTS-1:0] input_closed;
   logic [SLOTS-1:0][LAYERS-1:0] joined;
   logic [SLOTS-1:0] abort;
@@ -67,6 +70,7 @@ module tb_eam_data_org;
       .i_token(token),
       .i_snapshot(snapshot),
       .i_slot_status(slot_status),
+      .i_slot_busy(slot_busy),
       .i_input_closed(input_closed),
       .i_joined(joined),
       .i_abort(abort),
@@ -87,6 +91,7 @@ module tb_eam_data_org;
   // ==========================================================================
   ss_token_t token_drive[LAYERS];
   bit joined_drive[SLOTS][LAYERS];
+  bit busy_drive[SLOTS];
   bit closed_drive[SLOTS];
   bit abort_drive[SLOTS];
   head_read_t head_read_drive[2];
@@ -103,6 +108,7 @@ module tb_eam_data_org;
       end
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_busy[slot] = busy_drive[slot];
       input_closed[slot] = closed_drive[slot];
       abort[slot] = abort_drive[slot];
       for (int layer = 0; layer < LAYERS; layer++) begin
@@ -322,9 +328,9 @@ module tb_eam_data_org;
                      RNG_OPENER));
           end
           if (stubs > 0) begin
-            end_place[slot][layer] = end_place_e'(pick(RNG_PLACE, 0, 2));
+            end_place[slot][layer] = end_place_e'(pick(RNG_OPENER, 0, 2));
           end else begin
-            end_place[slot][layer] = chance(RNG_PLACE, 50) ? END_ON_START : END_ALONE;
+            end_place[slot][layer] = chance(RNG_OPENER, 50) ? END_ON_START : END_ALONE;
           end
         end
       end
@@ -333,17 +339,35 @@ module tb_eam_data_org;
         // The late layer joins open events back to back, each with up to two stubs and its
         // end on the next START. The other layers send short events.
         for (int layer = 0; layer < LAYERS; layer++) begin
-          int stubs = layer == LATE_LAYER ? pick(RNG_PLACE, 0, 2) : pick(RNG_PLACE, 0, 6);
+          int stubs = layer == LATE_LAYER ? pick(RNG_OPENER, 0, 2) : pick(RNG_OPENER, 0, 6);
           for (int k = 0; k < stubs; k++) begin
-            add_stub(slot, layer, pick(RNG_PLACE, 0, SUPERSTRIPS - 1), 0);
+            add_stub(slot, layer, pick(RNG_OPENER, 0, SUPERSTRIPS - 1), 0);
           end
           if (layer == LATE_LAYER) begin
             start_gap[slot][layer] = 0;
             join_lead[slot][layer] = 1;
             end_place[slot][layer] = END_ON_START;
           end else begin
-            end_place[slot][layer] = stubs > 0 && chance(RNG_PLACE, 50) ? END_ON_STUB : END_ALONE;
+            end_place[slot][layer] = stubs > 0 && chance(RNG_OPENER, 50) ? END_ON_STUB : END_ALONE;
           end
+        end
+      end
+
+      GEN_JOIN_AFTER_FINISH: begin
+        // Short events on every layer. In the first events of the phase the late layer joins
+        // long after the others, once an abort has finished the slot, and its end rides on
+        // its next START.
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          int stubs = pick(RNG_OPENER, 1, 4);
+          for (int k = 0; k < stubs; k++) begin
+            add_stub(slot, layer, pick(RNG_OPENER, 0, SUPERSTRIPS - 1), 0);
+          end
+          end_place[slot][layer] = chance(RNG_OPENER, 50) ? END_ON_STUB : END_ALONE;
+        end
+        if (number < phase_base + FINISHED_EVENTS) begin
+          if (number == phase_base) start_gap[slot][LATE_LAYER] = FINISHED_JOIN_GAP;
+          end_place[slot][LATE_LAYER]  = END_ON_START;
+          ev_invalid[slot][LATE_LAYER] = 1'b1;
         end
       end
 
@@ -462,6 +486,7 @@ module tb_eam_data_org;
       report_status[slot] = '0;
       report_invalid[slot] = '0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] <= 1'b0;
+      busy_drive[slot] <= 1'b1;
       closed_drive[slot] <= 1'b0;
       snapshot[slot] <= '{
           majority: 3'(pick(RNG_OPENER, 0, 6)),
@@ -799,6 +824,8 @@ module tb_eam_data_org;
       // An aborted event may still be written by a slow layer
       wait (ends_sent[slot] == $countones(ev_join[slot]));
       repeat (8) @(posedge clk);
+      // The slot is free for the DUT from here, with a gap before the next opening
+      busy_drive[slot] <= 1'b0;
       for (int step = 0; step < ROWS / 2; step++) begin
         for (int port = 0; port < 2; port++) begin
           head_read_drive[port] <= '{
@@ -843,15 +870,18 @@ module tb_eam_data_org;
     int saved_overflow[LAYERS];
     int saved_exp_capped[LAYERS];
     int saved_exp_overflow[LAYERS];
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // The streams start from the simulator's seed, which +seed overrides
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    seed = int'($urandom % 1000000);
     for (int stream = 0; stream < RNG_STREAMS; stream++) begin
       rng_state[stream] = 32'h9E37_79B9 * (seed + 1) + 32'h85EB_CA6B * (stream + 1);
       void'(next_random(stream));
     end
-    $display("seed %0d", seed);
+    $display("stream seed %0d", seed);
     for (int layer = 0; layer < LAYERS; layer++) token_drive[layer] = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_free[slot] = 1'b1;
+      busy_drive[slot] = 1'b0;
       closed_drive[slot] = 1'b0;
       abort_drive[slot] = 1'b0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] = 1'b0;
@@ -935,6 +965,7 @@ module tb_eam_data_org;
     for (int layer = 0; layer < LAYERS; layer++) token_drive[layer] <= '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_free[slot] = 1'b1;
+      busy_drive[slot]   <= 1'b0;
       closed_drive[slot] <= 1'b0;
       for (int layer = 0; layer < LAYERS; layer++) joined_drive[slot][layer] <= 1'b0;
     end
@@ -965,6 +996,30 @@ module tb_eam_data_org;
     finish_phase(24);
     late_ahead = 0;
     $display("late join phase done, %0d checks", checks);
+
+    // The late layer joins events that an abort has finished without it, and the events after
+    // them are whole
+    run_phase(GEN_JOIN_AFTER_FINISH, 6, 6);
+    for (int number = 0; number < FINISHED_EVENTS; number++) begin
+      automatic int slot = (slot_base + number) % SLOTS;
+      wait (events_opened > number);
+      exp_bcast[slot][LATE_LAYER].delete();
+      for (int layer = 0; layer < LATE_LAYER; layer++) begin
+        wait (observed[layer].size() == exp_bcast[slot][layer].size());
+      end
+      abort_drive[slot] <= 1'b1;
+      @(posedge clk iff (match_end.valid && match_end.slot == SLOT_W'(slot)));
+      check(!joined_drive[slot][LATE_LAYER], $sformatf(
+            "late layer joined slot %0d before the abort finished it", slot));
+      // The monitor clears the beats seen at this match end
+      @(posedge clk);
+    end
+    wait (events_checked >= FINISHED_EVENTS);
+    for (int number = 0; number < FINISHED_EVENTS; number++) begin
+      abort_drive[(slot_base+number)%SLOTS] <= 1'b0;
+    end
+    finish_phase(6);
+    $display("join after finish phase done, %0d checks", checks);
 
     // Totals
     for (int layer = 0; layer < LAYERS; layer++) begin
