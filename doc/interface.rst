@@ -679,6 +679,9 @@ Each stage after the input has a deadline measured from ``T_open``. When an
 event is still in a stage at its deadline, the stage drops the rest of the
 event's work and sets its deadline bit. An event that has not reached a stage
 by that stage's deadline passes through it with no work and with the bit set.
+A layer that joins an event after the encoder deadline has ended the event's
+match takes no part in the match. Its stubs are still stored, and it never
+delays a later event.
 The defaults are not reached in a stream of one event per 144 cycles at every
 cap, on every road mix.
 

@@ -54,6 +54,13 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
+- The data organizer's broadcast refuses the START of a slot that it has finished, up to the
+  next opening in that slot. If a slot's trailer is taken while its input is still open (an
+  output latency below the input's close) and the slot opens again within the ten or so cycles
+  from a layer's join to its START, that late START cannot be told from one of the new event.
+  If the broadcast finished a slot only after the slot had opened again, the new event's STARTs
+  would be refused, which needs the broadcast to fall a whole event behind the trailer. Neither
+  case is tested.
 - The event manager's and the banks' assertions of the form ``A |=> B`` check the first cycle
   after a reset of one cycle. The top-level testbench raises the reset at a clock edge, and
   ``disable iff (!i_rst_n)`` reads the reset after that edge, so an attempt started in the
