@@ -687,10 +687,9 @@ package eam_tb_model_pkg;
       sweep_e state = sweep_state(now);
       ref_event ev;
       bit id_open = 0;
-      bit again;
+      bit same_id = refused_valid && id == last_refused;
       foreach (open_events[i]) if (open_events[i].id == id) id_open = 1;
-      again = refused_valid && id == last_refused && !id_open;
-      if (again) refuse = 1;
+      if (same_id && !id_open) refuse = 1;
       case (state)
         SWEEP_SET: refuse = 1;
         SWEEP_UNKNOWN: begin
@@ -706,7 +705,7 @@ package eam_tb_model_pkg;
       endcase
       if (refuse) begin
         count(layer, LC_REFUSED);
-        if (!again) event_counter[EC_REFUSED]++;
+        if (!same_id) event_counter[EC_REFUSED]++;
         mode[layer] = LAYER_DROPPING;
         layer_event[layer] = null;
         expected = id + 16'd1;
