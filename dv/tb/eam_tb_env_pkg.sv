@@ -529,6 +529,7 @@ package eam_tb_env_pkg;
       out_stalled = 0;
       keep_taken = 0;
       reset_seen = 0;
+      first_reset_checked = 0;
     endfunction
 
     function void fail(string text);
@@ -552,6 +553,7 @@ package eam_tb_env_pkg;
     bit stub_moved[LAYERS];
     bit loader_moved;
     bit reset_seen;
+    bit first_reset_checked;
 
     function void sample_cycle();
       foreach (stub_moved[layer]) stub_moved[layer] = 0;
@@ -561,8 +563,9 @@ package eam_tb_env_pkg;
         finish();
       end
       if (!vif.rst_n) begin
-        // Outputs settle at the first reset edge, but no transfer may move in it
-        if (!reset_seen) begin
+        // Outputs settle at the first reset edge, but no transfer may move in it. With
+        // first_reset_checked set, that edge is checked like every other reset edge.
+        if (!reset_seen && !first_reset_checked) begin
           reset_seen = 1;
           if ((vif.stub_tvalid & vif.stub_tready) !== '0
               || (vif.ld_tvalid === 1'b1 && vif.ld_tready === 1'b1)
@@ -581,11 +584,17 @@ package eam_tb_env_pkg;
           end
           return;
         end
+        reset_seen = 1;
         if (vif.stub_tready !== '0 || vif.ld_tready !== 1'b0 || vif.trk_tvalid !== 1'b0
             || vif.axil_awready !== 1'b0 || vif.axil_wready !== 1'b0
             || vif.axil_arready !== 1'b0 || vif.axil_bvalid !== 1'b0
             || vif.axil_rvalid !== 1'b0) begin
-          fail("a ready or valid output is not low during reset");
+          fail($sformatf(
+               "a ready or valid output is not low during reset (track TVALID %b, BVALID %b, RVALID %b)",
+               vif.trk_tvalid,
+               vif.axil_bvalid,
+               vif.axil_rvalid
+               ));
         end
         return;
       end
@@ -1235,10 +1244,16 @@ package eam_tb_env_pkg;
     // ------------------------------------------------------------------------
     // INTERNAL STREAMS
     // ------------------------------------------------------------------------
-    function ref_event stream_event(int slot, string stream);
+    // An event that reaches its encoder deadline before its input closes passes every stage
+    // with no work, so its streams may end with no item before the close
+    function ref_event stream_event(int slot, string stream, int items);
       ref_event ev = model.slot_event[slot];
       if (ev == null) begin
         fail($sformatf("%s stream ends an event in free slot %0d", stream, slot));
+      end else if (!ev.computed && !ev.flushed && loose_stages && items == 0
+                   && now >= ev.t_open + longint'(ev.snap.enc_deadline)) begin
+        $display("%0d: %s %s stream ends the event at its encoder deadline", now, ev.name(),
+                 stream);
       end else if (!ev.computed && !ev.flushed) begin
         fail($sformatf("%s: %s stream ends the event before its input closed", ev.name(), stream));
         ev = null;
@@ -1311,7 +1326,7 @@ package eam_tb_env_pkg;
     endfunction
 
     function void check_roads(int slot);
-      ref_event ev = stream_event(slot, "road");
+      ref_event ev = stream_event(slot, "road", road_obs[slot].size());
       stream_item seen[$] = road_obs[slot];
       road_obs[slot].delete();
       if (ev == null) return;
@@ -1369,7 +1384,9 @@ package eam_tb_env_pkg;
 
     function void check_combs(int slot, bit with_fit);
       string stream = with_fit ? "fitter" : "combination";
-      ref_event ev = stream_event(slot, stream);
+      ref_event ev = stream_event(
+          slot, stream, with_fit ? track_obs[slot].size() : comb_obs[slot].size()
+      );
       stream_item seen[$];
       if (with_fit) begin
         seen = track_obs[slot];
