@@ -8,6 +8,7 @@
 ../tb/eam_tb_rate_pkg.sv
 ../tb/eam_tb_filter_pkg.sv
 ../tb/eam_tb_gate_pkg.sv
+../tb/eam_tb_edge_pkg.sv
 ../tb/eam_tb_if.sv
 eam_gates_reset_check.sv
 ../tb/tb_eam_top.sv

@@ -1,0 +1,775 @@
+// Top-level tests of edge cases at the ports: late layers after a cut, refusals, readback timing, loader addresses, marks and reset.
+package eam_tb_edge_pkg;
+  import eam_tb_pkg::*;
+  import eam_tb_model_pkg::*;
+  import eam_tb_env_pkg::*;
+  import eam_tb_probe_pkg::*;
+  import eam_tb_tests_pkg::*;
+  import eam_tb_gate_pkg::*;
+
+  class tb_edge_tests extends tb_gate_tests;
+    localparam int LATE_JOIN = 80;  // header of a late layer after the opening
+    localparam int ENC_CUT = 40;
+    localparam int RESTORE_AT = 20;
+    localparam int CUT_PATTERNS = 20;
+    localparam int CUT_BASE_SS = 40;
+    localparam int READBACK_BOUND = 64;  // cycles from the READBACK_ADDR write to bit 0
+    localparam int POLL_MAX = 20_000;
+    localparam int HEAVY_PATTERNS = 256;
+    localparam int HEAVY_BASE_SS = 50;
+    localparam int MARK_WAIT = 100;
+    localparam int HWM_BUSY = 16;
+    localparam int HWM_FIFO = 17;
+    localparam int HWM_ROADS = 18;
+    localparam int HWM_COMBS = 19;
+    localparam int HWM_AGE = 20;
+
+    int readbacks;
+    int readback_worst;
+
+    function new(tb_env env);
+      super.new(env);
+      readbacks = 0;
+      readback_worst = 0;
+    endfunction
+
+    task run(string name);
+      case (name)
+        "top_edge_enc_late_layer": enc_late_layer();
+        "top_edge_refused_count": refused_count();
+        "top_edge_readback_after_write": readback_after_write();
+        "top_edge_pattern_high_address": pattern_high_address();
+        "top_edge_marks_after_clear": marks_after_clear();
+        "top_edge_reset_outputs": reset_outputs();
+        "top_edge_readback_bound": readback_bound();
+        default: begin
+          env.fail({"unknown test ", name});
+          env.finish();
+          return;
+        end
+      endcase
+      if (readbacks > 0) begin
+        $display("%0d readbacks, the longest set %0d cycles after its address write", readbacks,
+                 readback_worst);
+      end
+      env.finish();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // HELPERS
+    // ------------------------------------------------------------------------
+    function tb_event strip_event(int base, int late[$], int late_at);
+      tb_event ev = new(next_id++);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        ev.layer[layer].stubs.push_back(
+            stub_word(plan_module[layer], base + layer, $urandom % 32, $urandom % 32));
+        ev.skew[layer] = 0;
+      end
+      foreach (late[i]) ev.skew[late[i]] = late_at;
+      return ev;
+    endfunction
+
+    function logic [71:0] strip_words(int base);
+      logic [71:0] words;
+      for (int layer = 0; layer < LAYERS; layer++)
+      words[12*layer+:12] = layer_word(0, base + layer);
+      return words;
+    endfunction
+
+    function void header_at(int layer, logic [15:0] id, longint cycle);
+      link_beat_t beat;
+      beat.kind  = BEAT_HEADER;
+      beat.data  = {16'($urandom), id};
+      beat.last  = 1'b0;
+      beat.cycle = cycle;
+      env.stub_queue[layer].push_back(beat);
+    endfunction
+
+    task read_counter(logic [11:0] address, output logic [31:0] value);
+      env.axil_read(address, value);
+      env.compared++;
+    endtask
+
+    // Every layer and event counter reads zero
+    task expect_counters_zero(string what);
+      logic [31:0] value;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        for (int c = 0; c < LAYER_CLASSES; c++) begin
+          read_counter(REG_LAYER_COUNTERS + 12'(layer) * REG_LAYER_STRIDE + 12'(4 * c), value);
+          if (value != 0)
+            env.fail($sformatf("%s: layer %0d counter %0d is %0d, expected 0", what, layer, c, value
+                     ));
+        end
+      end
+      for (int c = 0; c < EVENT_CLASSES; c++) begin
+        read_counter(REG_EVENT_COUNTERS + 12'(4 * c), value);
+        if (value != 0)
+          env.fail($sformatf("%s: event counter %0d is %0d, expected 0", what, c, value));
+      end
+    endtask
+
+    // A READBACK_ADDR write, then READBACK_STATUS polled back to back. A poll whose address
+    // moved more than the bound after the write and still reads clear proves the readback
+    // late, whatever the read latency. The data is compared with expected.
+    task bounded_readback(int target, int address, logic [95:0] expected, string what);
+      longint effect;
+      longint taken;
+      logic [31:0] status;
+      logic [31:0] data[3];
+      int polls = 0;
+      bit late = 0;
+      longint last_clear = -1;
+      setting_write(REG_READBACK_ADDR, {4'd0, 4'(target), 24'(address)}, effect);
+      do begin
+        poll_read(REG_READBACK_STATUS, status, taken);
+        if (!status[0]) last_clear = taken;
+        if (!status[0] && taken > effect + READBACK_BOUND) late = 1;
+        polls++;
+      end while (!status[0] && polls < POLL_MAX);
+      readbacks++;
+      if (last_clear - effect > readback_worst) readback_worst = int'(last_clear - effect);
+      env.compared++;
+      if (!status[0]) begin
+        env.fail($sformatf(
+                 "%s: readback of target %0d address 0x%06h never valid", what, target, address));
+        return;
+      end
+      if (late) begin
+        env.fail($sformatf(
+                 "%s: readback of target %0d address 0x%06h still clear %0d cycles after its write, bound %0d",
+                 what,
+                 target,
+                 address,
+                 last_clear - effect,
+                 READBACK_BOUND
+                 ));
+      end
+      for (int i = 0; i < 3; i++) begin
+        longint unused;
+        poll_read(REG_READBACK_DATA0 + 12'(4 * i), data[i], unused);
+      end
+      if ({data[2], data[1], data[0]} !== expected) begin
+        env.fail($sformatf(
+                 "%s: readback of target %0d address 0x%06h is 0x%024h, expected 0x%024h",
+                 what,
+                 target,
+                 address,
+                 {
+                   data[2], data[1], data[0]
+                 },
+                 expected
+                 ));
+      end
+    endtask
+
+    function logic [95:0] table_image(int target, int address);
+      logic [95:0] image;
+      void'(env.tables.readback(target, address, image));
+      return image;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // LATE LAYER AFTER AN ENCODER-DEADLINE CUT
+    // ------------------------------------------------------------------------
+    // Event E opens with its late layers still to come and is cut at ENC_DEADLINE 40, which is
+    // written back to its default right after the opening. The events after E must be whole.
+    task cut_round(int late[$], int events);
+      longint open;
+      longint effect;
+      int cut_serial;
+      int whole = 0;
+      env.axil_write(REG_MAJORITY, 32'd5);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+      env.axil_write(REG_ENC_DEADLINE, 32'(ENC_CUT));
+      open = env.now + LEAD_IN;
+      cut_serial = env.model.serial;
+      env.send(strip_event(CUT_BASE_SS, late, LATE_JOIN), open);
+      for (int i = 1; i <= events; i++) begin
+        int none[$];
+        env.send(strip_event(CUT_BASE_SS, none, 0), open + i * PERIOD);
+      end
+      env.wait_until(open + RESTORE_AT - 2);
+      setting_write(REG_ENC_DEADLINE, 32'd384, effect);
+      setting_write(REG_DUP_THRESHOLD, 32'd3, effect);
+      env.drain();
+      foreach (env.model.all_events[k]) begin
+        ref_event ev = env.model.all_events[k];
+        logic [63:0] trailer = ev.seen_trailer;
+        if (ev.serial < cut_serial) continue;
+        if (ev.serial == cut_serial) begin
+          check_value($sformatf("late layers %p: cut event's encoder deadline bit", late),
+                      trailer[48+ST_ENC_DEADLINE], 1);
+          continue;
+        end
+        whole++;
+        check_value($sformatf("late layers %p: %s roads", late, ev.name()), trailer[31:23], 1);
+        check_value($sformatf("late layers %p: %s tracks", late, ev.name()), trailer[22:16], 1);
+        check_value($sformatf("late layers %p: %s status", late, ev.name()), trailer[63:48], 0);
+      end
+      check_value($sformatf("late layers %p: events after the cut one", late), whole, events);
+    endtask
+
+    task enc_late_layer();
+      logic [127:0] beats[$];
+      int late[$];
+      start(4, 0, 0);
+      load_plan_modules();
+      for (int p = 0; p < CUT_PATTERNS; p++) begin
+        int road;
+        do road = env.random_road(); while (env.road_taken.exists(road));
+        env.road_taken[road] = 1;
+        beats.push_back(pattern_beat(road, strip_words(CUT_BASE_SS + 6 * p), 1'b1));
+      end
+      env.load(beats);
+      env.set_run(1);
+      env.loose_stages = 1;
+      late = '{5};
+      cut_round(late, 13);
+      for (int layer = 0; layer < LAYERS - 1; layer++) begin
+        late = '{layer};
+        cut_round(late, 3);
+      end
+      late = '{1, 4};
+      cut_round(late, 3);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // REFUSED IDS
+    // ------------------------------------------------------------------------
+    // Event X waits for layers 4 and 5 while the run bit is cleared. Layer 5 is refused X + 1
+    // by rule 5 and then X three times by rule 7, so two IDs and four headers are refused.
+    task refused_count();
+      tb_track tracks[$];
+      int roads[$];
+      tb_event ev;
+      longint open;
+      longint effect;
+      logic [15:0] id;
+      start(4, 0, 0);
+      random_tracks(2, tracks);
+      env.load_patterns(tracks, roads, 0);
+      env.set_run(1);
+      env.send(tracks_event(tracks, 1, 2, 0), env.now + LEAD_IN);
+      env.drain();
+
+      ev = tracks_event(tracks, 1, 2, 0);
+      id = ev.id;
+      ev.layer[5] = null;
+      ev.skew[4] = 200;
+      open = env.now + LEAD_IN;
+      env.send(ev, open);
+      header_at(5, id + 16'd1, open + 110);
+      header_at(5, id, open + 150);
+      header_at(5, id, open + 160);
+      header_at(5, id, open + 170);
+      env.wait_until(open + 48);
+      setting_write(REG_CTRL, 32'd0, effect);
+      env.drain();
+      check_value("refused events in the model", env.model.event_counter[EC_REFUSED], 2);
+      check_value("refused headers of layer 5 in the model", env.model.layer_counter[5][LC_REFUSED],
+                  4);
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_REFUSED), 32'd2, "refused events");
+      env.expect_read(REG_LAYER_COUNTERS + 12'(5) * REG_LAYER_STRIDE + 12'(4 * LC_REFUSED), 32'd4,
+                      "refused headers of layer 5");
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // READBACK RIGHT AFTER A LOADER WRITE
+    // ------------------------------------------------------------------------
+    function logic [127:0] entry_beat(int target, int address);
+      logic [95:0] data = {$urandom, $urandom, $urandom};
+      return loader_beat(target, address, data);
+    endfunction
+
+    // One loader beat and one READBACK_ADDR write of the same entry, the write started lead
+    // cycles after the beat is queued. Returns the cycle of the write's effect less the cycle in
+    // which the beat was taken. At 0 the readback must return the old value, later the new.
+    task meet_trial(int target, int address, int lead, output int offset);
+      int loader_delay = lead < 0 ? -lead : 0;
+      int write_delay = lead > 0 ? lead : 0;
+      logic [95:0] old_value = table_image(target, address);
+      logic [95:0] new_value;
+      logic [95:0] expected;
+      logic [127:0] beat = entry_beat(target, address);
+      longint taken = -1;
+      longint effect;
+      logic [31:0] status;
+      logic [31:0] data[3];
+      longint unused;
+      int polls = 0;
+      fork
+        begin
+          int waited = 0;
+          repeat (loader_delay + 1) @(negedge env.vif.clk);
+          env.loader_queue.push_back(beat);
+          while (taken < 0 && waited < HANDSHAKE_LIMIT) begin
+            @(negedge env.vif.clk);
+            if (env.loader_moved) taken = env.now;
+            waited++;
+          end
+        end
+        begin
+          repeat (write_delay + 1) @(negedge env.vif.clk);
+          setting_write(REG_READBACK_ADDR, {4'd0, 4'(target), 24'(address)}, effect);
+        end
+      join
+      new_value = table_image(target, address);
+      offset = int'(effect - taken);
+      if (taken < 0) begin
+        env.fail($sformatf("loader beat to target %0d not taken", target));
+        return;
+      end
+      do begin
+        poll_read(REG_READBACK_STATUS, status, unused);
+        polls++;
+      end while (!status[0] && polls < POLL_MAX);
+      if (!status[0]) begin
+        env.fail($sformatf("readback of target %0d address 0x%06h never valid", target, address));
+        return;
+      end
+      for (int i = 0; i < 3; i++) poll_read(REG_READBACK_DATA0 + 12'(4 * i), data[i], unused);
+      if (offset < 0) return;
+      expected = offset == 0 ? old_value : new_value;
+      env.compared++;
+      if (old_value === new_value) env.fail("stimulus: the loader beat left the entry unchanged");
+      if ({data[2], data[1], data[0]} !== expected) begin
+        env.fail($sformatf(
+                 "target %0d address 0x%06h, readback %0d cycles after the loader write: 0x%024h, expected the %s value 0x%024h",
+                 target,
+                 address,
+                 offset,
+                 {
+                   data[2], data[1], data[0]
+                 },
+                 offset == 0 ? "old" : "new",
+                 expected
+                 ));
+      end
+    endtask
+
+    task readback_after_write();
+      int address[5];
+      logic [127:0] beats[$];
+      start(4, 0, 0);
+      address[TARGET_PATTERN] = env.random_road();
+      address[TARGET_MAP] = (2 << 12) | ($urandom % MODULES);
+      address[TARGET_HOT] = (1 << 12) | ($urandom % HOT_WORDS);
+      address[TARGET_CONST] = (2 << 6) | (5 << 2) | ($urandom % FIT_GROUPS);
+      address[TARGET_FILTER] = (1 << 4) | ($urandom % FILTER_ENTRIES);
+      foreach (address[target]) beats.push_back(entry_beat(target, address[target]));
+      env.load(beats);
+      foreach (address[target]) begin
+        bit seen[int];
+        for (int lead = -4; lead <= 6; lead++) begin
+          int offset;
+          meet_trial(target, address[target], lead, offset);
+          seen[offset] = 1;
+        end
+        for (int offset = 0; offset <= 2; offset++) begin
+          env.compared++;
+          if (!seen.exists(offset)) begin
+            env.fail($sformatf(
+                     "stimulus: target %0d never had its readback %0d cycles after the write",
+                     target,
+                     offset
+                     ));
+          end
+        end
+      end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // PATTERN BEAT WITH HIGH ADDRESS BITS
+    // ------------------------------------------------------------------------
+    task pattern_high_address();
+      tb_track tracks[$];
+      int road;
+      int written;
+      logic [95:0] zero = '0;
+      start(4, 0, 0);
+      random_tracks(2, tracks);
+      road = env.random_road();
+      env.road_taken[road] = 1;
+      env.load('{pattern_beat(road, tracks[0].exact_words(), 1'b1)});
+      written = env.tables.beats_written;
+      for (int k = 14; k < 24; k++) begin
+        int high = road | (1 << k);
+        env.axil_write(REG_LOADER_STATUS, 32'd1);
+        env.load('{pattern_beat(high, tracks[1].exact_words(), 1'b1)});
+        check_value($sformatf("beats written after a beat to 0x%06h", high),
+                    env.tables.beats_written, written);
+        env.expect_read(REG_LOADER_STATUS, {16'(written), 15'd0, 1'b1}, $sformatf(
+                        "LOADER_STATUS after a beat to 0x%06h", high));
+        env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD),
+                        32'(env.model.event_counter[EC_LOADER_DISCARD]), $sformatf(
+                        "discards after a beat to 0x%06h", high));
+        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road), $sformatf(
+                         "pattern after a beat to 0x%06h", high));
+        bounded_readback(TARGET_PATTERN, high, zero, "address outside the build");
+      end
+      check_value("discards in the model", env.model.event_counter[EC_LOADER_DISCARD], 10);
+
+      // Pattern r still matches its own track, and nothing matches the other
+      env.set_run(1);
+      env.send(tracks_event('{tracks[0]}, 1, 0, 0), env.now + LEAD_IN);
+      env.send(tracks_event('{tracks[1]}, 1, 0, 0), env.now + LEAD_IN + PERIOD);
+      env.drain();
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // MARKS AFTER A COUNTER CLEAR
+    // ------------------------------------------------------------------------
+    task check_marks(string what, ref_event ev);
+      logic [31:0] value;
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * HWM_BUSY), 32'd1, {what, ": busy slots"});
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * HWM_ROADS), 32'(ev.roads.size()), {
+                      what, ": roads"});
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * HWM_COMBS), 32'(ev.granted), {
+                      what, ": combinations"});
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * HWM_AGE), 32'(ev.taken - ev.t_open), {
+                      what, ": trailer age"});
+      // One stub and one end marker per layer at most
+      read_counter(REG_EVENT_COUNTERS + 12'(4 * HWM_FIFO), value);
+      if (value < 1 || value > 2) begin
+        env.fail($sformatf("%s: broadcast high-water mark %0d, expected 1 or 2", what, value));
+      end
+    endtask
+
+    task marks_after_clear();
+      logic [127:0] beats[$];
+      longint effect;
+      tb_event ev;
+      ref_event seen;
+      int none[$];
+      start(4, 0, 0);
+      load_plan_modules();
+      beats.push_back(pattern_beat(10, strip_words(60), 1'b1));
+      beats.push_back(pattern_beat(20, strip_words(70), 1'b1));
+      beats.push_back(pattern_beat(30, strip_words(80), 1'b1));
+      env.load(beats);
+      env.set_run(1);
+
+      // Two roads of one combination each, with no stub on layer 5, so no layer is left out
+      ev = strip_event(60, none, 0);
+      for (int layer = 0; layer < LAYERS; layer++)
+        ev.layer[layer].stubs.push_back(stub_word(plan_module[layer], 70 + layer, 3, 0));
+      ev.layer[LAYERS-1].stubs.delete();
+      env.send(ev, env.now + LEAD_IN);
+      env.drain();
+      seen = env.model.all_events[$];
+      check_value("roads of the first event", seen.roads.size(), 2);
+      check_value("combinations of the first event", seen.granted, 2);
+
+      setting_write(REG_CTRL, 32'h5, effect);
+      env.wait_until(effect + MARK_WAIT);
+      expect_counters_zero("after the counter clear");
+
+      ev = strip_event(80, none, 0);
+      ev.layer[LAYERS-1].stubs.delete();
+      env.send(ev, env.now + LEAD_IN);
+      env.drain();
+      seen = env.model.all_events[$];
+      check_value("roads of the second event", seen.roads.size(), 1);
+      check_value("combinations of the second event", seen.granted, 1);
+      check_marks("after the next event", seen);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // OUTPUTS IN THE FIRST CYCLE OF RESET
+    // ------------------------------------------------------------------------
+    // Sampled at each edge, as a sink would: every valid and ready output low while reset is
+    // low, from its first cycle on
+    bit reset_watch;
+    int reset_cycles_seen;
+
+    task watch_reset();
+      forever begin
+        @(posedge env.vif.clk);
+        if (!reset_watch || env.vif.rst_n !== 1'b0) continue;
+        reset_cycles_seen++;
+        env.compared++;
+        if (env.vif.trk_tvalid !== 1'b0 || env.vif.axil_bvalid !== 1'b0
+            || env.vif.axil_rvalid !== 1'b0 || env.vif.stub_tready !== '0
+            || env.vif.ld_tready !== 1'b0 || env.vif.axil_awready !== 1'b0
+            || env.vif.axil_wready !== 1'b0 || env.vif.axil_arready !== 1'b0) begin
+          env.fail($sformatf(
+                   "in reset: track TVALID %b, BVALID %b, RVALID %b, stub TREADY %b, loader TREADY %b, AWREADY %b, WREADY %b, ARREADY %b",
+                   env.vif.trk_tvalid,
+                   env.vif.axil_bvalid,
+                   env.vif.axil_rvalid,
+                   env.vif.stub_tready,
+                   env.vif.ld_tready,
+                   env.vif.axil_awready,
+                   env.vif.axil_wready,
+                   env.vif.axil_arready
+                   ));
+        end
+      end
+    endtask
+
+    // A write and a read with their responses held by low BREADY and RREADY
+    task pending_responses();
+      int cycles = 0;
+      while (env.axil_busy) @(posedge env.vif.clk);
+      env.axil_busy = 1;
+      @(negedge env.vif.clk);
+      env.vif.axil_awaddr  = REG_MAJORITY;
+      env.vif.axil_wdata   = 32'd3;
+      env.vif.axil_wstrb   = 4'hF;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_bready  = 1'b0;
+      env.vif.axil_araddr  = REG_DUP_THRESHOLD;
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_rready  = 1'b0;
+      forever begin
+        bit aw = env.vif.axil_awvalid && env.vif.axil_awready;
+        bit w = env.vif.axil_wvalid && env.vif.axil_wready;
+        bit ar = env.vif.axil_arvalid && env.vif.axil_arready;
+        @(posedge env.vif.clk);
+        aw = env.vif.axil_awvalid && env.vif.axil_awready;
+        w  = env.vif.axil_wvalid && env.vif.axil_wready;
+        ar = env.vif.axil_arvalid && env.vif.axil_arready;
+        @(negedge env.vif.clk);
+        if (aw) env.vif.axil_awvalid = 1'b0;
+        if (w) env.vif.axil_wvalid = 1'b0;
+        if (ar) env.vif.axil_arvalid = 1'b0;
+        if (!env.vif.axil_awvalid && !env.vif.axil_wvalid && !env.vif.axil_arvalid
+            && env.vif.axil_bvalid === 1'b1 && env.vif.axil_rvalid === 1'b1)
+          break;
+        if (++cycles > HANDSHAKE_LIMIT) begin
+          env.fail("stimulus: held responses never presented");
+          break;
+        end
+      end
+      // The write took effect, so the model takes it; reset then restores the default
+      env.model.reg_write(REG_MAJORITY, 32'd3, env.now);
+    endtask
+
+    // Reset for the given cycles, driven at falling edges as a source outside the block would.
+    // The loader source holds a beat through the reset. In the first cycle after it, a
+    // register write, a read and that loader beat are presented, and every port must take its
+    // transfer.
+    task reset_and_access(int trial, int cycles);
+      logic [127:0] beat = pattern_beat(trial, {$urandom, $urandom, 8'($urandom)}, 1'b1);
+      bit aw;
+      bit w;
+      bit ar;
+      bit stale;
+      longint first;
+      logic [31:0] data;
+      int count = 0;
+      @(negedge env.vif.clk);
+      env.hold_in_reset = 1;
+      env.vif.rst_n = 1'b0;
+      env.model.reset();
+      foreach (env.stub_queue[layer]) env.stub_queue[layer].delete();
+      env.loader_queue.delete();
+      env.loader_held = 0;
+      env.forget_outputs();
+      env.loader_queue.push_back(beat);
+      repeat (cycles) @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b1;
+      env.vif.axil_awaddr = REG_CHI2_CUT;
+      env.vif.axil_wdata = 32'h1234;
+      env.vif.axil_wstrb = 4'hF;
+      env.vif.axil_awvalid = 1'b1;
+      env.vif.axil_wvalid = 1'b1;
+      env.vif.axil_bready = 1'b1;
+      env.vif.axil_araddr = REG_MAJORITY;
+      env.vif.axil_arvalid = 1'b1;
+      env.vif.axil_rready = 1'b1;
+      @(posedge env.vif.clk);
+      aw = env.vif.axil_awready === 1'b1;
+      w = env.vif.axil_wready === 1'b1;
+      ar = env.vif.axil_arready === 1'b1;
+      stale = env.vif.axil_bvalid !== 1'b0 || env.vif.axil_rvalid !== 1'b0;
+      @(negedge env.vif.clk);
+      first = env.now;
+      check_value($sformatf("trial %0d: AWREADY in the first cycle after reset", trial), aw, 1);
+      check_value($sformatf("trial %0d: WREADY in the first cycle after reset", trial), w, 1);
+      check_value($sformatf("trial %0d: ARREADY in the first cycle after reset", trial), ar, 1);
+      check_value($sformatf("trial %0d: loader beat taken in the first cycle after reset", trial),
+                  env.loader_moved, 1);
+      check_value($sformatf("trial %0d: responses from before the reset", trial), stale, 0);
+      env.vif.axil_awvalid = !aw;
+      env.vif.axil_wvalid = !w;
+      env.vif.axil_arvalid = !ar;
+      data = '0;
+      begin
+        bit b_done = 0;
+        bit r_done = 0;
+        while (!(b_done && r_done) &&
+        cycles++
+        < HANDSHAKE_LIMIT) begin
+          @(posedge env.vif.clk);
+          if (env.vif.axil_awvalid && env.vif.axil_awready) aw = 1;
+          if (env.vif.axil_wvalid && env.vif.axil_wready) w = 1;
+          if (env.vif.axil_arvalid && env.vif.axil_arready) ar = 1;
+          if (!b_done && env.vif.axil_bvalid === 1'b1) begin
+            b_done = 1;
+            env.model.reg_write(REG_CHI2_CUT, 32'h1234, env.now);
+          end
+          if (!r_done && env.vif.axil_rvalid === 1'b1) begin
+            r_done = 1;
+            data   = env.vif.axil_rdata;
+          end
+          @(negedge env.vif.clk);
+          if (aw) env.vif.axil_awvalid = 1'b0;
+          if (w) env.vif.axil_wvalid = 1'b0;
+          if (ar) env.vif.axil_arvalid = 1'b0;
+          if (b_done) env.vif.axil_bready = 1'b0;
+          if (r_done) env.vif.axil_rready = 1'b0;
+        end
+        if (!(b_done && r_done)) env.fail("accesses after reset not answered");
+      end
+      env.vif.axil_awvalid = 1'b0;
+      env.vif.axil_wvalid = 1'b0;
+      env.vif.axil_arvalid = 1'b0;
+      env.vif.axil_bready = 1'b0;
+      env.vif.axil_rready = 1'b0;
+      env.axil_busy = 0;
+      check_value($sformatf("trial %0d: MAJORITY read in the first cycle after reset", trial), data,
+                  5);
+      env.expect_read(REG_CHI2_CUT, 32'h1234, "CHI2_CUT written in the first cycle after reset");
+      env.expect_read(REG_LOADER_STATUS, 32'h1_0000, "loader beat of the first cycle after reset");
+      readback_check(TARGET_PATTERN, trial);
+      $display("%0d: accesses of the first cycle after reset checked", first);
+    endtask
+
+    task reset_outputs();
+      tb_track tracks[$];
+      int roads[$];
+      int lengths[2] = '{1, 5};
+      fork
+        watch_reset();
+      join_none
+      logic [127:0] beats[$];
+      start(4, 0, 0);
+      env.first_reset_checked = 1;
+      mild_constants(beats);
+      env.load(beats);
+      random_tracks(3, tracks);
+      env.load_patterns(tracks, roads, 0);
+      foreach (lengths[trial]) begin
+        tb_event ev;
+        longint open;
+        int waited = 0;
+        env.set_run(1);
+        ev   = tracks_event(tracks, 3, 0, 0);
+        open = env.now + LEAD_IN;
+        env.send(ev, open);
+        env.hold_ready(open, open + 2000);
+        while (!(env.vif.trk_tvalid === 1'b1 && env.vif.trk_tready === 1'b0
+                 && env.vif.trk_tuser == OUT_FIRST) &&
+        waited++
+        < 2000)
+        @(negedge env.vif.clk);
+        check_value($sformatf("trial %0d: record held at the reset", trial), waited < 2000, 1);
+        env.ready_low_first.delete();
+        env.ready_low_last.delete();
+        env.hold_ready(env.now, env.now + 4 * lengths[trial] + 40);
+        pending_responses();
+        reset_watch = 1;
+        reset_cycles_seen = 0;
+        reset_and_access(trial, lengths[trial]);
+        reset_watch = 0;
+        check_value($sformatf("trial %0d: reset cycles sampled", trial), reset_cycles_seen,
+                    lengths[trial]);
+        env.ready_low_first.delete();
+        env.ready_low_last.delete();
+        env.load_patterns(tracks, roads, 0);
+        env.set_run(1);
+        env.send(tracks_event(tracks, 2, 0, 0), env.now + LEAD_IN);
+        env.drain();
+        env.set_run(0);
+      end
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // PATTERN READBACKS UNDER TRAFFIC AND LOADER STREAMS
+    // ------------------------------------------------------------------------
+    // 256 roads of 16 combinations each, at four event spacings, with pattern readbacks
+    // polled between and during the events
+    task heavy_traffic(int heavy_roads[$], int period, int events);
+      longint open = env.now + LEAD_IN;
+      for (int i = 0; i < events; i++) begin
+        tb_event ev = new(next_id++);
+        for (int z = 0; z < 8; z++) begin
+          ev.layer[0].stubs.push_back(stub_word(plan_module[0], HEAVY_BASE_SS, z, 0));
+          ev.layer[0].stubs.push_back(stub_word(plan_module[0], HEAVY_BASE_SS + 1, z, 0));
+        end
+        for (int layer = 1; layer < LAYERS; layer++)
+        ev.layer[layer].stubs.push_back(stub_word(plan_module[layer], HEAVY_BASE_SS + layer, 0, 0));
+        ev.shuffle_stubs();
+        env.send(ev, open + i * period);
+      end
+      while (!env.inputs_idle() || env.model.busy.size() > 0) begin
+        int road = heavy_roads[$urandom%heavy_roads.size()];
+        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road), $sformatf(
+                         "events %0d cycles apart", period));
+      end
+      env.drain();
+    endtask
+
+    task readback_bound();
+      logic [127:0] beats[$];
+      logic [71:0] words;
+      int heavy_roads[$];
+      int stream_roads[$];
+      int periods[4] = '{144, 100, 72, 40};
+      int patterns = env.banks * env.patterns_per_bank;
+      start(4, 0, 0);
+      load_plan_modules();
+      words[11:0] = layer_word(1, HEAVY_BASE_SS);
+      for (int layer = 1; layer < LAYERS; layer++)
+        words[12*layer+:12] = layer_word(0, HEAVY_BASE_SS + layer);
+      for (int p = 0; p < HEAVY_PATTERNS; p++) begin
+        int road;
+        do road = env.random_road(); while (env.road_taken.exists(road));
+        env.road_taken[road] = 1;
+        heavy_roads.push_back(road);
+        beats.push_back(pattern_beat(road, words, 1'b1));
+      end
+      env.load(beats);
+      env.axil_write(REG_MAJORITY, 32'd6);
+      env.axil_write(REG_DUP_THRESHOLD, 32'd0);
+      env.set_run(1);
+      env.loose_stages = 1;
+      foreach (periods[i]) begin
+        if (periods[i] < PERIOD) allow_cuts(6);
+        heavy_traffic(heavy_roads, periods[i], 6);
+      end
+      env.check_counters();
+
+      // A loader stream at full rate into roads apart from the heavy ones, read back meanwhile
+      env.set_run(0);
+      env.loader_gap_percent = 0;
+      beats.delete();
+      for (int road = 0; road < patterns && stream_roads.size() < 512; road++)
+        if (!env.road_taken.exists(road)) stream_roads.push_back(road);
+      for (int n = 0; n < 3000; n++) begin
+        int road = stream_roads[n%stream_roads.size()];
+        beats.push_back(pattern_beat(road, {$urandom, $urandom, 8'($urandom)}, 1'b0));
+      end
+      foreach (beats[i]) env.loader_queue.push_back(beats[i]);
+      while (env.loader_queue.size() > 0) begin
+        int road = heavy_roads[$urandom%heavy_roads.size()];
+        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road),
+                         "during a loader stream");
+      end
+      repeat (8) @(posedge env.vif.clk);
+      foreach (stream_roads[i]) begin
+        if (i % 64 != 0) continue;
+        bounded_readback(TARGET_PATTERN, stream_roads[i], table_image(
+                         TARGET_PATTERN, stream_roads[i]), "after the loader stream");
+      end
+    endtask
+  endclass
+
+endpackage
