@@ -1,4 +1,4 @@
-// Top-level tests of edge cases at the ports: late layers after a cut, refusals, readback timing, loader addresses, marks and reset.
+// Top-level tests of edge cases at the ports and in the register file.
 package eam_tb_edge_pkg;
   import eam_tb_pkg::*;
   import eam_tb_model_pkg::*;
