@@ -645,10 +645,10 @@ package eam_tb_edge_pkg;
       tb_track tracks[$];
       int roads[$];
       int lengths[2] = '{1, 5};
+      logic [127:0] beats[$];
       fork
         watch_reset();
       join_none
-      logic [127:0] beats[$];
       start(4, 0, 0);
       env.first_reset_checked = 1;
       mild_constants(beats);
