@@ -373,6 +373,8 @@ module eam_cfg
   logic [READBACK_ADDR_W-1:0] readback_addr_nxt;
   logic readback_start;
   logic readback_in_range;
+  logic readback_pattern;
+  logic read_late_r;
   logic readback_pending_r;
   logic readback_valid_r;
   logic readback_local_r;
@@ -403,8 +405,14 @@ module eam_cfg
       .o_in_range(readback_in_range)
   );
 
+  // A loader beat reaches the owners a cycle after it is taken. The maps and constant stores
+  // answer a read that meets a write with the old word, so their reads leave a cycle later,
+  // after the write of a beat taken in the cycle before the readback. comb's copy already
+  // returns a word written in the cycle of the read.
+  assign readback_pattern = readback_addr_nxt[LOADER_ADDR_W+:4] == 4'(TGT_PATTERN);
+
   // An address outside the build is answered here with zero data
-  assign readback_answer = readback_pending_r && (table_rdata.valid || readback_local_r);
+  assign readback_answer  = readback_pending_r && (table_rdata.valid || readback_local_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -412,11 +420,14 @@ module eam_cfg
       readback_pending_r <= 1'b0;
       readback_valid_r <= 1'b0;
       readback_local_r <= 1'b0;
+      read_late_r <= 1'b0;
       readback_data_r <= '0;
       table_read_r <= '0;
     end else begin
-      readback_local_r   <= readback_start && !readback_in_range;
-      table_read_r.valid <= readback_start && readback_in_range;
+      readback_local_r <= readback_start && !readback_in_range;
+      read_late_r <= readback_start && readback_in_range && !readback_pattern;
+      table_read_r.valid <= (readback_start && readback_in_range && readback_pattern)
+          || read_late_r;
       if (readback_start) begin
         readback_addr_r <= readback_addr_nxt;
         table_read_r.target <= readback_addr_nxt[LOADER_ADDR_W+:4];
@@ -683,6 +694,12 @@ module eam_cfg
 
   a_one_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) $onehot0(owner_valid));
+
+  a_late_read_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      o_table_read.valid |-> (o_table_read.target != 4'(TGT_PATTERN)) == $past(
+      read_late_r
+  ));
 
   a_table_read_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) o_table_read.valid |=> !o_table_read.valid);

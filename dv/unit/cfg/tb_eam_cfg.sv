@@ -185,6 +185,7 @@ module tb_eam_cfg;
   logic [31:0] model_readback_addr;
   logic model_readback_valid;
   logic [95:0] model_readback_data;
+  logic [95:0] model_readback_entry;  // the entry when the readback took effect
   logic [31:0] model_layer_count[LAYERS][CLS_COUNT_USED];
   logic [31:0] model_event_count[EV_STROBES];
   logic [15:0] model_hwm[HWM_COUNT];
@@ -246,6 +247,7 @@ module tb_eam_cfg;
     model_readback_addr = '0;
     model_readback_valid = 1'b0;
     model_readback_data = '0;
+    model_readback_entry = '0;
     foreach (model_layer_count[layer, cls]) model_layer_count[layer][cls] = '0;
     foreach (model_event_count[index]) model_event_count[index] = '0;
     foreach (model_hwm[mark]) model_hwm[mark] = '0;
@@ -377,7 +379,22 @@ module tb_eam_cfg;
   answer_t answer_queue[$];
   int owner_latency = 1;
   logic [95:0] owner_table[longint];
+
+  // A read that an owner has not served yet. comb's copy serves from the cycle after the read
+  // and the map lanes from its cycle, each in a cycle without a write of another entry of
+  // its own, with the table as before that cycle's write.
+  typedef struct {
+    bit active;
+    logic [3:0] target;
+    logic [23:0] addr;
+    longint first;
+  } owner_read_t;
+  owner_read_t owner_read = '{active: 0, target: '0, addr: '0, first: 0};
+
   bit expect_table_read = 0;
+  bit expect_table_read_next = 0;
+  longint last_write_cycle = 0;  // BVALID rise of the last write
+  longint last_beat_cycle = 0;  // the last loader beat taken
   bit local_answer_due = 0;
   bit local_answer_next = 0;
   int answers_seen = 0;
@@ -432,8 +449,13 @@ module tb_eam_cfg;
       logic [31:0] merged = (model_readback_addr & ~mask) | (data & mask);
       model_readback_addr  = merged & rw_mask(word_addr);
       model_readback_valid = 1'b0;
+      // A beat taken in this cycle comes after the readback
+      model_readback_entry = '0;
       if (target_in_range(model_readback_addr[27:24], model_readback_addr[23:0])) begin
-        expect_table_read = 1'b1;
+        automatic longint key = table_key(model_readback_addr[27:24], model_readback_addr[23:0]);
+        if (model_table.exists(key)) model_readback_entry = model_table[key];
+        if (model_readback_addr[27:24] == 4'd0) expect_table_read = 1'b1;
+        else expect_table_read_next = 1'b1;
       end else begin
         local_answer_next = 1'b1;
       end
@@ -488,6 +510,8 @@ module tb_eam_cfg;
       read_open = 0;
       discard_due = 0;
       expect_table_read = 0;
+      expect_table_read_next = 0;
+      owner_read.active = 0;
       local_answer_due = 0;
       local_answer_next = 0;
       busy_prev = '0;
@@ -525,6 +549,7 @@ module tb_eam_cfg;
       end
       if (axil_bvalid && !b_open) begin
         b_open = 1;
+        last_write_cycle = cycle;
         check(aw_queue.size() == 1 && w_data_queue.size() == 1, "BVALID without both halves");
         if (aw_queue.size() > 0 && w_data_queue.size() > 0) begin
           apply_write(int'(aw_queue.pop_front()), w_data_queue.pop_front(),
@@ -614,6 +639,7 @@ module tb_eam_cfg;
         automatic logic [23:0] addr = ld_tdata[119:96];
         automatic logic [95:0] data = ld_tdata[95:0];
         beats_taken++;
+        last_beat_cycle = cycle;
         if (!model_run && target_in_range(target, addr)) begin
           write_queue.push_back('{due: cycle + 1, target: target, addr: addr, data: data});
           model_table[table_key(target, addr)] = table_bits(target, addr, data);
@@ -624,7 +650,7 @@ module tb_eam_cfg;
         end
       end
 
-      // Readback owner: answers from the table before this cycle's write
+      // Readback owners
       answered = 0;
       if (owner_answers() != 0) begin
         answered = 1;
@@ -633,29 +659,43 @@ module tb_eam_cfg;
       check(table_read.valid == expect_table_read, $sformatf(
             "table read %0b, expected %0b", table_read.valid, expect_table_read));
       if (table_read.valid) begin
-        automatic longint key = table_key(table_read.target, table_read.addr);
         table_reads_seen++;
         check(
             table_read.target == model_readback_addr[27:24] &&
                   table_read.addr == model_readback_addr[23:0],
             "table read address");
-        answer_queue.push_back('{due: cycle + longint'(owner_latency),
-                               data: owner_table.exists(key) ? owner_table[key] : '0});
+        check(!owner_read.active, "table read while another is unserved");
+        owner_read = '{
+            active: 1,
+            target: table_read.target,
+            addr: table_read.addr,
+            first: (table_read.target == 4'd0) ? cycle + 1 : cycle
+        };
       end
-      expect_table_read = 0;
+      expect_table_read = expect_table_read_next;
+      expect_table_read_next = 0;
+      if (owner_read.active && cycle >= owner_read.first) begin
+        automatic longint key = table_key(owner_read.target, owner_read.addr);
+        automatic bit waits = 0;
+        if (table_write.valid && table_write.target == owner_read.target && table_key(
+                table_write.target, table_write.addr
+            ) != key) begin
+          waits = owner_read.target == 4'd0
+              || (owner_read.target == 4'd1 && table_write.addr[14:12] == owner_read.addr[14:12]);
+        end
+        if (!waits) begin
+          answer_queue.push_back('{due: cycle + longint'(owner_latency),
+                                 data: owner_table.exists(key) ? owner_table[key] : '0});
+          owner_read.active = 0;
+        end
+      end
       if (table_write.valid) begin
         owner_table[table_key(table_write.target, table_write.addr)] =
             table_bits(table_write.target, table_write.addr, table_write.data);
       end
       if (answered || local_answer_due) begin
-        automatic longint key = table_key(model_readback_addr[27:24], model_readback_addr[23:0]);
-        automatic
-        bit
-        in_range = target_in_range(
-            model_readback_addr[27:24], model_readback_addr[23:0]
-        );
         model_readback_valid = 1'b1;
-        model_readback_data  = (in_range && model_table.exists(key)) ? model_table[key] : '0;
+        model_readback_data  = model_readback_entry;
       end
       local_answer_due  = local_answer_next;
       local_answer_next = 1'b0;
@@ -1408,6 +1448,124 @@ module tb_eam_cfg;
     check(table_reads_seen == answers_seen, "table reads and answers do not pair up");
   endtask
 
+  // A beat of one entry for the target, with its other address bits at random
+  function automatic logic [LOADER_W-1:0] entry_beat(input logic [3:0] target,
+                                                     input logic [23:0] addr);
+    logic [23:0] field = 24'($urandom);
+    case (target)
+      4'd0: field = addr;
+      4'd1: field[14:0] = addr[14:0];
+      4'd2: {field[14:12], field[3:0]} = {addr[14:12], addr[3:0]};
+      4'd3: field[8:0] = addr[8:0];
+      default: field[6:0] = addr[6:0];
+    endcase
+    return {target, 4'($urandom), field, $urandom, $urandom, $urandom};
+  endfunction
+
+  // AW and W in one cycle, delay cycles after the call, with BREADY high
+  task automatic quick_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] data,
+                             input int delay);
+    bit aw_done;
+    bit w_done;
+    wait_cycles(delay);
+    axil_awvalid = 1'b1;
+    axil_awaddr  = addr;
+    axil_wvalid  = 1'b1;
+    axil_wdata   = data;
+    axil_wstrb   = 4'hF;
+    axil_bready  = 1'b1;
+    do begin
+      @(negedge clk);
+      aw_done = fires(CH_AW);
+      w_done  = fires(CH_W);
+      @(posedge clk);
+      #DRIVE_SKEW;
+      if (aw_done) axil_awvalid = 1'b0;
+      if (w_done) axil_wvalid = 1'b0;
+    end while (axil_awvalid || axil_wvalid);
+    handshake(CH_B);
+    axil_bready = 1'b0;
+  endtask
+
+  task automatic send_beat(input logic [LOADER_W-1:0] beat, input int delay);
+    wait_cycles(delay);
+    ld_tdata  = beat;
+    ld_tvalid = 1'b1;
+    handshake(CH_LOADER, 2000);
+    ld_tvalid = 1'b0;
+  endtask
+
+  task automatic wait_readback();
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      axi_read(REG_READBACK_STATUS, data, READ_FREE);
+      polls++;
+    end while (data[0] == 1'b0 && polls < 50);
+    check(polls < 50, "readback never became valid");
+    read_check(REG_READBACK_STATUS);
+    for (int word = 0; word < 3; word++) read_check(AXIL_ADDR_W'(REG_READBACK_DATA0 + 4 * word));
+  endtask
+
+  // A readback that takes effect offset cycles after a loader beat of its entry is taken, with
+  // offset 0 meeting the write and a negative offset placing the beat after the readback
+  task automatic test_readback_meets_write();
+    int write_delay;
+    int errors_before;
+    longint start;
+    phase("readback meets a loader write");
+    axi_write(REG_CTRL, 32'h0);
+    slot_busy = '0;
+
+    // Cycles from the first drive to BVALID
+    wait_cycles(1);
+    start = cycle + 1;
+    quick_write(REG_DUP_THRESHOLD, 32'd2, 0);
+    write_delay = int'(last_write_cycle - start);
+
+    for (int round = 0; round < 40; round++) begin
+      logic [3:0] target = 4'(round % 5);
+      int offset = (round / 5) % 5 - 1;
+      logic [LOADER_W-1:0] beat = make_beat(1'b1);
+      logic [LOADER_W-1:0] first;
+      logic [LOADER_W-1:0] second;
+      logic [23:0] addr;
+      while (beat[127:124] != target) beat = make_beat(1'b1);
+      addr = beat[119:96];
+      first = entry_beat(target, addr);
+      second = entry_beat(target, addr);
+      owner_latency = $urandom_range(4, 1);
+      send_beat(first, 0);
+      wait_cycles(4);
+
+      fork
+        quick_write(REG_READBACK_ADDR, {4'h0, target, addr},
+                    (offset > write_delay) ? offset - write_delay : 0);
+        send_beat(second, (offset < write_delay) ? write_delay - offset : 0);
+      join
+      if (offset >= 0) begin
+        check(last_write_cycle - last_beat_cycle == longint'(offset), $sformatf(
+              "readback took effect %0d cycles after the beat, wanted %0d",
+              last_write_cycle - last_beat_cycle,
+              offset
+              ));
+      end else begin
+        check(last_beat_cycle > last_write_cycle, "beat was taken before the readback");
+      end
+      check(model_readback_entry == table_bits(
+            target, addr, (offset > 0) ? second[95:0] : first[95:0]), $sformatf(
+            "model entry of target %0d at offset %0d", target, offset));
+      // Count only the errors of the data, not those of the port cycle just after BVALID
+      wait_cycles(1);
+      errors_before = errors;
+      wait_readback();
+      if (errors > errors_before) begin
+        $display("  readback of target %0d failed at offset %0d", target, offset);
+      end
+      wait_cycles(2);
+    end
+  endtask
+
   task automatic open_slot(input int slot, input logic [15:0] id);
     slot_status[slot].event_id = id;
     slot_busy[slot] = 1'b1;
@@ -1687,6 +1845,7 @@ module tb_eam_cfg;
     test_saturation();
     test_loader();
     test_readback();
+    test_readback_meets_write();
     test_usage_readback();
     test_usage_sweep();
     test_last_event();
