@@ -14,33 +14,27 @@ module eam_cfg_table_range
   localparam int CONST_ROW_LSB = 2;
   localparam int ROW_W = 4;
   localparam int FILTER_SET_LSB = FILTER_ENTRY_W;
-  localparam logic [ROAD_ID_W:0] PATTERN_LIMIT = (ROAD_ID_W + 1)'(PATTERNS);
+  localparam logic [LOADER_ADDR_W-1:0] PATTERN_LIMIT = LOADER_ADDR_W'(PATTERNS);
   localparam logic [LAYER_W-1:0] LAST_LAYER = LAYER_W'(LAYERS - 1);
   localparam logic [SET_W-1:0] LAST_SET = SET_W'(FIT_SETS - 1);
   localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(FIT_ROWS - 1);
   localparam logic [FILTER_ENTRY_W-1:0] LAST_ENTRY = FILTER_ENTRY_W'(FILTER_SEED_ENTRY);
 
-  logic [ROAD_ID_W-1:0] road;
   logic [LAYER_W-1:0] layer;
   logic [SET_W-1:0] set;
   logic [ROW_W-1:0] row;
   logic [SET_W-1:0] filter_set;
   logic [FILTER_ENTRY_W-1:0] filter_entry;
 
-  assign road = i_addr[ROAD_ID_W-1:0];
   assign layer = i_addr[MAP_LAYER_LSB+:LAYER_W];
   assign set = i_addr[CONST_SET_LSB+:SET_W];
   assign row = i_addr[CONST_ROW_LSB+:ROW_W];
   assign filter_set = i_addr[FILTER_SET_LSB+:SET_W];
   assign filter_entry = i_addr[FILTER_ENTRY_W-1:0];
 
-  // Bits outside the named fields are ignored
-  logic unused_high;
-  assign unused_high = ^i_addr[LOADER_ADDR_W-1:MAP_LAYER_LSB+LAYER_W];
-
   always_comb begin
     case (loader_target_e'(i_target))
-      TGT_PATTERN:    o_in_range = {1'b0, road} < PATTERN_LIMIT;
+      TGT_PATTERN:    o_in_range = i_addr < PATTERN_LIMIT;  // the whole field is the road ID
       TGT_MODULE_MAP: o_in_range = layer <= LAST_LAYER;
       TGT_HOT_MASK:   o_in_range = layer <= LAST_LAYER;
       TGT_FIT_CONST:  o_in_range = (set <= LAST_SET) && (row <= LAST_ROW);

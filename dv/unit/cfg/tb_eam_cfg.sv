@@ -265,7 +265,7 @@ module tb_eam_cfg;
   // Loader address rules of the interface specification
   function automatic bit target_in_range(input logic [3:0] target, input logic [23:0] addr);
     case (target)
-      4'd0: return int'(addr[13:0]) < PATTERNS;
+      4'd0: return int'(addr) < PATTERNS;
       4'd1, 4'd2: return addr[14:12] <= 3'd5;
       4'd3: return (addr[8:6] <= 3'd6) && (addr[5:2] <= 4'd11);
       4'd4: return (addr[6:4] <= 3'd6) && (addr[3:0] <= 4'd12);
@@ -1013,7 +1013,7 @@ module tb_eam_cfg;
     if (in_range) begin
       target = 4'($urandom_range(4, 0));
       case (target)
-        4'd0: addr[13:0] = 14'($urandom_range(PATTERNS - 1, 0));
+        4'd0: addr = 24'($urandom_range(PATTERNS - 1, 0));
         4'd1, 4'd2: addr[14:12] = 3'($urandom_range(5, 0));
         4'd4: begin
           addr[6:4] = 3'($urandom_range(6, 0));
@@ -1026,9 +1026,15 @@ module tb_eam_cfg;
       endcase
     end else begin
       case ($urandom_range(
-          5, 0
+          6, 0
       ))
         0: target = 4'($urandom_range(15, 5));
+        6: begin
+          // A road ID of the build with one or more bits above bit 13
+          target = 4'd0;
+          addr[13:0] = 14'($urandom_range(PATTERNS - 1, 0));
+          if (addr[23:14] == '0) addr[23:14] = 10'd1 << $urandom_range(9, 0);
+        end
         4: begin
           target = 4'd4;
           addr[6:4] = 3'd7;
@@ -1410,7 +1416,6 @@ module tb_eam_cfg;
       logic [3:0] target = 4'(key >> 24);
       logic [23:0] addr = 24'(key);
       // Put the ignored address bits back at random
-      if (target == 4'd0) addr[23:14] = 10'($urandom);
       if (target == 4'd3) addr[23:9] = 15'($urandom);
       if (target == 4'd4) addr[23:7] = 17'($urandom);
       if (target == 4'd1) addr[23:15] = 9'($urandom);
@@ -1563,6 +1568,28 @@ module tb_eam_cfg;
         $display("  readback of target %0d failed at offset %0d", target, offset);
       end
       wait_cycles(2);
+    end
+  endtask
+
+  // A pattern beat whose road ID has a bit above bit 13 lies outside every build
+  task automatic test_pattern_high_bits();
+    phase("pattern address above the road ID bits");
+    axi_write(REG_CTRL, 32'h0);
+    slot_busy = '0;
+    owner_latency = 2;
+    for (int bit_index = 14; bit_index < 24; bit_index++) begin
+      logic [23:0] road = 24'($urandom_range(PATTERNS - 1, 0));
+      logic [23:0] addr = road | (24'd1 << bit_index);
+      int written_before = beats_written_seen;
+      axi_write(REG_LOADER_STATUS, 32'h1);
+      send_beat(entry_beat(4'd0, addr), 0);
+      wait_cycles(3);
+      check(beats_written_seen == written_before, $sformatf(
+            "pattern beat to 0x%06h was written", addr));
+      read_check(REG_LOADER_STATUS);
+      read_check(AXIL_ADDR_W'(REG_EVENT_COUNTERS + 4 * EV_LOADER_DISCARD));
+      readback({4'h0, 4'd0, addr});
+      readback({4'h0, 4'd0, road});
     end
   endtask
 
@@ -1846,6 +1873,7 @@ module tb_eam_cfg;
     test_loader();
     test_readback();
     test_readback_meets_write();
+    test_pattern_high_bits();
     test_usage_readback();
     test_usage_sweep();
     test_last_event();
