@@ -425,8 +425,9 @@ module eam_road_enc
         report_r.status[ST_ENC_DEADLINE] <= end_head.deadline;
         report_r.count <= COMB_COUNT_W'(end_head.roads);
         event_strobe_r[EV_ROAD_CAP] <= end_head.capped;
-        hwm_roads_r <= 16'(end_head.roads);
       end
+      // The count is shown for one cycle, so that a counter clear is not undone by a held value
+      hwm_roads_r <= report_r.valid ? 16'(report_r.count) : '0;
     end
   end
 
@@ -556,6 +557,15 @@ module eam_road_enc
 
   a_last_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pop |=> report_r.valid);
+
+  a_hwm_after_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      report_r.valid |=> o_hwm_roads == 16'($past(
+      report_r.count
+  )));
+
+  a_hwm_zero_otherwise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !report_r.valid |=> o_hwm_roads == '0);
 
   a_rank_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -161,15 +161,11 @@ module tb_eam_road_enc_env
       check(
           event_strobe == (EV_STROBES'(report.valid && report.status[ST_ROAD_CAP]) << EV_ROAD_CAP),
           "event strobe differs from the report");
-      // Reports can come in back-to-back cycles, so the mark is checked in every cycle
-      if (report.valid || report_seen) begin
-        check(hwm_roads == 16'(report.valid ? report.count : report_count),
-              "road high-water mark differs from the last count");
-      end
-      if (report.valid) begin
-        report_seen  <= 1'b1;
-        report_count <= report.count;
-      end
+      // The mark shows a report's count in the next cycle alone and is zero in every other
+      check(hwm_roads == 16'(report_seen ? report_count : '0), $sformatf(
+            "road high-water mark %0d, expected %0d", hwm_roads, report_seen ? report_count : 0));
+      report_seen  <= report.valid;
+      report_count <= report.count;
       if (report.valid) begin
         reports.push_back(report);
         report_cycles.push_back(cycle);
