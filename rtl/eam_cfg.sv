@@ -334,6 +334,7 @@ module eam_cfg
   logic loader_waiting;
   logic [15:0] loader_written;
   logic discard_flag_r;
+  logic readback_hold_r;
 
   eam_cfg_loader #(
       .PATTERNS(PATTERNS)
@@ -346,6 +347,7 @@ module eam_cfg
       .i_run(run_r),
       .i_slot_busy(i_slot_busy),
       .i_count_clear(clear_r),
+      .i_hold(readback_hold_r),
       .o_table_write(o_table_write),
       .o_discard(loader_discard),
       .o_waiting(loader_waiting),
@@ -413,6 +415,17 @@ module eam_cfg
 
   // An address outside the build is answered here with zero data
   assign readback_answer  = readback_pending_r && (table_rdata.valid || readback_local_r);
+
+  // The loader stream waits from the cycle after BVALID until the answer. comb's copy and the
+  // map lanes serve a readback only in a cycle without a write of another entry, so a loader
+  // stream at full rate would hold the answer off for good.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      readback_hold_r <= 1'b0;
+    end else begin
+      readback_hold_r <= readback_pending_r && !readback_answer;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -12,6 +12,7 @@ module eam_cfg_loader
     input  logic                        i_run,
     input  logic         [   SLOTS-1:0] i_slot_busy,
     input  logic                        i_count_clear,
+    input  logic                        i_hold,
     output table_write_t                o_table_write,
     output logic                        o_discard,
     output logic                        o_waiting,
@@ -47,8 +48,8 @@ module eam_cfg_loader
       };
   assign idle = (i_slot_busy == '0);
 
-  // While run is set beats drain into the discard path, so the stream never stalls
-  assign o_ld_tready = i_rst_n && (i_run || idle);
+  // While run is set beats drain into the discard path, and only a hold stops them
+  assign o_ld_tready = i_rst_n && (i_run || idle) && !i_hold;
   assign take = i_ld_tvalid && o_ld_tready;
   assign o_waiting = !i_run && !idle;
 
@@ -126,7 +127,12 @@ module eam_cfg_loader
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ld_tready);
 
   a_ready_when_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) i_run |-> o_ld_tready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      i_run && !i_hold |-> o_ld_tready);
+
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
+      i_hold |-> !o_ld_tready);
 
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)

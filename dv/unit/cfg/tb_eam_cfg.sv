@@ -393,6 +393,12 @@ module tb_eam_cfg;
 
   bit expect_table_read = 0;
   bit expect_table_read_next = 0;
+  bit load_hold = 0;  // TREADY low for a readback in flight
+  bit load_hold_next = 0;
+  bit readback_open = 0;
+  bit bound_reported = 0;
+  longint readback_effect_cycle = 0;
+  int readback_longest = 0;  // BVALID to the status bit, in cycles
   longint last_write_cycle = 0;  // BVALID rise of the last write
   longint last_beat_cycle = 0;  // the last loader beat taken
   bit local_answer_due = 0;
@@ -447,8 +453,11 @@ module tb_eam_cfg;
       if (ones[0]) model_discard_flag = 1'b0;
     end else if (word_addr == int'(REG_READBACK_ADDR)) begin
       logic [31:0] merged = (model_readback_addr & ~mask) | (data & mask);
-      model_readback_addr  = merged & rw_mask(word_addr);
+      model_readback_addr = merged & rw_mask(word_addr);
       model_readback_valid = 1'b0;
+      readback_open = 1;
+      bound_reported = 0;
+      readback_effect_cycle = cycle;
       // A beat taken in this cycle comes after the readback
       model_readback_entry = '0;
       if (target_in_range(model_readback_addr[27:24], model_readback_addr[23:0])) begin
@@ -456,6 +465,7 @@ module tb_eam_cfg;
         if (model_table.exists(key)) model_readback_entry = model_table[key];
         if (model_readback_addr[27:24] == 4'd0) expect_table_read = 1'b1;
         else expect_table_read_next = 1'b1;
+        load_hold_next = 1'b1;
       end else begin
         local_answer_next = 1'b1;
       end
@@ -512,6 +522,9 @@ module tb_eam_cfg;
       expect_table_read = 0;
       expect_table_read_next = 0;
       owner_read.active = 0;
+      load_hold = 0;
+      load_hold_next = 0;
+      readback_open = 0;
       local_answer_due = 0;
       local_answer_next = 0;
       busy_prev = '0;
@@ -612,7 +625,8 @@ module tb_eam_cfg;
       end
 
       // Loader gating and table writes
-      check(ld_tready == (model_run || slot_busy == '0), "loader TREADY breaks the gating rule");
+      check(ld_tready == ((model_run || slot_busy == '0) && !load_hold),
+            "loader TREADY breaks the gating rule");
       discard_now = discard_due;
       discard_due = 0;
       if (write_queue.size() > 0) begin
@@ -694,10 +708,21 @@ module tb_eam_cfg;
             table_bits(table_write.target, table_write.addr, table_write.data);
       end
       if (answered || local_answer_due) begin
+        // The status bit is set in the next cycle
+        automatic int took = int'(cycle + 1 - readback_effect_cycle);
         model_readback_valid = 1'b1;
-        model_readback_data  = model_readback_entry;
+        model_readback_data = model_readback_entry;
+        readback_open = 0;
+        load_hold = 0;
+        if (took > readback_longest) readback_longest = took;
       end
-      local_answer_due  = local_answer_next;
+      if (readback_open && cycle + 1 - readback_effect_cycle > 64 && !bound_reported) begin
+        check(0, "readback not answered within 64 cycles");
+        bound_reported = 1;
+      end
+      if (load_hold_next) load_hold = 1;
+      load_hold_next = 0;
+      local_answer_due = local_answer_next;
       local_answer_next = 1'b0;
 
       // Usage count read: one request to the bank, one answer back
@@ -1593,6 +1618,81 @@ module tb_eam_cfg;
     end
   endtask
 
+  // Loader beats at one per cycle while readbacks are asked for. The beats go to other
+  // entries of the readback's own table, and in some rounds also to its entry.
+  bit stream_on = 0;
+  bit stream_to_entry = 0;
+  logic [3:0] stream_target;
+  logic [23:0] stream_entry;
+
+  function automatic logic [LOADER_W-1:0] stream_beat();
+    logic [LOADER_W-1:0] beat = make_beat(1'b1);
+    while (beat[127:124] != stream_target) beat = make_beat(1'b1);
+    if (stream_to_entry && $urandom_range(7, 0) == 0) begin
+      return entry_beat(stream_target, stream_entry);
+    end
+    if (stream_target == 4'd1) beat[110:108] = stream_entry[14:12];  // the readback's lane
+    if (table_key(stream_target, beat[119:96]) == table_key(stream_target, stream_entry)) begin
+      beat[96] = !beat[96];
+    end
+    return beat;
+  endfunction
+
+  task automatic full_rate_stream();
+    bit fired;
+    ld_tdata  = stream_beat();
+    ld_tvalid = 1'b1;
+    while (stream_on) begin
+      @(negedge clk);
+      fired = fires(CH_LOADER);
+      @(posedge clk);
+      #DRIVE_SKEW;
+      if (fired) ld_tdata = stream_beat();
+    end
+    ld_tvalid = 1'b0;
+  endtask
+
+  task automatic test_readback_under_stream();
+    int errors_before;
+    int taken_before;
+    phase("readback under a full-rate loader stream");
+    axi_write(REG_CTRL, 32'h0);
+    slot_busy = '0;
+    readback_longest = 0;
+    stream_target = 4'd0;
+    stream_entry = 24'($urandom_range(PATTERNS - 1, 0));
+    stream_on = 1;
+    taken_before = beats_taken;
+    fork
+      full_rate_stream();
+      begin
+        for (int round = 0; round < 40; round++) begin
+          logic [LOADER_W-1:0] beat = make_beat(1'b1);
+          // Patterns and module maps wait for writes, the other tables do not
+          stream_target = (round % 4 == 3) ? 4'($urandom_range(4, 2)) : 4'(round % 2);
+          while (beat[127:124] != stream_target) beat = make_beat(1'b1);
+          stream_entry = beat[119:96];
+          stream_to_entry = (round % 3 == 0);
+          owner_latency = $urandom_range(4, 1);
+          // Run set for a few rounds, where the beats are discarded and still wait
+          if (round == 30) axi_write(REG_CTRL, 32'h1);
+          wait_cycles($urandom_range(6, 1));
+          errors_before = errors;
+          axi_write(REG_READBACK_ADDR, {4'h0, stream_target, stream_entry});
+          wait_readback();
+          if (errors > errors_before) begin
+            $display("  readback of target %0d failed in round %0d", stream_target, round);
+          end
+        end
+        stream_on = 0;
+      end
+    join
+    axi_write(REG_CTRL, 32'h0);
+    check(beats_taken - taken_before > 400, "loader stream too thin");
+    $display("  longest readback %0d cycles, %0d beats taken", readback_longest,
+             beats_taken - taken_before);
+  endtask
+
   task automatic open_slot(input int slot, input logic [15:0] id);
     slot_status[slot].event_id = id;
     slot_busy[slot] = 1'b1;
@@ -1874,6 +1974,7 @@ module tb_eam_cfg;
     test_readback();
     test_readback_meets_write();
     test_pattern_high_bits();
+    test_readback_under_stream();
     test_usage_readback();
     test_usage_sweep();
     test_last_event();
