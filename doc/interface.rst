@@ -837,8 +837,8 @@ read back as zero.
 A beat is written when the run bit is clear and no slot is busy. While the run
 bit is clear and a slot is busy, ``o_ld_tready`` is low, and it is high again
 by the second cycle after the last busy slot's trailer is taken. While the run bit is
-set, beats are taken and discarded, the discard flag is set and the discard
-counter counts. A beat with an unknown target or an address outside the build
+set, beats are taken and discarded (apart from the readback hold below), the
+discard flag is set and the discard counter counts. A beat with an unknown target or an address outside the build
 (a road ID beyond the build's patterns, a layer above 5, a set above 6, a row
 above 11, a filter entry above 12) is discarded and counted the same way, with no
 effect on any table. Other address bits are ignored.
@@ -852,7 +852,19 @@ zero. Patterns read back
 from the copy that comb uses, with the loaded bit as the loader last wrote it.
 Reset clears the banks' loaded bits only, so after a reset a pattern can read
 back as loaded and still match nothing until it is written again. If a loader write and a readback meet on one
-entry in one cycle, the readback returns the value before the write.
+entry in one cycle, the readback returns the value before the write. A readback
+that takes effect in a later cycle than a beat to its entry is taken returns the
+beat's value.
+
+While a readback is in flight, from the cycle after the write to READBACK_ADDR
+takes effect up to the cycle before READBACK_STATUS bit 0 is set,
+``o_ld_tready`` is low, whatever the run bit and the beat. A readback of an
+address outside the build holds no beat. READBACK_STATUS bit 0 is set at most
+64 cycles after the write takes effect, at any traffic. A module-map readback
+is the exception, because a layer's map is read only in a cycle in which the
+layer looks up no stub. It waits while the layer's stubs arrive back to back,
+which is at most 128 stubs per event, and its bit is set at most 160 cycles
+after the write takes effect.
 
 Pattern usage counts
 --------------------
@@ -1104,7 +1116,9 @@ Counters
 
 Counters are 32 bits and saturate. A write of 1 to the counter clear bit sets
 all of them to zero, and the beats-written field of LOADER_STATUS too. A clear
-and an increment in the same cycle leave zero. The counter clear bit does not
+and an increment in the same cycle leave zero. A high-water mark takes the
+largest value seen since the last clear, so marks 18, 19 and 20, which take one
+value per event, read zero after a clear until the next event. The counter clear bit does not
 change the usage counts. A discard in the cycle of a
 write that clears the discard flag leaves the flag set.
 
@@ -1305,6 +1319,8 @@ Requests that meet
      - the counter is zero
    * - a readback and a loader write of the same entry in one cycle
      - the readback returns the value before the write
+   * - a loader beat while a readback is in flight
+     - waits (TREADY low) until READBACK_STATUS bit 0 is set
    * - a trailer and the input deadline in one cycle on one layer
      - the trailer counts, as trailers are applied first
    * - a header on several layers in one cycle
