@@ -678,21 +678,27 @@ module eam_cfg
   logic check_armed_r;
   always_ff @(posedge i_clk) check_armed_r <= i_rst_n;
 
-  localparam int AGE_W = 7;
+  // A map lane reads only in a cycle without a stub lookup, up to MAX_STUBS in a row
+  localparam int AGE_W = 8;
   localparam logic [AGE_W-1:0] READBACK_TIMEOUT = AGE_W'(64);
+  localparam logic [AGE_W-1:0] READBACK_MAP_TIMEOUT = AGE_W'(160);
 
   logic [AGE_W-1:0] readback_age_r;
+  logic [AGE_W-1:0] readback_limit;
+
+  assign readback_limit = readback_addr_r[LOADER_ADDR_W+:4] == 4'(TGT_MODULE_MAP) ?
+      READBACK_MAP_TIMEOUT : READBACK_TIMEOUT;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !readback_pending_r) begin
       readback_age_r <= '0;
-    end else if (readback_age_r != READBACK_TIMEOUT) begin
+    end else if (readback_age_r != readback_limit) begin
       readback_age_r <= readback_age_r + 1'b1;
     end
   end
 
   a_readback_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) readback_age_r != READBACK_TIMEOUT);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r) readback_age_r != readback_limit);
 
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !check_armed_r)
