@@ -1,11 +1,11 @@
 # One clock at 360 MHz, time unit ps
 set clock_period 2777
 create_clock -name clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
 
-# Hold is checked between launch and capture on one edge, so period jitter does not count
-# there and the hold margin covers skew alone
-set_clock_uncertainty -hold 20 [get_clocks clk]
+# One uncertainty for setup and hold. After the clock tree the routed skew is part of the
+# arrival times, so on hold this covers extraction, variation and the RAM macros, whose hold
+# checks come from their single typical corner at both corners.
+set_clock_uncertainty 50 [get_clocks clk]
 
 # Port delays: a third of the period for the neighbouring logic on each side
 set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
