@@ -120,8 +120,6 @@ Weaknesses found by reasoning or in review
   every trailer taken to those of the busy events as well. A counter clear in the same cycle as
   a veto is not tested at the top. The counter is not checked for events with the flushed or
   comb deadline bit, whose fitted combinations the specification leaves open.
-- A readback of the filter constants in the cycle a loader write changes the same entry is
-  tested only at the constant store (``filter``), not through the registers.
 - Usage reads while events are in the block are checked against a range, from the counts of
   every trailer taken before the read to those of every busy event as well. Only reads with no
   slot busy are exact.
