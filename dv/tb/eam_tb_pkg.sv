@@ -366,7 +366,8 @@ package eam_tb_pkg;
   class tb_tables;
     int banks;
     int patterns_per_bank;
-    logic [72:0] pattern[int];
+    logic [72:0] pattern[int];  // bit 72 is the bank's loaded bit, which reset clears
+    bit pattern_loaded_written[int];  // loaded bit as last written, which readback shows
     logic [47:0] module_map[int];  // key: layer * MODULES + module
     logic [63:0] hot[LAYERS][HOT_WORDS];
     bit hot_known[LAYERS][HOT_WORDS];
@@ -421,6 +422,7 @@ package eam_tb_pkg;
         TARGET_PATTERN: begin
           int group = int'(address) / (patterns_per_bank < 64 ? patterns_per_bank : 64);
           pattern[int'(address)] = data[72:0];
+          pattern_loaded_written[int'(address)] = data[72];
           group_writes[group] = group_writes.exists(group) ? group_writes[group] + 1 : 1;
         end
         TARGET_MAP: module_map[layer*MODULES+int'(address[11:0])] = data[47:0];
@@ -469,6 +471,7 @@ package eam_tb_pkg;
         TARGET_PATTERN: begin
           if (!pattern.exists(address)) return 0;
           data[72:0] = pattern[address];
+          data[72]   = pattern_loaded_written[address];
         end
         TARGET_MAP: begin
           if (!module_map.exists(layer * MODULES + (address & 12'hFFF))) return 0;
