@@ -45,11 +45,13 @@ module eam_tb_road_side_monitor
     end
   end
 
-  // The encoder keeps its beat through a hold
+  // The encoder keeps its beat through a hold. The reset is read as sampled at the edge, so
+  // that a hold seen in a reset of one cycle is not checked in the cycle after it.
   if (!COMB_SIDE) begin : g_encoder
     road_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid && !i_ready |=> i_valid && $stable(
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_valid && !i_ready |=> i_valid && $stable(
         i_road
     ))
     else begin

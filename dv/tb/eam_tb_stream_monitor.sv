@@ -158,9 +158,12 @@ module eam_tb_stream_monitor
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
+  // The reset is read as sampled, so that a hold seen in a reset of one cycle is not checked
+  // in the cycle after it
   road_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_road_valid && !i_road_ready |=> i_road_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_road_valid && !i_road_ready |=> i_road_valid && $stable(
       i_road
   ))
   else begin

@@ -258,10 +258,12 @@ module tb_eam_top;
     $error("stub TREADY low outside reset");
   end
 
+  // The reset is read as sampled, so that a hold seen in a reset of one cycle is not checked
+  // in the cycle after it
   track_beat_held :
-  assert property (@(posedge clk) disable iff (!port_if.rst_n)
-      port_if.trk_tvalid && !port_if.trk_tready |=> port_if.trk_tvalid
-      && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      port_if.rst_n
+  )) port_if.trk_tvalid && !port_if.trk_tready |=> port_if.trk_tvalid && $stable(
       {port_if.trk_tdata, port_if.trk_tuser, port_if.trk_tlast}
   ))
   else begin
