@@ -8,6 +8,7 @@ module tb_eam_top;
   import eam_tb_rate_pkg::*;
   import eam_tb_filter_pkg::*;
   import eam_tb_gate_pkg::*;
+  import eam_tb_reset_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -219,6 +220,7 @@ module tb_eam_top;
     tb_rate_tests       rate_tests;
     tb_filter_tests     filter_tests;
     tb_gate_tests       gate_tests;
+    tb_reset_tests      reset_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -242,6 +244,9 @@ module tb_eam_top;
     end else if (name.substr(0, 8) == "top_gate_") begin
       gate_tests = new(env);
       gate_tests.run(name);
+    end else if (name.substr(0, 9) == "top_reset_") begin
+      reset_tests = new(env);
+      reset_tests.run(name);
     end else begin
       tests = new(env);
       tests.run(name);

@@ -12,6 +12,7 @@ eam_tb_sweep_pkg.sv
 eam_tb_rate_pkg.sv
 eam_tb_filter_pkg.sv
 eam_tb_gate_pkg.sv
+eam_tb_reset_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
 eam_tb_dup_monitor.sv
