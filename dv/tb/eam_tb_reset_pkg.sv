@@ -66,16 +66,17 @@ package eam_tb_reset_pkg;
     // ------------------------------------------------------------------------
     // RESET AND THE FIRST CYCLE AFTER IT
     // ------------------------------------------------------------------------
-    // The reset input is low from time zero and rises at a negative edge, so that it is low
-    // at exactly the given number of edges. The links hold their beats through it, so that the
-    // first cycle's header and loader beat wait at the ports as it ends.
+    // The reset input is low from time zero and rises at the negative edge after the given
+    // number of rising edges. Rising edges are counted, because a simulator may take the
+    // clock's initial value for a falling edge at time zero. The links hold their beats through
+    // the reset, so that the first cycle's header and loader beat wait at the ports as it ends.
     task power_up(int cycles, int index, logic [127:0] beat, tb_event ev);
       if ($time != 0 || env.vif.rst_n !== 1'b0) begin
         env.fail("stimulus: the power-up reset did not start at time zero");
       end
       env.hold_in_reset = 1;
       first_cycle_stimulus(beat, ev);
-      repeat (cycles - 1) @(negedge env.vif.clk);
+      repeat (cycles) @(posedge env.vif.clk);
       fork
         begin
           @(negedge env.vif.clk);
