@@ -9,6 +9,7 @@ module tb_eam_top;
   import eam_tb_filter_pkg::*;
   import eam_tb_gate_pkg::*;
   import eam_tb_edge_pkg::*;
+  import eam_tb_reset_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -221,6 +222,7 @@ module tb_eam_top;
     tb_filter_tests     filter_tests;
     tb_gate_tests       gate_tests;
     tb_edge_tests       edge_tests;
+    tb_reset_tests      reset_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -247,6 +249,9 @@ module tb_eam_top;
     end else if (name.substr(0, 8) == "top_edge_") begin
       edge_tests = new(env);
       edge_tests.run(name);
+    end else if (name.substr(0, 9) == "top_reset_") begin
+      reset_tests = new(env);
+      reset_tests.run(name);
     end else begin
       tests = new(env);
       tests.run(name);
@@ -263,10 +268,12 @@ module tb_eam_top;
     $error("stub TREADY low outside reset");
   end
 
+  // The reset is read as sampled, so that a hold seen in a reset of one cycle is not checked
+  // in the cycle after it
   track_beat_held :
-  assert property (@(posedge clk) disable iff (!port_if.rst_n)
-      port_if.trk_tvalid && !port_if.trk_tready |=> port_if.trk_tvalid
-      && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      port_if.rst_n
+  )) port_if.trk_tvalid && !port_if.trk_tready |=> port_if.trk_tvalid && $stable(
       {port_if.trk_tdata, port_if.trk_tuser, port_if.trk_tlast}
   ))
   else begin
