@@ -552,6 +552,8 @@ package eam_tb_env_pkg;
 
     bit stub_moved[LAYERS];
     bit loader_moved;
+    bit ctrl_write_open;  // CTRL write presented and not yet taken by the model
+    logic [31:0] ctrl_write_data;
     bit reset_seen;
     bit first_reset_checked;
 
@@ -607,7 +609,10 @@ package eam_tb_env_pkg;
 
       // Loader
       if (vif.ld_tvalid && vif.ld_tready === 1'b1) begin
-        string problem = model.loader_beat(vif.ld_tdata);
+        bit run = model.regs.run;
+        string problem;
+        if (ctrl_write_open && vif.axil_bvalid === 1'b1) run = ctrl_write_data[CTRL_RUN];
+        problem = model.loader_beat(vif.ld_tdata, run);
         if (problem != "") fail(problem);
         loader_moved = 1;
       end
@@ -778,6 +783,8 @@ package eam_tb_env_pkg;
       while (axil_busy) @(posedge vif.clk);
       axil_busy = 1;
       @(negedge vif.clk);
+      ctrl_write_open = address == REG_CTRL;
+      ctrl_write_data = data;
       vif.axil_awaddr = address;
       vif.axil_awprot = 3'($urandom);
       vif.axil_wdata  = data;
@@ -802,6 +809,7 @@ package eam_tb_env_pkg;
         vif.axil_bready = ($urandom % 4) != 0;
         @(posedge vif.clk);
         if (vif.axil_bvalid && !applied) begin
+          ctrl_write_open = 0;
           model.reg_write(address, data, now);
           applied = 1;
         end
@@ -816,6 +824,7 @@ package eam_tb_env_pkg;
         end
       end
       if (!applied) model.reg_write(address, data, now);
+      ctrl_write_open = 0;
       @(negedge vif.clk);
       vif.axil_bready = 1'b0;
       axil_busy = 0;

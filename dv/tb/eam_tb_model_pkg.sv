@@ -439,9 +439,10 @@ package eam_tb_model_pkg;
       return busy.size() > 0;
     endfunction
 
-    // Returns a problem text when the beat should not have moved
-    function string loader_beat(logic [127:0] beat);
-      if (regs.run) begin
+    // Returns a problem text when the beat should not have moved. The run bit is given by the
+    // caller, because a beat follows a CTRL write that takes effect in its own cycle.
+    function string loader_beat(logic [127:0] beat, bit run);
+      if (run) begin
         event_counter[EC_LOADER_DISCARD]++;
         return "";
       end
