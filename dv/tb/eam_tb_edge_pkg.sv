@@ -23,9 +23,23 @@ package eam_tb_edge_pkg;
     localparam int HWM_ROADS = 18;
     localparam int HWM_COMBS = 19;
     localparam int HWM_AGE = 20;
+    localparam int MAP_READBACK_BOUND = 160;  // module-map readbacks under back-to-back stubs
+    localparam int FULL_FRAME_STUBS = 128;
+    localparam int OPEN_FRAME_STUBS = 127;
+    localparam int OVERLONG_STUBS = 300;
+    localparam int OVERLONG_DEADLINE = 320;
+    localparam int OVERLONG_CASES[2] = '{256, OVERLONG_DEADLINE};
+    localparam int TARGETS = 5;
+    localparam int POOL_PER_TARGET = 4;
+    localparam int HOLD_BEATS = 600;
+    localparam int HOLD_TAIL = 40;  // beats left in the queue when the readbacks stop
+    localparam int HOLD_PRINT_LIMIT = 10;
 
     int readbacks;
     int readback_worst;
+    int target_readbacks[TARGETS];
+    longint target_low[TARGETS];  // longest readback per target, lower and upper bound
+    longint target_high[TARGETS];
 
     function new(tb_env env);
       super.new(env);
@@ -42,6 +56,9 @@ package eam_tb_edge_pkg;
         "top_edge_marks_after_clear": marks_after_clear();
         "top_edge_reset_outputs": reset_outputs();
         "top_edge_readback_bound": readback_bound();
+        "top_edge_map_readback_bound": map_readback_bound();
+        "top_edge_readback_hold": readback_hold();
+        "top_edge_overlong_deadline": overlong_deadline();
         default: begin
           env.fail({"unknown test ", name});
           env.finish();
@@ -51,6 +68,11 @@ package eam_tb_edge_pkg;
       if (readbacks > 0) begin
         $display("%0d readbacks, the longest set %0d cycles after its address write", readbacks,
                  readback_worst);
+      end
+      foreach (target_readbacks[target]) begin
+        if (target_readbacks[target] == 0) continue;
+        $display("target %0d: %0d readbacks, the longest set %0d to %0d cycles after its write",
+                 target, target_readbacks[target], target_low[target], target_high[target]);
       end
       env.finish();
     endtask
@@ -769,6 +791,716 @@ package eam_tb_edge_pkg;
         bounded_readback(TARGET_PATTERN, stream_roads[i], table_image(
                          TARGET_PATTERN, stream_roads[i]), "after the loader stream");
       end
+    endtask
+
+    // ------------------------------------------------------------------------
+    // TIMED READBACKS
+    // ------------------------------------------------------------------------
+    // A READBACK_ADDR write, then READBACK_STATUS polled back to back. A read returns the bit
+    // as it stood in a cycle from its address to its data, so bit 0 was set in a cycle after
+    // last_clear (the address cycle of the last clear poll, or the write's effect) and no later
+    // than first_set (the data cycle of the first set poll). A clear poll whose address moved
+    // at the bound or later proves the readback late.
+    task watched_readback(int target, int address, int bound, string what, output longint effect,
+                          output longint last_clear, output longint first_set,
+                          output logic [95:0] seen);
+      logic [31:0] status;
+      logic [31:0] data[3];
+      longint taken;
+      longint unused;
+      int polls = 0;
+      first_set = -1;
+      seen = 'x;
+      setting_write(REG_READBACK_ADDR, {4'd0, 4'(target), 24'(address)}, effect);
+      last_clear = effect;
+      do begin
+        poll_read(REG_READBACK_STATUS, status, taken);
+        if (status[0]) first_set = env.now;
+        else last_clear = taken;
+        polls++;
+      end while (!status[0] && polls < POLL_MAX);
+      env.compared++;
+      if (!status[0]) begin
+        env.fail($sformatf(
+                 "%s: readback of target %0d address 0x%06h never valid", what, target, address));
+        return;
+      end
+      if (last_clear >= effect + bound) begin
+        env.fail($sformatf(
+                 "%s: readback of target %0d address 0x%06h written at %0d still clear at %0d, bound %0d",
+                 what,
+                 target,
+                 address,
+                 effect,
+                 last_clear,
+                 bound
+                 ));
+      end
+      target_readbacks[target]++;
+      if (last_clear + 1 - effect > target_low[target])
+        target_low[target] = last_clear + 1 - effect;
+      if (first_set - effect > target_high[target]) target_high[target] = first_set - effect;
+      for (int i = 0; i < 3; i++) poll_read(REG_READBACK_DATA0 + 12'(4 * i), data[i], unused);
+      seen = {data[2], data[1], data[0]};
+    endtask
+
+    function int readback_limit(int target);
+      return target == TARGET_MAP ? MAP_READBACK_BOUND : READBACK_BOUND;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // MODULE-MAP READBACKS UNDER BACK-TO-BACK STUBS
+    // ------------------------------------------------------------------------
+    // One readback at a random point of the bursts. Map readbacks of a busy layer come first,
+    // some of them written at the start of a frame's stubs.
+    task burst_readback(int layers[$], longint frame_start[$], int roads[$], string what);
+      int target;
+      int address;
+      int choice = $urandom % 10;
+      if (choice < 6) begin
+        int layer = layers[$urandom%layers.size()];
+        if (choice == 5) layer = $urandom % LAYERS;
+        target = TARGET_MAP;
+        address = (layer << 12)
+            | env.geometry.module_id[layer][$urandom%env.geometry.module_id[layer].size()];
+      end else begin
+        case (choice)
+          6: begin
+            target  = TARGET_PATTERN;
+            address = roads[$urandom%roads.size()];
+          end
+          7: begin
+            target  = TARGET_HOT;
+            address = (($urandom % LAYERS) << 12) | ($urandom % HOT_WORDS);
+          end
+          8: begin
+            target = TARGET_CONST;
+            address = (($urandom % FIT_SETS) << 6) | (($urandom % FIT_ROWS) << 2)
+                | ($urandom % FIT_GROUPS);
+          end
+          default: begin
+            target  = TARGET_FILTER;
+            address = (($urandom % FIT_SETS) << 4) | ($urandom % (FILTER_SEED_ENTRY + 1));
+          end
+        endcase
+      end
+
+      // A frame's start, give or take the link's latency, or a random cycle
+      if ($urandom % 3 == 0) begin
+        foreach (frame_start[i]) begin
+          if (frame_start[i] > env.now + 4) begin
+            env.wait_until(frame_start[i] - 4 + $urandom % 12);
+            break;
+          end
+        end
+      end else begin
+        repeat ($urandom % 40) @(posedge env.vif.clk);
+      end
+      begin
+        longint effect;
+        longint last_clear;
+        longint first_set;
+        logic [95:0] seen;
+        logic [95:0] expected = table_image(target, address);
+        watched_readback(target, address, readback_limit(target), what, effect, last_clear,
+                         first_set, seen);
+        env.compared++;
+        if (seen !== expected) begin
+          env.fail($sformatf(
+                   "%s: readback of target %0d address 0x%06h written at %0d is 0x%024h, expected 0x%024h",
+                   what,
+                   target,
+                   address,
+                   effect,
+                   seen,
+                   expected
+                   ));
+        end
+      end
+    endtask
+
+    // Frames of one shape on one layer or on all six, back to back, with readbacks meanwhile.
+    // Shape 0 is a whole frame of 128 stubs, 1 a header and 127 stubs, 2 an overlong frame.
+    task map_burst(int shape, bit all_layers, int roads[$]);
+      int layers[$];
+      longint frame_start[$];
+      int stubs = shape == 0 ? FULL_FRAME_STUBS : shape == 1 ? OPEN_FRAME_STUBS : OVERLONG_STUBS;
+      int frames = shape == 2 ? 5 : 8;
+      int length = 1 + stubs + (shape == 1 ? 0 : 2);
+      longint at;
+      string what;
+      tb_track none[$];
+      if (all_layers) for (int layer = 0; layer < LAYERS; layer++) layers.push_back(layer);
+      else layers.push_back($urandom % LAYERS);
+      what = $sformatf(
+          "frames of %0d stubs%s on %s",
+          stubs,
+          shape == 1 ? " without trailers" : "",
+          all_layers ? "all layers" : $sformatf(
+              "layer %0d", layers[0]
+          )
+      );
+      $display("%0d: %s", env.now, what);
+      allow_cuts(frames + 2);
+      env.axil_write(REG_DEAD_LAYERS, all_layers ? 32'd0 : 32'(6'b111111 & ~(1 << layers[0])));
+
+      // An overlong frame runs past the default input deadline, so it is raised for the frame to
+      // end by its trailer
+      env.axil_write(REG_INPUT_DEADLINE, shape == 2 ? 32'(OVERLONG_DEADLINE) : 32'd256);
+      at = env.now + LEAD_IN;
+      for (int i = 0; i < frames; i++) begin
+        tb_event ev = env.make_event(next_id, none, 0, 0);
+        next_id++;
+        for (int layer = 0; layer < LAYERS; layer++) begin
+          if (!all_layers && layer != layers[0]) begin
+            ev.layer[layer] = null;
+            continue;
+          end
+          for (int n = 0; n < stubs; n++) begin
+            int ss;
+            ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+          end
+          ev.skew[layer] = 0;
+          if (shape == 1) begin
+            ev.layer[layer].trailer_loss = 2;
+            ev.error[layer] = ERR_MISSING_TRAILER;
+          end
+          if (shape == 2) ev.error[layer] = ERR_OVERLONG;
+        end
+        env.send(ev, at);
+        frame_start.push_back(at);
+        at += length;
+      end
+      while (env.now < at) burst_readback(layers, frame_start, roads, what);
+      env.drain();
+    endtask
+
+    task map_readback_bound();
+      logic [127:0] beats[$];
+      int roads[$];
+      rate_setup(20, 0, 3);
+      env.set_run(0);
+      for (int set = 0; set < FIT_SETS; set++) begin
+        for (int entry = 0; entry <= FILTER_SEED_ENTRY; entry++)
+        beats.push_back(entry_beat(TARGET_FILTER, (set << 4) | entry));
+      end
+      env.load(beats);
+      env.set_run(1);
+      foreach (env.road_taken[road]) roads.push_back(road);
+      env.loose_stages = 1;
+      for (int shape = 0; shape < 3; shape++) begin
+        map_burst(shape, 0, roads);
+        map_burst(shape, 1, roads);
+      end
+      check_value("map readbacks", target_readbacks[TARGET_MAP] > 0, 1);
+      check_one_trailer_each(serial_before);
+      env.axil_write(REG_DEAD_LAYERS, 32'd0);
+      env.axil_write(REG_INPUT_DEADLINE, 32'd256);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // OVERLONG LAYER CLOSED BY THE INPUT DEADLINE
+    // ------------------------------------------------------------------------
+    // A layer of 300 stubs at one beat per cycle, once closed by the default input deadline and
+    // once ending by its trailer under a raised deadline. Both trailers carry the overlong bit,
+    // and the layer's overlong counter counts each event.
+    task overlong_deadline();
+      int layer;
+      int overlong_before;
+      tb_track none[$];
+      logic [31:0] value;
+      start(4, 0, 0);
+      env.set_run(1);
+      env.loose_stages = 1;
+      foreach (OVERLONG_CASES[trial]) begin
+        tb_event  ev = env.make_event(next_id, none, 2, 0);
+        ref_event seen;
+        next_id++;
+        layer = $urandom % LAYERS;
+        env.axil_write(REG_INPUT_DEADLINE, 32'(OVERLONG_CASES[trial]));
+        while (ev.layer[layer].stubs.size() < OVERLONG_STUBS) begin
+          int ss;
+          ev.layer[layer].stubs.push_back(env.geometry.random_stub(layer, ss));
+        end
+        ev.error[layer] = ERR_OVERLONG;
+        overlong_before = int'(env.model.layer_counter[layer][LC_OVERLONG]);
+        env.send(ev, env.now + LEAD_IN);
+        env.drain();
+        seen = env.model.all_events[$];
+        check_value(
+            $sformatf(
+            "input deadline %0d: overlong bit of layer %0d's event", OVERLONG_CASES[trial], layer),
+            seen.seen_trailer[48+ST_OVERLONG], 1);
+        read_counter(REG_LAYER_COUNTERS + 12'(layer) * REG_LAYER_STRIDE + 12'(4 * LC_OVERLONG),
+                     value);
+        check_value(
+            $sformatf(
+            "input deadline %0d: overlong counter of layer %0d", OVERLONG_CASES[trial], layer),
+            value, overlong_before + 1);
+      end
+      env.axil_write(REG_INPUT_DEADLINE, 32'd256);
+      env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LOADER HOLD WHILE A READBACK IS IN FLIGHT
+    // ------------------------------------------------------------------------
+    // Loader ready and beats of every cycle, sampled at each edge as the environment does
+    bit hold_watch;
+    bit ready_at[longint];
+    longint moved_cycle[$];
+    logic [127:0] moved_beat[$];
+    bit model_wrote[$];  // the model's verdict on each beat taken
+    int model_written;
+
+    // Readbacks of the trial, and the run bit from each CTRL write's effect on
+    longint rb_effect[$];
+    longint rb_clear[$];
+    longint rb_set[$];
+    bit rb_inside[$];
+    int rb_key[$];
+    logic [95:0] rb_data[$];
+    longint run_from[$];
+    bit run_value[$];
+
+    logic [95:0] entry_value[int];  // value of each pool entry before the trial
+    int pool_target[$];
+    int pool_address[$];
+    int same_cycle_hits;
+    int earlier_hits;
+    int run_edge_beats;  // beats inside the build taken in the cycle of a run write's effect
+    int edge_readbacks;
+    int loader_written;
+    int loader_discarded;
+
+    task watch_loader();
+      forever begin
+        bit ready;
+        bit valid;
+        logic [127:0] beat;
+        @(posedge env.vif.clk);
+        ready = env.vif.ld_tready === 1'b1;
+        valid = env.vif.ld_tvalid === 1'b1;
+        beat  = env.vif.ld_tdata;
+        @(negedge env.vif.clk);
+        if (hold_watch) begin
+          ready_at[env.now] = ready;
+          if (valid && ready) begin
+            moved_cycle.push_back(env.now);
+            moved_beat.push_back(beat);
+            model_wrote.push_back(env.tables.beats_written != model_written);
+          end
+        end
+        model_written = env.tables.beats_written;
+      end
+    endtask
+
+    function bit inside_build(int target, logic [23:0] address);
+      case (target)
+        TARGET_PATTERN: return int'(address) < env.banks * env.patterns_per_bank;
+        TARGET_MAP, TARGET_HOT: return address[14:12] <= 3'd5;
+        TARGET_CONST: return address[8:6] <= 3'd6 && address[5:2] <= 4'd11;
+        TARGET_FILTER: return address[6:4] <= 3'd6 && address[3:0] <= 4'd12;
+        default: return 0;
+      endcase
+    endfunction
+
+    // One key per entry, with the ignored address bits cleared
+    function int entry_key(int target, logic [23:0] address);
+      case (target)
+        TARGET_MAP: address &= 24'h7FFF;
+        TARGET_HOT: address &= 24'h700F;
+        TARGET_CONST: address &= 24'h1FF;
+        TARGET_FILTER: address &= 24'h7F;
+        default: ;
+      endcase
+      return (target << 24) | int'(address);
+    endfunction
+
+    // Readback image of the entry that a beat writes, unused bits zero
+    function logic [95:0] beat_image(logic [127:0] beat);
+      logic [95:0] data = beat[95:0];
+      logic [23:0] address = beat[119:96];
+      logic [95:0] image = '0;
+      case (int'(beat[127:124]))
+        TARGET_PATTERN: image[72:0] = data[72:0];
+        TARGET_MAP: image[47:0] = data[47:0];
+        TARGET_HOT: image[63:0] = data[63:0];
+        TARGET_CONST: begin
+          if (address[1:0] == 2'd3) begin
+            image[35:0] = data[35:0];
+            if (address[5:2] == 4'd0) image[36] = data[36];
+          end else begin
+            image[71:0] = data[71:0];
+          end
+        end
+        TARGET_FILTER: begin
+          if (address[3:0] == 4'd12) image[6:0] = data[6:0];
+          else image[89:0] = data[89:0];
+        end
+        default: ;
+      endcase
+      return image;
+    endfunction
+
+    function logic [23:0] outside_address(int target);
+      case (target)
+        TARGET_PATTERN: begin
+          int first = env.banks * env.patterns_per_bank;
+          return 24'(first + $urandom % ((1 << 24) - first));
+        end
+        TARGET_MAP: return 24'(((6 + $urandom % 2) << 12) | ($urandom % MODULES));
+        TARGET_HOT: return 24'(((6 + $urandom % 2) << 12) | ($urandom % HOT_WORDS));
+        TARGET_CONST: begin
+          if ($urandom % 2) return 24'((7 << 6) | ($urandom % 64));
+          return 24'((($urandom % FIT_SETS) << 6) | ((12 + $urandom % 4) << 2) | ($urandom % 4));
+        end
+        default: begin
+          if ($urandom % 2) return 24'((7 << 4) | ($urandom % 16));
+          return 24'((($urandom % FIT_SETS) << 4) | (13 + $urandom % 3));
+        end
+      endcase
+    endfunction
+
+    // Ignored address bits set at random on the beats of a pool entry
+    function logic [127:0] pool_beat(int index);
+      int target = pool_target[index];
+      int address = pool_address[index];
+      if ($urandom % 3 == 0) begin
+        case (target)
+          TARGET_MAP: address |= ($urandom % 512) << 15;
+          TARGET_HOT: address |= (($urandom % 512) << 15) | (($urandom % 256) << 4);
+          TARGET_CONST: address |= ($urandom % (1 << 15)) << 9;
+          TARGET_FILTER: address |= ($urandom % (1 << 17)) << 7;
+          default: ;
+        endcase
+      end
+      return entry_beat(target, address);
+    endfunction
+
+    function logic [127:0] stream_beat();
+      int pick = $urandom % 100;
+      if (pick < 80) return pool_beat($urandom % pool_target.size());
+      if (pick < 92) begin
+        int target = $urandom % TARGETS;
+        return loader_beat(target, int'(outside_address(target)), {$urandom, $urandom, $urandom});
+      end
+      return {
+        4'(TARGETS + $urandom % (16 - TARGETS)), 4'd0, 24'($urandom), $urandom, $urandom, $urandom
+      };
+    endfunction
+
+    function bit run_at(longint cycle);
+      bit run = 0;
+      foreach (run_from[i]) if (run_from[i] <= cycle) run = run_value[i];
+      return run;
+    endfunction
+
+    // Value of an entry as a readback that takes effect in the given cycle must return it
+    function logic [95:0] value_before(int key, longint cycle);
+      logic [95:0] value = entry_value[key];
+      foreach (moved_cycle[i]) begin
+        logic [127:0] beat = moved_beat[i];
+        int target = int'(beat[127:124]);
+        if (moved_cycle[i] >= cycle) break;
+        if (run_at(moved_cycle[i]) || !inside_build(target, beat[119:96])) continue;
+        if (entry_key(target, beat[119:96]) == key) value = beat_image(beat);
+      end
+      return value;
+    endfunction
+
+    // A readback of the pool, of an entry of the next beats, or outside the build
+    task hold_readback(int forced_key = -1);
+      int pick = $urandom % 100;
+      int target;
+      int address;
+      longint effect;
+      longint last_clear;
+      longint first_set;
+      logic [95:0] seen;
+      int index = $urandom % pool_target.size();
+      target  = pool_target[index];
+      address = pool_address[index];
+      if (pick < 15) begin
+        target  = $urandom % TARGETS;
+        address = int'(outside_address(target));
+      end else if (pick < 60) begin
+        int next = $urandom % 6;
+        if (next < env.loader_queue.size()) begin
+          logic [127:0] beat = env.loader_queue[next];
+          int beat_target = int'(beat[127:124]);
+          if (inside_build(beat_target, beat[119:96])) begin
+            int key = entry_key(beat_target, beat[119:96]);
+            target  = beat_target;
+            address = key & 24'hFF_FFFF;
+          end
+        end
+      end
+      if (forced_key >= 0) begin
+        target  = forced_key >> 24;
+        address = forced_key & 24'hFF_FFFF;
+      end else begin
+        repeat ($urandom % 12) @(posedge env.vif.clk);
+      end
+      watched_readback(target, address, readback_limit(target), "loader hold", effect, last_clear,
+                       first_set, seen);
+      rb_effect.push_back(effect);
+      rb_clear.push_back(last_clear);
+      rb_set.push_back(first_set);
+      rb_inside.push_back(inside_build(target, 24'(address)));
+      rb_key.push_back(entry_key(target, 24'(address)));
+      rb_data.push_back(seen);
+    endtask
+
+    // Ready low in every cycle from the effect's next to the last clear poll, high from the
+    // first set poll's data to the next readback, and low then high once in between. Cycles of
+    // no readback inside the build are high, because no slot is busy.
+    function void check_hold(longint first, longint last, string what);
+      int errors = 0;
+      int kind[longint];  // 0 high, 1 low, 2 low then high
+      for (longint c = first; c <= last; c++) kind[c] = 0;
+      foreach (rb_effect[i]) begin
+        if (!rb_inside[i]) continue;
+        for (longint c = rb_effect[i] + 1; c <= rb_clear[i]; c++) kind[c] = 1;
+        for (longint c = rb_clear[i] + 1; c < rb_set[i]; c++) kind[c] = 2;
+      end
+      for (longint c = first; c <= last; c++) begin
+        bit ready;
+        string problem = "";
+        env.compared++;
+        if (!ready_at.exists(c)) begin
+          env.fail($sformatf("%s: loader ready of cycle %0d not sampled", what, c));
+          return;
+        end
+        ready = ready_at[c];
+        if (kind[c] == 0 && !ready) problem = "low, expected high";
+        if (kind[c] == 1 && ready) problem = "high while a readback is in flight";
+        if (kind[c] == 2 && !ready && c > first && kind[c-1] == 2 && ready_at[c-1])
+          problem = "low again after it rose while the readback's bit was set";
+        if (problem == "") continue;
+        if (++errors <= HOLD_PRINT_LIMIT) begin
+          string near = "";
+          foreach (rb_effect[i]) begin
+            if (c >= rb_effect[i] && c <= rb_set[i] + 2) begin
+              near = $sformatf(
+                  " (readback %0d key 0x%07h %s the build, effect %0d, clear at %0d, set by %0d)",
+                  i,
+                  rb_key[i],
+                  rb_inside[i] ? "inside" : "outside",
+                  rb_effect[i],
+                  rb_clear[i],
+                  rb_set[i]
+              );
+            end
+          end
+          env.fail($sformatf("%s: loader TREADY in cycle %0d %s%s", what, c, problem, near));
+        end
+      end
+      if (errors > HOLD_PRINT_LIMIT) env.fail($sformatf("%s: %0d ready errors", what, errors));
+    endfunction
+
+    // mode 0 run clear, 1 run set, 2 run written at random; gap_percent 0 keeps TVALID high
+    task hold_trial(int mode, int gap_percent);
+      string what = $sformatf(
+          "%s, TVALID %s",
+          mode == 0 ? "run clear" : mode == 1 ? "run set" : "run toggled",
+          gap_percent == 0 ? "in every cycle" : "random"
+      );
+      longint effect;
+      longint first;
+      longint last;
+      bit run = mode == 1;
+      int written_before = env.tables.beats_written;
+      longint discards_before = env.model.event_counter[EC_LOADER_DISCARD];
+      int written = 0;
+      int discarded = 0;
+      int model_errors = 0;
+      $display("%0d: loader hold trial, %s", env.now, what);
+      foreach (pool_target[i]) begin
+        int key = entry_key(pool_target[i], 24'(pool_address[i]));
+        entry_value[key] = table_image(pool_target[i], pool_address[i]);
+      end
+      setting_write(REG_CTRL, 32'(run), effect);
+      setting_write(REG_LOADER_STATUS, 32'd1, effect);
+      env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 16'd0}, {
+                      what, ": LOADER_STATUS after the flag clear"});
+      rb_effect.delete();
+      rb_clear.delete();
+      rb_set.delete();
+      rb_inside.delete();
+      rb_key.delete();
+      rb_data.delete();
+      run_from.delete();
+      run_value.delete();
+      moved_cycle.delete();
+      moved_beat.delete();
+      model_wrote.delete();
+      ready_at.delete();
+      run_from.push_back(0);
+      run_value.push_back(run);
+      env.loader_gap_percent = gap_percent;
+
+      @(negedge env.vif.clk);
+      for (int i = 0; i < HOLD_BEATS; i++) env.loader_queue.push_back(stream_beat());
+      hold_watch = 1;
+      first = env.now + 1;
+      while (env.loader_queue.size() > HOLD_TAIL) begin
+        if (mode == 2 && $urandom % 5 == 0) begin
+          run = !run;
+          repeat ($urandom % 8) @(posedge env.vif.clk);
+          setting_write(REG_CTRL, 32'(run), effect);
+          run_from.push_back(effect);
+          run_value.push_back(run);
+
+          // The entry of the beat taken in the write's cycle, read back at once
+          @(posedge env.vif.clk);
+          for (int i = moved_cycle.size() - 1; i >= 0 && moved_cycle[i] >= effect; i--) begin
+            logic [127:0] beat = moved_beat[i];
+            if (moved_cycle[i] != effect || !inside_build(int'(beat[127:124]), beat[119:96]))
+              continue;
+            edge_readbacks++;
+            hold_readback(entry_key(int'(beat[127:124]), beat[119:96]));
+            break;
+          end
+        end else begin
+          hold_readback();
+        end
+      end
+      while (env.loader_queue.size() > 0) @(posedge env.vif.clk);
+      repeat (4) @(negedge env.vif.clk);
+      last = env.now - 1;
+      hold_watch = 0;
+      check_hold(first, last, what);
+
+      // Beats written or discarded by the run bit of their cycle and their address
+      foreach (moved_cycle[i]) begin
+        logic [127:0] beat = moved_beat[i];
+        bit in_build = inside_build(int'(beat[127:124]), beat[119:96]);
+        bit write = !run_at(moved_cycle[i]) && in_build;
+        if (write) written++;
+        else discarded++;
+        if (model_wrote[i] != write && ++model_errors <= HOLD_PRINT_LIMIT) begin
+          env.fail($sformatf(
+                   "%s: the model %s the beat of cycle %0d to target %0d address 0x%06h",
+                   what,
+                   model_wrote[i] ? "wrote" : "discarded",
+                   moved_cycle[i],
+                   beat[127:124],
+                   beat[119:96]
+                   ));
+        end
+        foreach (run_from[k])
+        if (k > 0 && run_from[k] == moved_cycle[i] && in_build) run_edge_beats++;
+      end
+      loader_written += written;
+      loader_discarded += discarded;
+      check_value({what, ": beats taken"}, moved_cycle.size(), HOLD_BEATS);
+      check_value({what, ": beats written in the model"}, env.tables.beats_written - written_before,
+                  written);
+      check_value({what, ": beats discarded in the model"},
+                  env.model.event_counter[EC_LOADER_DISCARD] - discards_before, discarded);
+      if (mode == 1) check_value({what, ": beats written with run set"}, written, 0);
+      env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 15'd0, 1'(discarded > 0)},
+                      {what, ": LOADER_STATUS"});
+      env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD),
+                      32'(env.model.event_counter[EC_LOADER_DISCARD]), {what, ": discards"});
+
+      // Every readback's data against the beats taken before its effect
+      foreach (rb_effect[i]) begin
+        logic [95:0] expected = '0;
+        logic [95:0] seen = rb_data[i];
+        if (rb_inside[i]) begin
+          expected = value_before(rb_key[i], rb_effect[i]);
+          foreach (moved_cycle[k]) begin
+            logic [127:0] beat = moved_beat[k];
+            int target = int'(beat[127:124]);
+            if (run_at(
+                    moved_cycle[k]
+                ) || !inside_build(
+                    target, beat[119:96]
+                ) || entry_key(
+                    target, beat[119:96]
+                ) != rb_key[i])
+              continue;
+            if (moved_cycle[k] == rb_effect[i]) same_cycle_hits++;
+            if (moved_cycle[k] == rb_effect[i] - 1) earlier_hits++;
+          end
+        end
+        env.compared++;
+        if (seen !== expected) begin
+          env.fail($sformatf(
+                   "%s: readback of key 0x%07h written at %0d is 0x%024h, expected 0x%024h",
+                   what,
+                   rb_key[i],
+                   rb_effect[i],
+                   seen,
+                   expected
+                   ));
+        end
+      end
+
+      // The pool against the model after the stream
+      foreach (pool_target[i]) begin
+        int key = entry_key(pool_target[i], 24'(pool_address[i]));
+        logic [95:0] model_value = table_image(pool_target[i], pool_address[i]);
+        check_value($sformatf("%s: key 0x%07h, model against the beats taken", what, key),
+                    model_value === value_before(key, last + 1), 1);
+        readback_check(pool_target[i], pool_address[i]);
+      end
+    endtask
+
+    task readback_hold();
+      logic [127:0] beats[$];
+      bit used[int];
+      start(4, 0, 0);
+      fork
+        watch_loader();
+      join_none
+
+      // Four entries of every target, the kind bit's entry and the seed entry among them
+      while (pool_target.size() < TARGETS * POOL_PER_TARGET) begin
+        int target = pool_target.size() / POOL_PER_TARGET;
+        int slot = pool_target.size() % POOL_PER_TARGET;
+        int address;
+        case (target)
+          TARGET_PATTERN: address = env.random_road();
+          TARGET_MAP: address = (($urandom % LAYERS) << 12) | ($urandom % MODULES);
+          TARGET_HOT: address = (($urandom % LAYERS) << 12) | ($urandom % HOT_WORDS);
+          TARGET_CONST:
+          address = slot == 0 ? (($urandom % FIT_SETS) << 6) | 3 :
+              (($urandom % FIT_SETS) << 6) | (($urandom % FIT_ROWS) << 2) | ($urandom % FIT_GROUPS);
+          default:
+          address = (($urandom % FIT_SETS) << 4) | (slot == 0 ? FILTER_SEED_ENTRY :
+              $urandom % (FILTER_SEED_ENTRY + 1));
+        endcase
+        if (used.exists(entry_key(target, 24'(address)))) continue;
+        used[entry_key(target, 24'(address))] = 1;
+        pool_target.push_back(target);
+        pool_address.push_back(address);
+        beats.push_back(entry_beat(target, address));
+      end
+      env.load(beats);
+
+      hold_trial(0, 0);
+      hold_trial(1, 0);
+      hold_trial(0, 40);
+      hold_trial(1, 40);
+      hold_trial(2, 0);
+      hold_trial(2, 40);
+      env.loader_gap_percent = 0;
+      $display(
+          "%0d beats written and %0d discarded, %0d of them inside the build in the cycle of a run write, %0d readbacks of an entry written in their own cycle, %0d in the cycle before",
+          loader_written, loader_discarded, run_edge_beats, same_cycle_hits, earlier_hits);
+      check_value("stimulus: beats inside the build in the cycle of a run write",
+                  run_edge_beats > 0, 1);
+      check_value("stimulus: readbacks of an entry written in the cycle of a run write",
+                  edge_readbacks > 0, 1);
+      check_value("stimulus: readbacks of an entry written in their own cycle", same_cycle_hits > 0,
+                  1);
+      check_value("stimulus: readbacks of an entry written in the cycle before", earlier_hits > 0,
+                  1);
+      env.check_counters();
     endtask
   endclass
 
