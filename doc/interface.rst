@@ -581,7 +581,7 @@ combinations granted. The event ID is the agreed ID.
      - the input deadline closed or skipped a layer
    * - 5
      - overlong
-     - a layer sent more than 128 stubs
+     - a layer sent more than 128 stubs, also when the input deadline closed it later
    * - 6
      - superstrip cap
      - a ninth stub of a superstrip was dropped
@@ -611,7 +611,7 @@ combinations granted. The event ID is the agreed ID.
      - a layer's broadcast overflowed (the layer is invalid)
    * - 15
      - link error
-     - a layer left by a trailer with a CRC, count or bad-beat error, or left by a header without its trailer (a layer closed by the input deadline sets bit 4 only, whatever errors it had)
+     - a layer left by a trailer with a CRC, count or bad-beat error, or left by a header without its trailer (a layer closed by the input deadline sets bit 4 instead, whatever CRC, count or bad-beat errors it had)
 
 Truncation happens only past a cap or at a deadline, and always sets its
 status bit.
