@@ -327,9 +327,6 @@ cover is listed here.
   passed there on 8 cores (``make test TAGS=long SIMS=verilator``), with the simulator's shares.
 - Found in review and not mended:
 
-  - The bank's gate-open assertions on the copy, flag and scan clocks look two or three cycles
-    back into a short reset, so they can fail falsely after a reset of one to three cycles in
-    traffic.
   - ``a_copy_from_source`` holds by construction.
   - The latch and pattern gates are checked open only on their enables.
   - The gate monitor does not fail when it checked no quiet bank edge.

@@ -371,25 +371,31 @@ module eam_am_bank
   end
 
   a_end_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_match_end.valid |-> !o_copy_hold && !full_r && !end_r.valid && !end_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_match_end.valid |-> !o_copy_hold && !full_r && !end_r.valid && !end_valid_r);
 
   a_release_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> full_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_release |-> full_r);
 
   a_copy_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_match_end.valid |-> ##(BANK_LATENCY + 1)
-          o_flag_full && o_flag_slot == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_match_end.valid |-> ##(BANK_LATENCY+1) o_flag_full && o_flag_slot == $past(
       i_match_end.slot, BANK_LATENCY + 1
   ));
 
   a_flags_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !end_valid_r |=> $stable(o_flags));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !end_valid_r |=> $stable(
+      o_flags
+  ));
 
   a_end_copies_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_copy_r[GROUPS-1].valid == end_valid_r && end_copy_r[0].valid == end_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) end_copy_r[GROUPS-1].valid == end_valid_r && end_copy_r[0].valid == end_valid_r);
 
   // What the bank was sent in the last three cycles, and the gated clocks' edges below, are kept
   // in registers of their own rather than in $past. Verilator gives all instances of a generate
@@ -409,10 +415,17 @@ module eam_am_bank
     end
   end
 
+  // Reset discards the writes, beats and ends in flight, so it clears their history too
   always_ff @(posedge i_clk) begin
-    write_history_r <= {write_history_r[0], write_in_group};
-    beat_history_r <= {beat_history_r[1:0], beat_in_bank};
-    end_history_r <= {end_history_r[1:0], i_match_end.valid};
+    if (!i_rst_n) begin
+      write_history_r <= '0;
+      beat_history_r  <= '0;
+      end_history_r   <= '0;
+    end else begin
+      write_history_r <= {write_history_r[0], write_in_group};
+      beat_history_r  <= {beat_history_r[1:0], beat_in_bank};
+      end_history_r   <= {end_history_r[1:0], i_match_end.valid};
+    end
     gated_before_r <= i_rst_n && !i_test_mode;
     bcast_valid_past_r <= bcast_valid_r;
     bcast_ss_past_r <= bcast_ss_r;
@@ -478,61 +491,77 @@ module eam_am_bank
     assign pattern_edge = pattern_edges_r != pattern_edges_before_r;
 
     a_pattern_gated :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_group[g].pattern_nxt != g_group[g].pattern_r || g_group[g].loaded_nxt != g_group[g].loaded_r
-        |-> g_group[g].pattern_enable);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) g_group[g].pattern_nxt != g_group[g].pattern_r ||
+        g_group[g].loaded_nxt != g_group[g].loaded_r |-> g_group[g].pattern_enable);
 
     a_copy_gated :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_group[g].copy_ss_nxt != g_group[g].copy_ss_r |-> g_group[g].copy_enable);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) g_group[g].copy_ss_nxt != g_group[g].copy_ss_r |-> g_group[g].copy_enable);
 
     a_latch_gated :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_group[g].latch_nxt != g_group[g].latch_r |-> g_group[g].latch_enable);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) g_group[g].latch_nxt != g_group[g].latch_r |-> g_group[g].latch_enable);
 
     a_flag_gated :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_group[g].flag_nxt != g_group[g].flag_r || g_group[g].mask_nxt != g_group[g].mask_r
-        |-> g_group[g].flag_enable);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) g_group[g].flag_nxt != g_group[g].flag_r ||
+        g_group[g].mask_nxt != g_group[g].mask_r |-> g_group[g].flag_enable);
 
     // A valid copy holds what its source held in the cycle before, loaded at the last edge
     a_copy_from_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (copy_valid_r[g] & ~bcast_valid_past_r) == '0);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) (copy_valid_r[g] & ~bcast_valid_past_r) == '0);
 
     for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer
       a_copy_superstrip :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          copy_valid_r[g][layer] |-> g_group[g].copy_ss_r[layer] == bcast_ss_past_r[layer]);
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) copy_valid_r[g][layer] |-> g_group[g].copy_ss_r[layer] == bcast_ss_past_r[layer]);
     end
 
     a_compare_loaded_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_valid_r[g] != '0 |-> copy_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) copy_valid_r[g] != '0 |-> copy_edge);
 
     // Closed gates, from what the bank is sent: a beat without this bank's enable bit opens no
     // gate, so a bank outside an event's mask clocks its latches and flags at the copy alone
     a_copy_gate_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        gated_before_r && !beat_history_r[1] |-> !copy_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) gated_before_r && !beat_history_r[1] |-> !copy_edge);
 
     a_latch_gate_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        gated_before_r && !beat_history_r[2] && !end_history_r[2] |-> !latch_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) gated_before_r && !beat_history_r[2] && !end_history_r[2] |-> !latch_edge);
 
     a_flag_gate_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        gated_before_r && !end_history_r[2] |-> !flag_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) gated_before_r && !end_history_r[2] |-> !flag_edge);
 
     a_pattern_gate_closed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        gated_before_r && !write_history_r[1][g] |-> !pattern_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) gated_before_r && !write_history_r[1][g] |-> !pattern_edge);
 
     // And open where they must be
     a_copy_gate_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_history_r[1] |-> copy_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) beat_history_r[1] |-> copy_edge);
 
     a_flag_gate_open :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) end_history_r[2] |-> flag_edge);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) end_history_r[2] |-> flag_edge);
   end
 `endif
 

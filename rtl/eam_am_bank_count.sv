@@ -386,145 +386,181 @@ module eam_am_bank_count #(
 
   // A scan starts at row 0 and reads one row a cycle to the last, unless a sweep stops it
   a_scan_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_r && row_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take |=> scan_r && row_r == '0);
 
   a_scan_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || sweep_busy_r)
-      scan_take |=> scan_r [* ROWS] ##1 !scan_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  ) || sweep_busy_r) scan_take |=> scan_r [* ROWS] ##1 !scan_r);
 
   a_scan_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_r && row_r == ROW_W'(LAST_ROW) |=> !scan_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_r && row_r == ROW_W'(LAST_ROW) |=> !scan_r);
 
   a_scan_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_r && row_r != ROW_W'(LAST_ROW) && !sweep_start |=> scan_r && row_r == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_r && row_r != ROW_W'(LAST_ROW) && !sweep_start |=> scan_r && row_r == $past(
       row_r
   ) + ROW_W'(1));
 
   a_no_scan_frozen :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_copy && i_copy_freeze |=> !scan_due_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_copy && i_copy_freeze |=> !scan_due_r);
 
   // At most one scan per unfrozen copy, which takes its flags within a scan's time unless the
   // next copy or a sweep comes first
   a_scan_per_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      copies_r - takes_r - drops_r - give_ups_r == int'(scan_due_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) copies_r - takes_r - drops_r - give_ups_r == int'(scan_due_r));
 
   a_take_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_copy && !i_copy_freeze |=> ##[0:ROWS+1] (scan_take || sweep_start || i_copy));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_copy && !i_copy_freeze |=> ##[0:ROWS+1] (scan_take || sweep_start || i_copy));
 
   a_due_when_not_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_due_r == !buffer_done_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) scan_due_r == !buffer_done_r);
 
   // An event is skipped only behind a scan or sweep, and counted once, beside a frozen copy in
   // the cycle after
   a_skip_when_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      skip |-> scan_r || write_r || sweep_r != SWEEP_IDLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) skip |-> scan_r || write_r || sweep_r != SWEEP_IDLE);
 
   a_skip_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) give_up |=> o_not_scanned);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) give_up |=> o_not_scanned);
 
   a_not_scanned_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pulses_r <= freezes_r + give_ups_r && pulses_r + 2 >= freezes_r + give_ups_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) pulses_r <= freezes_r + give_ups_r && pulses_r + 2 >= freezes_r + give_ups_r);
 
   a_not_scanned_settled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !$past(
       i_copy, 1
   ) && !$past(
       i_copy, 2
   ) |-> pulses_r == freezes_r + give_ups_r);
 
   a_copies_apart :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_frozen_r |-> !i_copy);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) skip_frozen_r |-> !i_copy);
 
   // The take depends on the copy, scan and sweep state alone, so every bank takes in the same
   // cycle whatever reads it was sent
   a_take_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_due_r && !scan_r && !write_r && sweep_r == SWEEP_IDLE |-> scan_take);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_due_r && !scan_r && !write_r && sweep_r == SWEEP_IDLE |-> scan_take);
 
   a_take_ram_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |-> !scan_r && !write_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take |-> !scan_r && !write_r);
 
   a_read_beside_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_take && read_pending_r |-> read_issue);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take && read_pending_r |-> read_issue);
 
   // The scan buffer loads the whole flag buffer at a take and holds it otherwise
   a_scan_flags_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_take |=> scan_flags_r == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take |=> scan_flags_r == $past(
       i_flags
   ));
 
   a_scan_flags_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) takes_r != 0 && !scan_take |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) takes_r != 0 && !scan_take |=> $stable(
       scan_flags_r
   ));
 
   // Every row exactly once per scan
   a_scan_write_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_r && write_row_r != '0 |-> (scan_written_r & write_bit) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) write_r && write_row_r != '0 |-> (scan_written_r & write_bit) == '0)
   else $error("row %0d written twice in one scan", write_row_r);
 
   a_scan_write_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_r && write_row_r == ROW_W'(LAST_ROW) |-> (scan_written_r | write_bit) == '1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) write_r && write_row_r == ROW_W'(LAST_ROW) |-> (scan_written_r | write_bit) == '1);
 
   // The flag buffer is overwritten only once road_enc has released it and the scan has taken it
   // or counts it as skipped
   a_release_before_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_copy_hold |-> !i_flag_full && !sweep_busy_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !o_copy_hold |-> !i_flag_full && !sweep_busy_r);
 
   a_copy_after_both :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_copy |-> !i_flag_full && sweep_r != SWEEP_RUN && (buffer_done_r || scan_take || skip));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_copy |-> !i_flag_full && sweep_r != SWEEP_RUN && (buffer_done_r || scan_take || skip));
 
   a_one_writer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_r && sweep_r == SWEEP_RUN));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(write_r && sweep_r == SWEEP_RUN));
 
   a_sweep_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_r == SWEEP_RUN |-> !scan_r && !write_r && !scan_due_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) sweep_r == SWEEP_RUN |-> !scan_r && !write_r && !scan_due_r);
 
   a_sweep_stops_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_start |=> !scan_r && !write_r && !scan_due_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) sweep_start |=> !scan_r && !write_r && !scan_due_r);
 
   // Readback
   a_read_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_count_read |-> !read_pending_r && !read_due_r && !count_valid_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_count_read |-> !read_pending_r && !read_due_r && !count_valid_r);
 
   a_read_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_count_read |-> ##[1:READ_BOUND] o_count_valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_count_read |-> ##[1:READ_BOUND] o_count_valid);
 
   a_read_not_during_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_issue |-> !ram_we);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_issue |-> !ram_we);
 
   // A read adds a flag only in the take cycle of a due scan
   a_read_ahead_at_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_issue && scan_due_r |-> scan_take);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_issue && scan_due_r |-> scan_take);
 
   a_read_flag_when_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_issue && !scan_due_r |=> !read_flag_r && !read_clear_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_issue && !scan_due_r |=> !read_flag_r && !read_clear_r);
 
   // The sweep writes every row once, then ends
   a_sweep_all :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sweep_r == SWEEP_RUN && row_r == ROW_W'(LAST_ROW) |-> (swept_r | sweep_bit) == '1
-          ##1 !o_sweep_busy);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) sweep_r == SWEEP_RUN &&
+      row_r == ROW_W'(LAST_ROW) |-> (swept_r | sweep_bit) == '1 ##1 !o_sweep_busy);
 
   a_sweep_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_rst_n && sweep_start |=> (sweep_r == SWEEP_RUN) [* ROWS] ##1 sweep_r != SWEEP_RUN);
 
   // Scan buffer gate
   logic scan_edges_r;  // toggled by the gated clock
@@ -538,11 +574,14 @@ module eam_am_bank_count #(
   end
 
   a_scan_gated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_flags_nxt != scan_flags_r |-> scan_gate_enable);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_flags_nxt != scan_flags_r |-> scan_gate_enable);
 
   a_scan_gate_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $past(
       i_rst_n
   ) && !$past(
       i_test_mode
@@ -552,23 +591,27 @@ module eam_am_bank_count #(
       scan_edges_r
   ));
 
+  // The toggle is cleared at a reset edge, so a take in a reset cycle is left out
   a_scan_gate_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      scan_take
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $past(
+      i_rst_n && scan_take
   ) |-> $changed(
       scan_edges_r
   ));
 
   // A scan of an event outside the mask that does not clear leaves the RAM alone
   a_ram_idle_outside_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_take && !due_enable_r && !due_clear_r |=> (!ram_we || sweep_r == SWEEP_RUN)
-          [* ROWS + 1]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take && !due_enable_r && !due_clear_r |=> (!ram_we || sweep_r == SWEEP_RUN) [* ROWS + 1]);
 
   // Nor does it read the RAM, which only a readback may do meanwhile
   a_ram_unread_outside_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      scan_take && !due_enable_r && !due_clear_r |=> (!ram_re || read_issue) [* ROWS + 1]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) scan_take && !due_enable_r && !due_clear_r |=> (!ram_re || read_issue) [* ROWS + 1]);
 `endif
 
 endmodule

@@ -606,6 +606,8 @@ module tb_eam_am_bank;
     bit bank_on;
     int sweep_at;  // cycle of the scan at which a sweep is requested, or -1
     int reset_at;  // cycle of the scan at which reset is applied, or -1
+    int end_reset_at;  // cycle after the end at which reset is applied, or -1
+    int reset_cycles;
     int end_at;  // earliest cycle of the end, or -1
   } event_t;
 
@@ -653,6 +655,14 @@ module tb_eam_am_bank;
     if (next_bank_on >= 0) beat_bank_on = next_bank_on != 0;
     step();
     match_end <= '0;
+
+    // Reset with the end on its way to the copy
+    if (ev.end_reset_at >= 0) begin
+      repeat (ev.end_reset_at) step();
+      apply_reset(ev.reset_cycles);
+      return;
+    end
+
     do begin
       step();
       latency++;
@@ -707,7 +717,7 @@ module tb_eam_am_bank;
 
     // Reset in mid-scan: the counts restart from zero
     if (ev.reset_at >= 0) begin
-      apply_reset();
+      apply_reset(ev.reset_cycles);
       return;
     end
 
@@ -735,12 +745,12 @@ module tb_eam_am_bank;
     if (ev.sweep_at >= 0) sweep_finish();
   endtask
 
-  task automatic apply_reset();
+  task automatic apply_reset(input int cycles = 3);
     bit reads_were_allowed = reads_allowed;
     rst_n <= 1'b0;
     idle_inputs();
     reads_allowed = 1'b0;
-    repeat (3) step();
+    repeat (cycles) step();
     rst_n <= 1'b1;
     reads_allowed = reads_were_allowed;
     loaded = '0;
@@ -797,7 +807,9 @@ module tb_eam_am_bank;
     endcase
     ev.sweep_at = $urandom_range(99) < sweep_percent ? $urandom_range(1, ROWS) : -1;
     ev.reset_at = -1;
-    ev.end_at   = -1;
+    ev.end_reset_at = -1;
+    ev.reset_cycles = 3;
+    ev.end_at = -1;
     if (ev.sweep_at >= ev.release_delay) ev.sweep_at = -1;
     return ev;
   endfunction
@@ -902,6 +914,61 @@ module tb_eam_am_bank;
       read_all_counts();
     end
     check(reads_in_scan > 0, "no read during a scan");
+  endtask
+
+  // Resets of one, two and three cycles in mid-traffic, taken with the end of an event on its
+  // way to the copy or early in the scan, while superstrips keep arriving
+  int reset_lengths[4];
+  int resets_with_beats = 0;  // resets that discard what is in flight
+  int resets_with_ends = 0;
+  int resets_with_takes = 0;
+  bit rst_n_before = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n && rst_n_before) begin
+      if (u_dut.bcast_any_r || u_dut.copy_valid_r != '0) resets_with_beats++;
+      if (u_dut.end_r.valid || u_dut.end_valid_r) resets_with_ends++;
+      if (u_dut.u_count.scan_take) resets_with_takes++;
+    end
+    rst_n_before = rst_n;
+  end
+
+  task automatic test_reset_short(input int rounds);
+    event_t ev;
+    read_percent = 20;
+    load_bank(90);
+    for (int round = 0; round < rounds; round++) begin
+      for (int event_index = 0; event_index < 3; event_index++) begin
+        end_event(random_event(event_index, 3, 10, 5, 0));
+      end
+      ev = random_event(round, 3, 0, 0, 0);
+      ev.reset_cycles = round % 3 + 1;
+      if (round % 2 == 0) begin
+        ev.end_reset_at = $urandom_range(3);
+      end else begin
+        ev.release_delay = 3 * ROWS;
+        ev.reset_at = $urandom_range(1, 4);
+      end
+      reset_lengths[ev.reset_cycles]++;
+      end_event(ev);
+      read_all_counts();
+      load_bank(90);
+    end
+    read_all_counts();
+    check(reset_lengths[1] > 0 && reset_lengths[2] > 0 && reset_lengths[3] > 0, $sformatf(
+          "resets of one, two and three cycles: %0d, %0d, %0d",
+          reset_lengths[1],
+          reset_lengths[2],
+          reset_lengths[3]
+          ));
+    check(resets_with_beats > 0 && resets_with_ends > 0 && resets_with_takes > 0, $sformatf(
+          "resets with beats %0d, ends %0d, scan takes %0d in flight",
+          resets_with_beats,
+          resets_with_ends,
+          resets_with_takes
+          ));
+    $display("resets with beats %0d, ends %0d, scan takes %0d in flight", resets_with_beats,
+             resets_with_ends, resets_with_takes);
   endtask
 
   // Early releases and short gaps, so that each copy comes while the scan before it runs, with
@@ -1206,11 +1273,14 @@ module tb_eam_am_bank;
 
   initial begin
     string test;
+    int power_up_cycles;
     test = "match";
+    power_up_cycles = 3;
     void'($value$plusargs("TEST=%s", test));
+    void'($value$plusargs("RESET_CYCLES=%d", power_up_cycles));
     mask_addr = '0;
     words = '0;
-    apply_reset();
+    apply_reset(power_up_cycles);
 
     case (test)
       "match": test_match();
@@ -1220,6 +1290,7 @@ module tb_eam_am_bank;
         check(saturations > 0, "no count saturated");
       end
       "count_reset": test_count_reset();
+      "reset_short": test_reset_short(24);
       "count_overlap": test_count_overlap(300);
       "count_skip": test_count_skip(300);
       "count_rate": test_count_rate(40);
