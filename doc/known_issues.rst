@@ -54,15 +54,6 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
-- The event manager's and the banks' assertions of the form ``A |=> B`` check the first cycle
-  after a reset of one cycle. The top-level testbench raises the reset at a clock edge, and
-  ``disable iff (!i_rst_n)`` reads the reset after that edge, so an attempt started in the
-  reset's only cycle is not disabled. ``top_sweep_reset`` seed 1 failed the bank's
-  ``a_flags_held`` in this way, also on the RTL with comb's reset taken from its input, when a
-  block added to ``tb_eam_top`` ahead of the stimulus shifted the random draws and put a
-  one-cycle reset in a usage scan. The block now stands last in the testbench, which keeps the
-  draws and the tests' resets as they were. comb's assertions take the sampled reset
-  (``$sampled``) for this reason, and the other units' assertions were not changed.
 - Which events the banks skip is known at the ports only in a rated stream. The model marks an
   event as possibly skipped when the run of openings it belongs to broke the rated stream (an
   opening less than 144 cycles after the one before, or an input closed more than 137 cycles

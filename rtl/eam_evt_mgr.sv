@@ -538,76 +538,102 @@ module eam_evt_mgr
     end
   end
 
+  // Edges out of reset, for the checks that look back into it
+  logic [RSP_LATENCY-1:0] out_of_reset_r;  // bit n: the last n + 1 edges were out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= out_of_reset_r << 1 | RSP_LATENCY'(1);
+    end
+  end
+
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     // Every header is answered exactly RSP_LATENCY cycles after it leaves link_rx
     a_rsp_after_req :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_hdr_req[layer].valid |-> ##RSP_LATENCY o_hdr_rsp[layer].valid);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_hdr_req[layer].valid |-> ##RSP_LATENCY o_hdr_rsp[layer].valid);
     a_rsp_only_after_req :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_rsp[layer].valid |-> $past(
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) out_of_reset_r[RSP_LATENCY-1] && o_hdr_rsp[layer].valid |-> $past(
         i_hdr_req[layer].valid, RSP_LATENCY
     ));
 
     // A layer sends one beat per cycle
     a_one_message :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(i_hdr_req[layer].valid && |i_close[layer].valid));
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) !(i_hdr_req[layer].valid && |i_close[layer].valid));
 
     // A close has a verdict for a restarted frame only after that frame's header
     for (genvar frame = 1; frame < CLOSE_FRAMES; frame++) begin : g_frame_checks
       a_frame_after_header :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          i_close[layer].valid[frame] |-> $past(
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) out_of_reset_r[frame-1] && i_close[layer].valid[frame] |-> $past(
           i_hdr_req[layer].valid, frame
       ));
     end
 
     a_enter_joins :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_hdr_rsp[layer].valid && o_hdr_rsp[layer].action != HDR_DROP
-        |-> joined_raw[o_hdr_rsp[layer].slot][layer]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) o_hdr_rsp[layer].valid &&
+        o_hdr_rsp[layer].action != HDR_DROP |-> joined_raw[o_hdr_rsp[layer].slot][layer]);
 
     // A layer only ever enters a busy slot
     a_enter_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_hdr_rsp[layer].valid && o_hdr_rsp[layer].action == HDR_ENTER
-        |-> busy[o_hdr_rsp[layer].slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) o_hdr_rsp[layer].valid &&
+        o_hdr_rsp[layer].action == HDR_ENTER |-> busy[o_hdr_rsp[layer].slot]);
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     // Busy slots are exactly the ring from the oldest slot to the next slot
     a_busy_ring :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        in_flight != '0 |-> busy[slot] == (SLOT_W'(slot - oldest_slot) < in_flight));
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) in_flight != '0 |-> busy[slot] == (SLOT_W'(slot - oldest_slot) < in_flight));
     a_busy_ring_ends :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        in_flight == '0 |-> busy[slot] == busy[oldest_slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) in_flight == '0 |-> busy[slot] == busy[oldest_slot]);
 
     // A slot stays busy until out releases it, and the release frees it
     a_busy_until_release :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        busy[slot] && !(release_valid_r && release_slot_r == SLOT_W'(slot)) |=> busy[slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) busy[slot] && !(release_valid_r && release_slot_r == SLOT_W'(slot)) |=> busy[slot]);
 
     a_release_frees :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        release_valid_r && release_slot_r == SLOT_W'(slot)
-        |=> !busy[slot] || event_strobe_r[EV_ACCEPTED]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) release_valid_r &&
+        release_slot_r == SLOT_W'(slot) |=> !busy[slot] || event_strobe_r[EV_ACCEPTED]);
   end
 
   // The early copy of the release and flush follows both
   a_closing_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      closing_r == ({SLOTS{flush_s2_r}} | release_hot_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) closing_r == ({SLOTS{flush_s2_r}} | release_hot_r));
 
   a_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'($countones(
       busy
   )) == ((in_flight == '0 && busy[oldest_slot]) ? SLOTS : 32'(in_flight)));
 
   // The header that opens an event enters it
   a_open_entered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_strobe_r[EV_ACCEPTED] |-> rsp_enters_new != '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) event_strobe_r[EV_ACCEPTED] |-> rsp_enters_new != '0);
 `endif
 
 endmodule

@@ -219,7 +219,9 @@ module eam_evt_mgr_compare
 `ifndef SYNTHESIS
   // Each forwarded value names at most one layer
   a_from_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $onehot0(
       i_expected_from
   ) && $onehot0(
       i_behind_from

@@ -966,38 +966,48 @@ module eam_evt_mgr_header
 `ifndef SYNTHESIS
   // An event opens only into a free slot, never twice in a cycle, and follows the ring
   a_open_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |opened |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) |opened |-> $onehot(
       opened
   ) && (opened & i_busy) == '0);
 
   a_open_follows_ring :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |opened |-> opened[next_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) |opened |-> opened[next_slot_r]);
 
   a_jump_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) jump_valid_r |-> i_busy[jump_slot_r]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) jump_valid_r |-> i_busy[jump_slot_r]);
 
   // The one-hot slots follow their indices
   a_hot_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      next_hot_r == SLOTS'(1) << next_slot_r && jump_hot_r == SLOTS'(1) << jump_slot_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) next_hot_r == SLOTS'(1) << next_slot_r && jump_hot_r == SLOTS'(1) << jump_slot_r);
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     a_hot_layer_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        layer_hot_r[layer] == SLOTS'(1) << layer_slot_r[layer]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) layer_hot_r[layer] == SLOTS'(1) << layer_slot_r[layer]);
   end
 
   // A refused ID counts only with a refused header on its layer
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_refused_checks
     a_refused_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        refused_new[layer] |-> layer_strobe[layer][CLS_REFUSED_HEADER]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) refused_new[layer] |-> layer_strobe[layer][CLS_REFUSED_HEADER]);
   end
 
   // The header rules take a pending jump slot as the newest busy slot
   a_jump_newest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      jump_valid_r |-> next_slot_r == jump_slot_r + 1'b1);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) jump_valid_r |-> next_slot_r == jump_slot_r + 1'b1);
 `endif
 
 endmodule

@@ -234,39 +234,44 @@ module eam_evt_mgr_release
 `ifndef SYNTHESIS
   // Slots are released once each, oldest first
   a_release_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_release_valid |-> i_busy[i_release_slot] && i_release_slot == oldest_slot_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_release_valid |-> i_busy[i_release_slot] && i_release_slot == oldest_slot_r);
 
   // The registered age order follows the oldest slot
   a_older_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) older_r == older_from(oldest_slot_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) older_r == older_from(
+      oldest_slot_r
+  ));
 
   // Aborts and levels are held only for busy slots
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     a_idle_quiet :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_busy[slot] |-> !due_r[slot] && !abort_enc_r[slot] && !abort_comb_r[slot]
-        && !abort_dup_r[slot] && age_r[slot] == '0);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) !i_busy[slot] |-> !due_r[slot] && !abort_enc_r[slot] && !abort_comb_r[slot] &&
+        !abort_dup_r[slot] && age_r[slot] == '0);
 
     localparam int NEXT = (slot + 1) % SLOTS;
 
     // The encoder and comb are cut at their deadlines, or early for the event opened after a
     // late-closed one
     a_enc_abort_cause :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        abort_enc_r[slot] |-> i_flushed[slot]
-        || age_r[slot] >= AGE_W'(i_snapshot[slot].enc_deadline)
-        || (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot]
-        && {1'b0, age_r[NEXT]} + (AGE_W + 1)'(ENC_RESERVE)
-        >= (AGE_W + 1)'(i_snapshot[slot].enc_deadline)));
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) abort_enc_r[slot] |-> i_flushed[slot] || age_r[slot] >= AGE_W'(i_snapshot[slot].enc_deadline)
+        || (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot] && {1'b0, age_r[NEXT]} +
+            (AGE_W + 1)'(ENC_RESERVE) >= (AGE_W + 1)'(i_snapshot[slot].enc_deadline)));
 
     a_comb_abort_cause :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        abort_comb_r[slot] |-> i_flushed[slot]
-        || age_r[slot] >= AGE_W'(i_snapshot[slot].comb_deadline)
-        || (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot]
-        && {1'b0, age_r[NEXT]} + (AGE_W + 1)'(COMB_RESERVE)
-        >= (AGE_W + 1)'(i_snapshot[slot].comb_deadline)));
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) abort_comb_r[slot] |-> i_flushed[slot] ||
+        age_r[slot] >= AGE_W'(i_snapshot[slot].comb_deadline) ||
+        (i_input_deadline[slot] && i_busy[NEXT] && older_r[NEXT][slot] && {1'b0, age_r[NEXT]} +
+         (AGE_W + 1)'(COMB_RESERVE) >= (AGE_W + 1)'(i_snapshot[slot].comb_deadline)));
   end
 `endif
 

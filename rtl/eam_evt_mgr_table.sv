@@ -414,48 +414,58 @@ module eam_evt_mgr_table
 
   // The early copy of the release and flush matches both on every busy slot
   a_closing_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_closing & busy_r) == (i_released | ({SLOTS{i_flush}} & busy_r)));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (i_closing & busy_r) == (i_released | ({SLOTS{i_flush}} & busy_r)));
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     // A layer inside an event is joined to a busy slot whose input it holds open
     a_layer_in_busy_slot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_in_event[layer] |-> $onehot(
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_in_event[layer] |-> $onehot(
         i_layer_hot[layer]
     ) && (i_layer_hot[layer] & ~(busy_r & joined_column[layer] & ~done_column[layer])) == '0);
   end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_checks
     a_input_closed_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) input_closed_r[slot] |-> busy_r[slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) input_closed_r[slot] |-> busy_r[slot]);
 
     // The rules' view equals the table after the steps ahead of the rules
     a_rules_view :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        rules_busy[slot] == busy_pre[slot] && rules_done[slot] == done_pre[slot]
-        && rules_closed[slot] == closed_pre[slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) rules_busy[slot] == busy_pre[slot] && rules_done[slot] == done_pre[slot] &&
+        rules_closed[slot] == closed_pre[slot]);
   end
 
   // Reports name busy slots
   for (genvar reporter = 0; reporter < REPORTERS; reporter++) begin : g_report_checks
     a_report_busy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_report[reporter].valid |-> busy_r[i_report[reporter].slot]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_report[reporter].valid |-> busy_r[i_report[reporter].slot]);
   end
 
   // The output starts once per event, on a busy slot, and a started event is never flushed
   a_start_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_out_start |-> busy_r[i_out_start_slot] && !started_r[i_out_start_slot]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_out_start |-> busy_r[i_out_start_slot] && !started_r[i_out_start_slot]);
 
   a_flush_spares_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (flushed_r & ~$past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 1'b1 |=> (flushed_r & ~$past(
       flushed_r
   ) & started_r) == '0);
 
   // An opening replaces the whole slot, so it must find the slot free
   a_open_into_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_opened & busy_pre) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (i_opened & busy_pre) == '0);
 
   // The awaiting bits taken from the registers equal those of the table ahead of the rules
   logic [SLOTS-1:0][LAYERS-1:0] await_check;
@@ -468,7 +478,7 @@ module eam_evt_mgr_table
   end
 
   a_await_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) await_pre == await_check);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) await_pre == await_check);
 `endif
 
 endmodule

@@ -392,6 +392,31 @@ module tb_eam_evt_mgr;
     end
   endfunction
 
+  // A reset taken and released at clock edges, as the top-level testbench does, so that an
+  // assertion's disable reads the reset after each edge
+  int resets[4];  // by length
+
+  task automatic reset_at_edge(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    #1;
+    accepted -= open_seen.size();
+    open_seen.delete();
+    idle_inputs();
+    active = reset_active();
+    run = 1'b1;
+    for (int st = 0; st < 3; st++) stage_queue[st].delete();
+    busy_prev = '0;
+    release_pending = '0;
+    start_sent = '0;
+    for (int l = 0; l < LAYERS; l++) plan[l].delete();
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    idle_inputs();
+    resets[cycles]++;
+  endtask
+
   task automatic do_reset();
     accepted -= open_seen.size();
     open_seen.delete();
@@ -1150,6 +1175,32 @@ module tb_eam_evt_mgr;
     end
   endtask
 
+  // Random traffic from a power-up reset of one or two cycles, with resets of one to three
+  // cycles in it, each at a random cycle of the traffic
+  task automatic test_reset_short(int power_up_cycles);
+    repeat (power_up_cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    #1;
+    idle_inputs();
+    clear_seen();
+    auto_downstream = 1'b1;
+    random_phase(20, 0, 400);
+    for (int round = 0; round < 12; round++) begin
+      random_phase(20, round % 2, $urandom_range(100, 1500));
+      reset_at_edge(round % 3 + 1);
+      auto_downstream = 1'b1;
+    end
+    random_phase(40, 0);
+    hold_release  = 0;
+    encoder_stall = 1'b0;
+    tick(2000);
+    drain();
+    check(resets[1] > 0 && resets[2] > 0 && resets[3] > 0, $sformatf(
+          "resets of one, two and three cycles: %0d, %0d, %0d", resets[1], resets[2], resets[3]));
+    check(event_seen[EV_ACCEPTED] > 0 && released > 0, $sformatf(
+          "%0d events accepted, %0d released", event_seen[EV_ACCEPTED], released));
+  endtask
+
   // The random phase must have reached every rule and closing path
   function automatic void report_traffic();
     int layer_total[CLS_COUNT_USED];
@@ -1189,17 +1240,8 @@ module tb_eam_evt_mgr;
   // ==========================================================================
   // MAIN
   // ==========================================================================
-  initial begin
-    cycle = 0;
-    checks = 0;
-    errors = 0;
-    hold_release = 0;
-    encoder_stall = 1'b0;
-    lane_report_rate = 20;
-    idle_inputs();
-    active = reset_active();
-    run = 1'b1;
-
+  // Directed tests, then random traffic with a reset in it
+  task automatic run_all();
     test_basic();
     test_duplicate_leave_join();
     test_trailer_window();
@@ -1240,6 +1282,30 @@ module tb_eam_evt_mgr;
     encoder_stall = 1'b0;
     tick(2000);
     drain();
+  endtask
+
+  initial begin
+    string test;
+    int power_up_cycles;
+    test = "all";
+    power_up_cycles = 3;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    hold_release = 0;
+    encoder_stall = 1'b0;
+    lane_report_rate = 20;
+    idle_inputs();
+    active = reset_active();
+    run = 1'b1;
+    void'($value$plusargs("TEST=%s", test));
+    void'($value$plusargs("RESET_CYCLES=%d", power_up_cycles));
+
+    if (test == "reset_short") begin
+      test_reset_short(power_up_cycles);
+    end else begin
+      run_all();
+    end
 
     check(open_seen.size() == 0, "every opened event was released");
     check(accepted == released, $sformatf("%0d events accepted, %0d released", accepted, released));
