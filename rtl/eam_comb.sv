@@ -334,8 +334,9 @@ module eam_comb
   else $error("road ready in reset");
 
   a_road_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_road_valid && !o_road_ready |=> i_road_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_road_valid && !o_road_ready |=> i_road_valid && $stable(
       i_road
   ))
   else $error("road beat changed while waiting");

@@ -343,6 +343,17 @@ module eam_comb_merge
     end
   end
 
+  // Edges out of reset, for the checks that look back into it
+  logic [1:0] out_of_reset_r;  // bit n: the last n + 1 edges were out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= out_of_reset_r << 1 | 2'(1);
+    end
+  end
+
   for (genvar position = 0; position < LANES; position++) begin : g_assert_position
     a_one_lane :
     assert property (@(posedge i_clk) disable iff (!$sampled(
@@ -436,7 +447,7 @@ module eam_comb_merge
   a_marker_per_end :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) o_comb[0].last == $past(
+  )) out_of_reset_r[1] |-> o_comb[0].last == $past(
       o_end_pop && i_end_valid, 2
   ))
   else $error("event marker without its end entry, or an end entry without its marker");
@@ -533,7 +544,7 @@ module eam_comb_merge
   a_issue_on_ready :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) beat_count != '0 || o_comb[0].last |-> $past(
+  )) out_of_reset_r[1] && (beat_count != '0 || o_comb[0].last) |-> $past(
       i_comb_ready, 2
   ))
   else $error("combination sent without the fitters' ready of its decision");

@@ -321,10 +321,21 @@ module eam_comb_walk
       o_stub_read.slot && context_r[request_phase].index == o_stub_read.index)
   else $error("stub read issued by no walk");
 
+  // Edges out of reset, for the checks that look back into it
+  logic [STUB_READ_LATENCY-1:0] out_of_reset_r;  // bit n: the last n + 1 edges were out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= out_of_reset_r << 1 | STUB_READ_LATENCY'(1);
+    end
+  end
+
   a_data_own_request :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) current.busy |-> $past(
+  )) out_of_reset_r[STUB_READ_LATENCY-1] && current.busy |-> $past(
       o_stub_read.valid, STUB_READ_LATENCY
   ) && $past(
       o_stub_read.index, STUB_READ_LATENCY
