@@ -454,76 +454,98 @@ module eam_road_enc
     return $countones(flags & below);
   endfunction
 
+  // Edges out of reset, for the checks that look back into it
+  logic [LANE_LATENCY-1:0] out_of_reset_r;  // bit n: the last n + 1 edges were out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= out_of_reset_r << 1 | LANE_LATENCY'(1);
+    end
+  end
+
   // Output handshake
   a_road_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_road_valid && !i_road_ready |=> o_road_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_road_valid && !i_road_ready |=> o_road_valid && $stable(
       o_road
   ));
 
   // FIFO bounds
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fifo_push |-> fill_r < (FIFO_W + 1)'(FIFO_DEPTH) || fifo_pop);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) fifo_push |-> fill_r < (FIFO_W + 1)'(FIFO_DEPTH) || fifo_pop);
 
   a_fifo_reserve :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      reserved_r <= (FIFO_W + 1)'(FIFO_DEPTH)
-          && fill_r + (FIFO_W + 1)'(road_valid_r) <= reserved_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) reserved_r <= (FIFO_W + 1)'(FIFO_DEPTH) && fill_r + (FIFO_W + 1)'(road_valid_r) <= reserved_r);
 
   // Flags and counts are in place when the issue starts and stay until the release
   a_count_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ENC_ISSUE |-> i_flag_full
-          && 32'(total) == ($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) state_r == ENC_ISSUE |-> i_flag_full && 32'(total) == ($countones(
       all_flags
   ) > SUM_MAX ? SUM_MAX : $countones(
       all_flags
   )));
 
   a_release_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release |-> i_flag_full && state_r == ENC_DRAIN);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_release |-> i_flag_full && state_r == ENC_DRAIN);
 
   // Each lane emits the flag whose rank it was given, so every set flag leaves once and in order
   for (genvar lane = 0; lane < ROADS_PER_CYCLE; lane++) begin : g_lane_check
     a_road_is_flag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lane_valid[lane] |-> i_flags[lane_bank[lane]][lane_index[lane]]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) lane_valid[lane] |-> i_flags[lane_bank[lane]][lane_index[lane]]);
 
     a_road_rank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[lane] |-> flags_below(
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) out_of_reset_r[LANE_LATENCY-1] && lane_valid[lane] |-> flags_below(
         all_flags, 32'({lane_bank[lane], lane_index[lane]})
     ) == 32'($past(
         issue_rank[lane], LANE_LATENCY
     )));
 
     a_lane_tag :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lane_valid[lane] |-> tag_r[LANE_LATENCY-1].valid);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) lane_valid[lane] |-> tag_r[LANE_LATENCY-1].valid);
 
     a_mask_addr :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lane_valid[lane] |-> o_mask_addr[lane_bank[lane]][lane] == lane_index[lane]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) lane_valid[lane] |-> o_mask_addr[lane_bank[lane]][lane] == lane_index[lane]);
   end
 
   // Lanes fill in order: a beat never holds only its upper road
   a_lane_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_beat.valid != 2'b10);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) push |-> push_beat.valid != 2'b10);
 
   // Roads issued and the cap flag match the flags of the event
   a_end_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_push && !aborted |-> 32'(issue_end.roads) == (
-          $countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) end_push && !aborted |-> 32'(issue_end.roads) == ($countones(
       all_flags
   ) > CAP ? CAP : $countones(
       all_flags
   )));
 
   a_end_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      end_push |-> issue_end.capped == ($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) end_push |-> issue_end.capped == ($countones(
       all_flags
   ) > CAP));
 
@@ -539,27 +561,32 @@ module eam_road_enc
   end
 
   a_end_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ends_queued_r <= reserved_r && (!end_push || ends_queued_r < (FIFO_W + 1)'(FIFO_DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) ends_queued_r <= reserved_r && (!end_push || ends_queued_r < (FIFO_W + 1)'(FIFO_DEPTH)));
 
   a_end_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_road_valid && o_road.last |-> ends_queued_r != '0 && end_head.slot == o_road.slot);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_road_valid && o_road.last |-> ends_queued_r != '0 && end_head.slot == o_road.slot);
 
   // The report comes in the cycle after the last beat of its event is taken, never before
   a_report_after_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) report_r.valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) out_of_reset_r[0] && report_r.valid |-> $past(
       end_pop
   ) && report_r.slot == $past(
       o_road.slot
   ));
 
   a_last_reported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_pop |=> report_r.valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) end_pop |=> report_r.valid);
 
   a_rank_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue |-> 32'(roads_r) == 32'(beat_r) * ROADS_PER_CYCLE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) issue |-> 32'(roads_r) == 32'(beat_r) * ROADS_PER_CYCLE);
 `endif
 
 endmodule

@@ -242,20 +242,33 @@ module eam_road_enc_lane
 
   // Every level must find exactly one candidate for a rank below the total
   a_bank_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_valid_r |-> $onehot(bank_first_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) bank_valid_r |-> $onehot(
+      bank_first_r
+  ));
 
   a_group_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_valid_r |-> $onehot(group_first));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_valid_r |-> $onehot(
+      group_first
+  ));
 
   a_bit_found :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) select_valid_r |-> $onehot(bit_hit));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) select_valid_r |-> $onehot(
+      bit_hit
+  ));
 
   // The copy of the chosen bank holds the road's index, and every other copy is zero
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy_check
     a_mask_copy :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_mask_index[copy] == (road_valid_r && 32'(road_bank_r >> COPY_SHIFT) == copy
-            ? road_index_r : INDEX_W'(0)));
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) o_mask_index[copy] ==
+        (road_valid_r && 32'(road_bank_r >> COPY_SHIFT) == copy ? road_index_r : INDEX_W'(0)));
   end
 `endif
 
