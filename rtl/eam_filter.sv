@@ -287,28 +287,45 @@ module eam_filter
   // ASSERTIONS
   // ==========================================================================
 `ifndef SYNTHESIS
+  // Edges out of reset, for the checks that look back into it
+  logic [FILTER_LATENCY-1:0] out_of_reset_r;  // bit n: the last n + 1 edges were out of reset
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= '0;
+    end else begin
+      out_of_reset_r <= out_of_reset_r << 1 | FILTER_LATENCY'(1);
+    end
+  end
+
   a_veto_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_veto |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) out_of_reset_r[FILTER_LATENCY-1] && o_veto |-> $past(
       i_comb.valid, FILTER_LATENCY
   ))
   else $error("veto without a combination %0d cycles before", FILTER_LATENCY);
 
   a_veto_filtered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_veto |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) out_of_reset_r[FILTER_LATENCY-1] && o_veto |-> $past(
       filtered, FILTER_LATENCY
   ))
   else $error("veto of a combination that is not filtered");
 
   a_unfiltered_passes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comb.valid && !filtered |-> ##FILTER_LATENCY !o_veto)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_comb.valid && !filtered |-> ##FILTER_LATENCY !o_veto)
   else $error("unfiltered combination vetoed");
 
   for (genvar entry = 0; entry < FILTER_ENTRIES; entry++) begin : g_entry_checks
     a_magnitude_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[ST_RESIDUAL] && check_r[ST_RESIDUAL][entry]
-        |-> magnitude_r[entry] <= MAGNITUDE_W'(-RESIDUAL_MIN))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) valid_r[ST_RESIDUAL] &&
+        check_r[ST_RESIDUAL][entry] |-> magnitude_r[entry] <= MAGNITUDE_W'(-RESIDUAL_MIN))
     else $error("residual magnitude of entry %0d past the saturated range", entry);
   end
 `endif

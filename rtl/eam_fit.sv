@@ -422,38 +422,47 @@ module eam_fit
   // ==========================================================================
 `ifndef SYNTHESIS
   a_set_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_comb.valid |-> 32'(i_comb.comb.set) < FIT_SETS)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_comb.valid |-> 32'(i_comb.comb.set) < FIT_SETS)
   else $error("combination with constant set %0d", i_comb.comb.set);
 
   a_not_valid_and_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_comb.valid && i_comb.last))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(i_comb.valid && i_comb.last))
   else $error("event end carried on a valid combination");
 
   a_fixed_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_comb.valid |-> ##FIT_LATENCY o_track.valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_rst_n && i_comb.valid |-> ##FIT_LATENCY o_track.valid)
   else $error("fitter output missing %0d cycles after its combination", FIT_LATENCY);
 
   a_last_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n && i_comb.last |-> ##FIT_LATENCY o_track.last)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_rst_n && i_comb.last |-> ##FIT_LATENCY o_track.last)
   else $error("event end lost in the fitter");
 
   a_chi2_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2] && !$past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $past(
+      i_rst_n
+  ) && o_track.valid |-> o_track.track.pass == (o_track.track.chi2 <= cut_pipe_r[ST_CHI2] && !$past(
       i_veto
   )))
   else $error("pass bit disagrees with the saturated chi-square and the veto");
 
   a_veto_at_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_veto |-> ctrl_r[ST_SQUARE_SUM].valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_veto |-> ctrl_r[ST_SQUARE_SUM].valid)
   else $error("veto without a combination at the cut");
 
   a_param4_zero_in_four_param :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_track.valid && !o_track.track.five_param |-> o_track.track.param4 == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_track.valid && !o_track.track.five_param |-> o_track.track.param4 == '0)
   else $error("parameter 4 set in a four-parameter track");
 `endif
 
