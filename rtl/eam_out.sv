@@ -612,8 +612,9 @@ module eam_out
   // ==========================================================================
 `ifndef SYNTHESIS
   a_tvalid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tvalid && !i_tready |=> o_tvalid && $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_tvalid && !i_tready |=> o_tvalid && $stable(
       o_tdata
   ) && $stable(
       o_tuser
@@ -623,22 +624,26 @@ module eam_out
   else $error("track stream changed while not taken");
 
   a_track_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_track.valid && !o_track_ready |=> i_track.valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_track.valid && !o_track_ready |=> i_track.valid && $stable(
       i_track.track
   ))
   else $error("kept track withdrawn before it was taken");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(BUFFER_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) used_r <= USED_W'(BUFFER_DEPTH))
   else $error("record buffer holds %0d records", used_r);
 
   // The difference is cast at pointer width, because a wider cast extends the
   // pointers before the subtraction and fails once the write pointer wraps.
   a_event_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_push |-> (EVENT_PTR_W + 1)'(event_write_r - event_read_r)
-          < (EVENT_PTR_W + 1)'(EVENT_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) event_push |-> (EVENT_PTR_W + 1)'(event_write_r - event_read_r) <
+      (EVENT_PTR_W + 1)'(EVENT_DEPTH))
   else $error("more than %0d events waiting for output", EVENT_DEPTH);
 
   // Slots open in round-robin order from slot 0, so each event end from dup
@@ -654,46 +659,55 @@ module eam_out
   end
 
   a_event_slot_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      event_push |-> i_track.track.slot == end_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) event_push |-> i_track.track.slot == end_slot_r)
   else $error("event end of slot %0d out of slot order", i_track.track.slot);
 
   a_event_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_write |-> in_count_r < TRACKS_W'(TRACK_CAP))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) record_write |-> in_count_r < TRACKS_W'(TRACK_CAP))
   else $error("more than %0d tracks in one event", TRACK_CAP);
 
   a_stage_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(stage_count_r) + 32'(read_inflight_r) <= STAGE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'(stage_count_r) + 32'(read_inflight_r) <= STAGE_DEPTH)
   else $error("record read stage overflow");
 
   a_due_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trailer_due && !i_tready |=> trailer_due)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) trailer_due && !i_tready |=> trailer_due)
   else $error("due level fell while the trailer was presented");
 
   a_one_beat_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_valid_r && trailer_r))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(beat_valid_r && trailer_r))
   else $error("record beat and trailer in the output register together");
 
   a_no_record_after_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      start && !trailer_r |-> !i_flushed[slot_r])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) start && !trailer_r |-> !i_flushed[slot_r])
   else $error("records of flushed slot %0d started", slot_r);
 
   a_open_one_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      record_write && in_count_r != '0 |-> i_track.track.slot == open_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) record_write && in_count_r != '0 |-> i_track.track.slot == open_slot_r)
   else $error("records of one event from two slots");
 
   a_open_is_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_RECORDS && !event_ready |-> slot_r == open_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) state_r == SEQ_RECORDS && !event_ready |-> slot_r == open_slot_r)
   else $error("records of slot %0d sent before its end while slot %0d fills", slot_r, open_slot_r);
 
   a_read_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == SEQ_RECORDS |-> read_r <= written)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) state_r == SEQ_RECORDS |-> read_r <= written)
   else $error("record read before it was written");
 
   // Record beats, records started by the due cycle and the cut's status bit
@@ -725,23 +739,28 @@ module eam_out
   assign stream_cut = first_taken_r != event_head.count && !trailer_data_r.status[ST_FLUSHED];
 
   a_no_record_after_trailer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> !after_trailer_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) beat_valid_r |-> !after_trailer_r)
   else $error("record beat of slot %0d after its trailer", slot_r);
 
   // The level and its first delay are both high from the cycle before the due cycle on
   a_record_start_by_due :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      first_shown_r |-> !(i_due[slot_r] && due_history_r[slot_r][0]))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) first_shown_r |-> !(i_due[slot_r] && due_history_r[slot_r][0]))
   else $error("record of slot %0d started after two cycles before its due cycle", slot_r);
 
   a_cut_flagged :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trailer_taken && stream_cut |-> trailer_data_r.status[ST_DUP_DEADLINE])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) trailer_taken && stream_cut |-> trailer_data_r.status[ST_DUP_DEADLINE])
   else $error("records of slot %0d dropped without the deadline bit", slot_r);
 
   a_trailer_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      trailer_taken |-> TRACKS_W'(trailer_data_r.tracks) == first_taken_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) trailer_taken |-> TRACKS_W'(trailer_data_r.tracks) == first_taken_r)
   else
     $error(
         "trailer of slot %0d counts %0d records, %0d sent",
@@ -751,14 +770,19 @@ module eam_out
     );
 
   a_discard_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_discard_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $past(
+      i_rst_n
+  ) && o_discard_valid |-> $past(
       state_r
   ) == SEQ_RECORDS)
   else $error("discard outside an event's records");
 
   a_release_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_release_valid ##1 o_release_valid |-> o_release_slot == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_release_valid ##1 o_release_valid |-> o_release_slot == $past(
       o_release_slot
   ) + 1'b1)
   else $error("slot %0d released out of slot order", o_release_slot);
@@ -781,8 +805,9 @@ module eam_out
   end
 
   a_trailer_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      follow_r && due_now[follow_slot_r] |-> o_tvalid && o_tlast && slot_r == follow_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) follow_r && due_now[follow_slot_r] |-> o_tvalid && o_tlast && slot_r == follow_slot_r)
   else $error("trailer of slot %0d not presented after the previous trailer", follow_slot_r);
 `endif
 
