@@ -129,7 +129,9 @@ module eam_data_org
   // ==========================================================================
 `ifndef SYNTHESIS
   a_hwm_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hwm_fifo <= 16'(BROADCAST_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_hwm_fifo <= 16'(BROADCAST_DEPTH));
 `endif
 
 endmodule

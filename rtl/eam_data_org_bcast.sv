@@ -237,22 +237,27 @@ module eam_data_org_bcast
   // ==========================================================================
 `ifndef SYNTHESIS
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~i_head_valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (o_pop & ~i_head_valid) == '0);
 
   a_end_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_match_end.valid |=> !o_match_end.valid [* END_GAP])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_match_end.valid |=> !o_match_end.valid [* END_GAP])
   else $error("match end within %0d cycles of the last one", END_GAP);
 
   a_end_flags_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish |-> !i_flags_full);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) finish |-> !i_flags_full);
 
   // Every superstrip of a finished event was broadcast before its match end
   a_end_after_bcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && !abort |-> take_head == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) finish && !abort |-> take_head == '0);
 
   a_entry_armed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_head != '0 |-> armed_r[slot_r])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) take_head != '0 |-> armed_r[slot_r])
   else $error("entry of slot %0d before its event started", slot_r);
 
   logic [LAYERS-1:0] discard_current;
@@ -263,8 +268,9 @@ module eam_data_org_bcast
   end
 
   a_discard_current :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      armed_r[slot_r] |-> discard_current == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) armed_r[slot_r] |-> discard_current == '0)
   else $error("slot %0d restarted with entries of its aborted event left", slot_r);
 
   logic [LAYERS-1:0] owed;
@@ -275,11 +281,13 @@ module eam_data_org_bcast
   end
 
   a_normal_finish_started :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish && !abort |-> owed == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) finish && !abort |-> owed == '0)
   else $error("slot %0d finished without an abort while a joined layer had not started", slot_r);
 
   a_start_unsynced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !synced_r |-> armed_r == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !synced_r |-> armed_r == '0);
 `endif
 
 endmodule

@@ -116,20 +116,24 @@ module eam_data_org_fifo #(
   // ==========================================================================
 `ifndef SYNTHESIS
   a_pop_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_head_valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_pop |-> o_head_valid)
   else $error("pop of an empty FIFO");
 
   a_push_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < COUNT_W'(DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_push |-> count_r < COUNT_W'(DEPTH))
   else $error("push into a full FIFO");
 
   a_buffer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      3'(buffer_count_r) + 3'(in_flight_r) <= 3'(BUFFER));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 3'(buffer_count_r) + 3'(in_flight_r) <= 3'(BUFFER));
 
   a_count_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == ram_count_r + COUNT_W'(in_flight_r) + COUNT_W'(buffer_count_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) count_r == ram_count_r + COUNT_W'(in_flight_r) + COUNT_W'(buffer_count_r));
 `endif
 
 endmodule

@@ -452,28 +452,33 @@ module eam_data_org_lane
   // ==========================================================================
 `ifndef SYNTHESIS
   a_index_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merge_stored |-> index_r < INDEX_W'(MAX_STUBS))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) merge_stored |-> index_r < INDEX_W'(MAX_STUBS))
   else $error("layer %0d stores more than %0d stubs in one event", LAYER, MAX_STUBS);
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      merge_stub |-> merge_entry.count <= SS_COUNT_W'(SS_CAP));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) merge_stub |-> merge_entry.count <= SS_COUNT_W'(SS_CAP));
 
   a_fifo_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_count <= FIFO_COUNT_W'(BROADCAST_DEPTH) && stub_count_r <= o_count);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_count <= FIFO_COUNT_W'(BROADCAST_DEPTH) && stub_count_r <= o_count);
 
   a_end_pushed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push_end |-> o_count < FIFO_COUNT_W'(BROADCAST_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) push_end |-> o_count < FIFO_COUNT_W'(BROADCAST_DEPTH))
   else $error("layer %0d drops an END", LAYER);
 
   a_start_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      read_start |-> !(merge_valid_r && merge_slot_r == token_r.slot
-      && (merge_kind_r == TOKEN_START || merge_kind_r == TOKEN_STUB && !merge_end_r))
-      && !(write_stored_r && write_slot_r == token_r.slot))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_start |-> !(merge_valid_r && merge_slot_r == token_r.slot && (
+                      merge_kind_r == TOKEN_START || merge_kind_r == TOKEN_STUB && !merge_end_r)) &&
+      !(write_stored_r && write_slot_r == token_r.slot))
   else $error("layer %0d starts slot %0d with its last event still in flight", LAYER, token_r.slot);
 
   // Event state as the token stream implies it
@@ -488,23 +493,31 @@ module eam_data_org_lane
   end
 
   a_start_ends_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_start |-> token_r.ends == open_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) read_start |-> token_r.ends == open_r)
   else $error("layer %0d: START with ends %0b while open %0b", LAYER, token_r.ends, open_r);
 
   a_token_open_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      token_r.valid && !read_start |-> open_r && token_r.slot == open_slot_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) token_r.valid && !read_start |-> open_r && token_r.slot == open_slot_r)
   else $error("layer %0d: token of slot %0d outside its event", LAYER, token_r.slot);
 
   a_end_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      token_r.valid && token_r.kind == TOKEN_END |-> !token_r.ends);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) token_r.valid && token_r.kind == TOKEN_END |-> !token_r.ends);
 
   a_capped_not_stored :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_capped_r && write_stored_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(write_capped_r && write_stored_r));
 
   a_overflow_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) overflow_new |=> overflow_r[$past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) overflow_new |=> overflow_r[$past(
       write_slot_r
   )]);
 `endif
