@@ -365,17 +365,21 @@ module eam_dup
   end
 
   a_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      group_push_r |-> 32'(fifo_count_r) < FIFO_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) group_push_r |-> 32'(fifo_count_r) < FIFO_DEPTH)
   else $error("track FIFO overflow: comb issued without room");
 
   a_prefetch_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(prefetch_count_r) + 32'(fifo_read_inflight_r) <= PREFETCH_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'(prefetch_count_r) + 32'(fifo_read_inflight_r) <= PREFETCH_DEPTH)
   else $error("prefetch queue overflow");
 
   a_last_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_track[0].last |-> in_valid == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_track[0].last |-> in_valid == '0)
   else $error("event end shares its cycle with tracks");
 `endif
 

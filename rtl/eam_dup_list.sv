@@ -259,48 +259,59 @@ module eam_dup_list
   // ==========================================================================
 `ifndef SYNTHESIS
   a_list_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'($countones(
       fill_valid_r
   )) <= TRACK_CAP)
   else $error("keep list holds more than %0d tracks", TRACK_CAP);
 
   a_free_entries :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (written & fill_valid_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (written & fill_valid_r) == '0)
   else $error("track written over a kept entry");
 
   a_keep_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_keep & ~i_write) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (i_keep & ~i_write) == '0)
   else $error("track kept without its entry written");
 
   a_removed_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_removed & ~fill_valid_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (i_removed & ~fill_valid_r) == '0)
   else $error("removal of an entry that is not kept");
 
   a_close_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_close |-> i_keep == '0 && i_removed == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_close |-> i_keep == '0 && i_removed == '0)
   else $error("event closed in a cycle that keeps or removes tracks");
 
   a_close_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close |-> !drain_busy_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_close |-> !drain_busy_r)
   else $error("event closed while the other bank drains");
 
   for (genvar n = 0; n < LANES; n++) begin : g_free_check
     a_free_one_hot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write[n] |-> $onehot(free_r[n]))
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_write[n] |-> $onehot(
+        free_r[n]
+    ))
     else $error("no free entry preallocated for position %0d", n);
   end
 
   a_drain_one_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      drain_busy_r && drain_valid_r != '0 |-> $onehot(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) drain_busy_r && drain_valid_r != '0 |-> $onehot(
       drain_head
   ))
   else $error("age order of the drained list is broken");
 
   a_out_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_track.valid || o_track.last) && !i_track_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) (o_track.valid || o_track.last) && !i_track_ready |=> $stable(
       o_track
   ))
   else $error("kept track changed while not taken");

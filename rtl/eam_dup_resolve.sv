@@ -418,19 +418,27 @@ module eam_dup_resolve
   // ==========================================================================
 `ifndef SYNTHESIS
   a_end_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && last_r |-> lanes_r == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) valid_r && last_r |-> lanes_r == '0)
   else $error("event end carries tracks");
 
   a_lanes_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lanes_r != '0 |-> valid_r)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) lanes_r != '0 |-> valid_r)
   else $error("tracks without a group");
 
   a_count_mirror :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(i_list_valid))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'(count_r) == $countones(
+      i_list_valid
+  ))
   else $error("kept count differs from the valid bits");
 
   a_count_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'($countones(
       (i_list_valid & ~o_removed)
   )) + 32'($countones(
       o_keep
@@ -439,21 +447,24 @@ module eam_dup_resolve
 
   for (genvar n = 0; n < LANES; n++) begin : g_pair_check
     a_pair_earlier :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        lanes_r[n] |-> (pair_dup_r[n] >> n) == '0)
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) lanes_r[n] |-> (pair_dup_r[n] >> n) == '0)
     else $error("lane %0d has a pair bit for itself or a later lane", n);
   end
 
   a_early_close_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) early_close && lanes_r != '0 |-> cut_now)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) early_close && lanes_r != '0 |-> cut_now)
   else $error("tracks kept in the cycle their event was closed at its deadline");
 
   a_skip_tracks_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_now |-> o_keep == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) skip_now |-> o_keep == '0)
   else $error("track of an event closed at its deadline kept");
 
   a_report_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close |=> !close)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) close |=> !close)
   else $error("event reported twice");
 `endif
 
