@@ -231,67 +231,80 @@ module eam_link_rx
   end
 
   a_one_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(start && stub_kept) && !(end_before && end_after) && !(start && end_after)
-      && !(stub_kept && end_before))
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(start && stub_kept) && !(end_before && end_after) && !(start && end_after) &&
+      !(stub_kept && end_before))
   else $error("two tokens in one cycle");
 
   a_push_tracks_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push_open_r == (mode_r == MODE_IN) && (!push_open_r || push_slot_r == slot_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) push_open_r == (mode_r == MODE_IN) && (!push_open_r || push_slot_r == slot_r));
 
   a_push_ends_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && push_entry.kind == TOKEN_START |-> push_entry.ends == push_open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) push && push_entry.kind == TOKEN_START |-> push_entry.ends == push_open_r);
 
   a_push_stub_end_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && push_entry.kind != TOKEN_START |-> push_open_r && push_entry.slot == push_slot_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) push && push_entry.kind != TOKEN_START |-> push_open_r && push_entry.slot == push_slot_r);
 
   a_tready_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
 
   a_rsp_for_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hdr_rsp.valid |-> beat.valid && beat.kind == BEAT_HEADER);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_hdr_rsp.valid |-> beat.valid && beat.kind == BEAT_HEADER);
 
   a_header_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat.valid && beat.kind == BEAT_HEADER |-> i_hdr_rsp.valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) beat.valid && beat.kind == BEAT_HEADER |-> i_hdr_rsp.valid);
 
   a_duplicate_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hdr_rsp.valid && i_hdr_rsp.action == HDR_DUPLICATE |-> mode_header == MODE_IN);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_hdr_rsp.valid && i_hdr_rsp.action == HDR_DUPLICATE |-> mode_header == MODE_IN);
 
   a_abort_inside :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> mode_r == MODE_IN);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_abort |-> mode_r == MODE_IN);
 
   a_abort_then_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort && header_beat |-> mode_nxt == (action == HDR_ENTER ? MODE_IN : MODE_DROP));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_abort && header_beat |-> mode_nxt == (action == HDR_ENTER ? MODE_IN : MODE_DROP));
 
   a_abort_after_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort && !header_beat |-> mode_nxt == MODE_LATE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_abort && !header_beat |-> mode_nxt == MODE_LATE);
 
   a_start_ends_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind == TOKEN_START |-> o_token.ends == out_open_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid && o_token.kind == TOKEN_START |-> o_token.ends == out_open_r);
 
   a_stub_end_when_open :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind != TOKEN_START |-> out_open_r && o_token.slot == out_slot_r);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid && o_token.kind != TOKEN_START |-> out_open_r && o_token.slot == out_slot_r);
 
   a_kept_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(kept_r) <= MAX_STUBS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) 32'(kept_r) <= MAX_STUBS);
 
   a_token_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid |-> o_token.kind inside {TOKEN_START, TOKEN_STUB, TOKEN_END});
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid |-> o_token.kind inside {TOKEN_START, TOKEN_STUB, TOKEN_END});
 
   a_end_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
 `endif
 
 endmodule

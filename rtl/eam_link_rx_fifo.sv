@@ -56,21 +56,24 @@ module eam_link_rx_fifo
   // ==========================================================================
 `ifndef SYNTHESIS
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(held_r) - 32'(pop) + 32'(i_push) <= TOKEN_QUEUE_DEPTH)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) 32'(held_r) - 32'(pop) + 32'(i_push) <= TOKEN_QUEUE_DEPTH)
   else $error("link token queue overflow");
 
   // Each token leaves two cycles after its push, unchanged, and no other token leaves
   a_token_delay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_push |=> ##1 o_token.valid
-      && token_entry_t'({o_token.kind, o_token.ends, o_token.slot, o_token.stub})
-      == $past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_push |=> ##1 o_token.valid &&
+      token_entry_t'({o_token.kind, o_token.ends, o_token.slot, o_token.stub}) == $past(
       i_push_entry, 2
   ));
 
   a_token_pushed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_push |=> ##1 !o_token.valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !i_push |=> ##1 !o_token.valid);
 `endif
 
 endmodule

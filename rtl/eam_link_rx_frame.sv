@@ -259,22 +259,26 @@ module eam_link_rx_frame
   // ==========================================================================
 `ifndef SYNTHESIS
   a_req_or_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_hdr_req.valid && |o_close.valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(o_hdr_req.valid && |o_close.valid));
 
   a_close_on_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |close_nxt.valid |-> i_tlast);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) |close_nxt.valid |-> i_tlast);
 
   a_good_only_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((o_close.good | o_close.overlong) & ~o_close.valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) ((o_close.good | o_close.overlong) & ~o_close.valid) == '0);
 
   // Frame 1 has seen no count beat yet
   a_no_close_after_header :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_close.valid[1]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !o_close.valid[1]);
 
   a_outside_after_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_abort && !(pending[PENDING] && !i_duplicate) |=> base_r.state == FRAME_OUTSIDE);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_abort && !(pending[PENDING] && !i_duplicate) |=> base_r.state == FRAME_OUTSIDE);
 `endif
 
 endmodule
