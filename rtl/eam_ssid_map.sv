@@ -137,11 +137,12 @@ module eam_ssid_map
   // ==========================================================================
 `ifndef SYNTHESIS
   a_one_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_valid));
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) $onehot0(read_valid));
 
   a_rdata_zero_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_table_rdata.valid |-> o_table_rdata.data == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !o_table_rdata.valid |-> o_table_rdata.data == '0);
 `endif
 
 endmodule

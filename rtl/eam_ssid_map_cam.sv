@@ -78,14 +78,18 @@ module eam_ssid_map_cam
   // ==========================================================================
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !count_r[COUNT_W-1])
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> !count_r[COUNT_W-1])
   else $error("duplicate CAM written past %0d entries", ENTRIES);
 
   a_write_decided :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> i_decide && !i_clear);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_write |-> i_decide && !i_clear);
 
   a_no_hit_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write |-> !o_hit);
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) i_write |-> !o_hit);
 `endif
 
 endmodule

@@ -311,35 +311,45 @@ module eam_ssid_map_lane
   // ==========================================================================
 `ifndef SYNTHESIS
   a_write_without_stubs :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_map_write && lookup))
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) !(i_map_write && lookup))
   else $error("module map written while a stub is looked up");
 
   a_one_readback :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(i_map_read && (read_wait_r || i_hot_read)));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(i_map_read && (read_wait_r || i_hot_read)));
 
   a_readback_sources :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_issued_r && hot_read_valid_r));
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !(read_issued_r && hot_read_valid_r));
 
   a_readback_zero_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_read_valid |-> o_read_data == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !o_read_valid |-> o_read_data == '0);
 
   a_one_drop_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) $onehot0(
       {o_strobe[CLS_DROP_SECTOR], o_strobe[CLS_DROP_HOT], o_strobe[CLS_DROP_DUPLICATE]}
   ));
 
   a_end_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid && o_token.kind == TOKEN_END |-> !o_token.ends);
 
   a_ends_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stage5_r.token.valid && stage5_r.token.ends |=> o_token.valid);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) stage5_r.token.valid && stage5_r.token.ends |=> o_token.valid);
 
   a_stub_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_token.valid && o_token.kind == TOKEN_STUB |-> 32'(o_token.ss) < SUPERSTRIPS);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) o_token.valid && o_token.kind == TOKEN_STUB |-> 32'(o_token.ss) < SUPERSTRIPS);
 `endif
 
 endmodule
