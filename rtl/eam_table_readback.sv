@@ -32,16 +32,21 @@ module eam_table_readback
   // ==========================================================================
 `ifndef SYNTHESIS
   a_rdata_follows_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_hit |=> o_table_rdata.valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_read_hit |=> o_table_rdata.valid)
   else $error("%m: readback gave no data");
 
   a_rdata_only_after_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read_hit |=> !o_table_rdata.valid)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !i_read_hit |=> !o_table_rdata.valid)
   else $error("%m: readback data without a read");
 
   a_rdata_zero_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_table_rdata.valid |-> o_table_rdata.data == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !o_table_rdata.valid |-> o_table_rdata.data == '0)
   else $error("%m: readback data driven while not valid");
 `endif
 

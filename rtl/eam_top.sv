@@ -496,11 +496,14 @@ module eam_top
   // Banks take, skip and sweep in lockstep, so bank 0's hold and skips stand for all of them
   for (genvar bank = 1; bank < BANKS; bank++) begin : g_bank_lockstep
     a_banks_skip_together :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) not_scanned[bank] == not_scanned[0]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) not_scanned[bank] == not_scanned[0]);
 
     a_banks_hold_together :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        copy_hold[bank] == copy_hold[0] && sweep_busy[bank] == sweep_busy[0]);
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) copy_hold[bank] == copy_hold[0] && sweep_busy[bank] == sweep_busy[0]);
   end
 `endif
 
