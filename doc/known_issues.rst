@@ -71,15 +71,6 @@ Weaknesses found by reasoning or in review
   If the broadcast finished a slot only after the slot had opened again, the new event's STARTs
   would be refused, which needs the broadcast to fall a whole event behind the trailer. Neither
   case is tested.
-- The event manager's and the banks' assertions of the form ``A |=> B`` check the first cycle
-  after a reset of one cycle. The top-level testbench raises the reset at a clock edge, and
-  ``disable iff (!i_rst_n)`` reads the reset after that edge, so an attempt started in the
-  reset's only cycle is not disabled. ``top_sweep_reset`` seed 1 failed the bank's
-  ``a_flags_held`` in this way, also on the RTL with comb's reset taken from its input, when a
-  block added to ``tb_eam_top`` ahead of the stimulus shifted the random draws and put a
-  one-cycle reset in a usage scan. The block now stands last in the testbench, which keeps the
-  draws and the tests' resets as they were. comb's assertions take the sampled reset
-  (``$sampled``) for this reason, and the other units' assertions were not changed.
 - Which events the banks skip is known at the ports only in a rated stream. The model marks an
   event as possibly skipped when the run of openings it belongs to broke the rated stream (an
   opening less than 144 cycles after the one before, or an input closed more than 137 cycles
@@ -334,9 +325,6 @@ cover is listed here.
   passed there on 8 cores (``make test TAGS=long SIMS=verilator``), with the simulator's shares.
 - Found in review and not mended:
 
-  - The bank's gate-open assertions on the copy, flag and scan clocks look two or three cycles
-    back into a short reset, so they can fail falsely after a reset of one to three cycles in
-    traffic.
   - ``a_copy_from_source`` holds by construction.
   - The latch and pattern gates are checked open only on their enables.
   - The gate monitor does not fail when it checked no quiet bank edge.
