@@ -1289,7 +1289,10 @@ lets every flop take the shift clock, and it is held low in operation.
 Reset
 -----
 
-The block has one clock domain with one synchronous active-low reset. While
+The block has one clock domain with one synchronous active-low reset, which
+has no minimum length. A reset held low for a single clock edge has its full
+effect, and in the first cycle after it every register, counter and rule acts
+on its reset value. While
 ``i_rst_n`` is low every TREADY, AWREADY, WREADY and ARREADY output is low and
 every TVALID, BVALID and RVALID output is low, so no port accepts a transfer
 during reset. Reset frees every slot, clears status, counters and the ID state,
