@@ -36,6 +36,7 @@ package eam_tb_reset_pkg;
     localparam int CALIBRATE_LIMIT = 600;
     localparam int MARGIN = 3;  // reset starts swept past each side of its target
     localparam int POWER_EVENTS = 16;
+    localparam int HEADER_RESETS = 6;
 
     tb_track reset_pool[$];
     int resets_done;
@@ -55,6 +56,8 @@ package eam_tb_reset_pkg;
         "top_reset_power_two": power_stream(2);
         "top_reset_traffic": traffic_resets();
         "top_reset_phase": phase_sweep();
+        "top_reset_power_header": power_header();
+        "top_reset_traffic_header": traffic_header();
         default: env.fail({"unknown test ", name});
       endcase
       foreach (env.model.scanned[i])
@@ -70,12 +73,12 @@ package eam_tb_reset_pkg;
     // number of rising edges. Rising edges are counted, because a simulator may take the
     // clock's initial value for a falling edge at time zero. The links hold their beats through
     // the reset, so that the first cycle's header and loader beat wait at the ports as it ends.
-    task power_up(int cycles, int index, logic [127:0] beat, tb_event ev);
+    task power_up(int cycles, int index, logic [127:0] beat, tb_event ev, bit every_layer = 0);
       if ($time != 0 || env.vif.rst_n !== 1'b0) begin
         env.fail("stimulus: the power-up reset did not start at time zero");
       end
       env.hold_in_reset = 1;
-      first_cycle_stimulus(beat, ev);
+      first_cycle_stimulus(beat, ev, every_layer);
       repeat (cycles) @(posedge env.vif.clk);
       fork
         begin
@@ -109,10 +112,11 @@ package eam_tb_reset_pkg;
 
     // In the first cycle after reset a header waits on one link, a loader beat and an AXI4-Lite
     // access are presented. Links that restart with the block drop the beats they held.
-    function void first_cycle_stimulus(logic [127:0] beat, tb_event ev);
+    // With every_layer set the header waits on all six links.
+    function void first_cycle_stimulus(logic [127:0] beat, tb_event ev, bit every_layer = 0);
       int header_layer = $urandom % LAYERS;
       for (int layer = 0; layer < LAYERS; layer++) begin
-        if (layer == header_layer || $urandom % 2) env.stub_queue[layer].delete();
+        if (every_layer || layer == header_layer || $urandom % 2) env.stub_queue[layer].delete();
       end
       foreach (ev.skew[layer]) ev.skew[layer] = 0;
       env.send(ev, env.now);
@@ -121,14 +125,34 @@ package eam_tb_reset_pkg;
         begin
           wait (env.vif.rst_n === 1'b1);
           @(posedge env.vif.clk);
-          check_value($sformatf("header on layer %0d in the first cycle after reset", header_layer),
-                      env.vif.stub_tvalid[header_layer] === 1'b1
-                      && env.vif.stub_tready[header_layer] === 1'b1
-                      && env.vif.stub_tuser[header_layer] == BEAT_HEADER,
-                      1);
+          for (int layer = 0; layer < LAYERS; layer++) begin
+            if (!every_layer && layer != header_layer) continue;
+            check_value($sformatf("header on layer %0d in the first cycle after reset", layer),
+                        env.vif.stub_tvalid[layer] === 1'b1
+                        && env.vif.stub_tready[layer] === 1'b1
+                        && env.vif.stub_tuser[layer] == BEAT_HEADER,
+                        1);
+          end
         end
       join_none
     endfunction
+
+    // One ID on every layer with the run bit clear: each layer counts a refused header, the ID
+    // counts one refused event, and nothing is counted as a dead header
+    task check_refused_headers(string what);
+      logic [31:0] value;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        logic [11:0] base = REG_LAYER_COUNTERS + 12'(layer) * REG_LAYER_STRIDE;
+        env.axil_read(base + 12'(4 * LC_REFUSED), value);
+        check_value($sformatf("%s: refused headers on layer %0d", what, layer), value, 1);
+        env.axil_read(base + 12'(4 * LC_DEAD_HEADER), value);
+        check_value($sformatf("%s: dead headers on layer %0d", what, layer), value, 0);
+      end
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_REFUSED), value);
+      check_value($sformatf("%s: refused events", what), value, 1);
+      env.axil_read(REG_EVENT_COUNTERS + 12'(4 * EC_ACCEPTED), value);
+      check_value($sformatf("%s: events accepted", what), value, 0);
+    endtask
 
     task first_cycle_access(int index, int road);
       logic [31:0] value;
@@ -293,9 +317,73 @@ package eam_tb_reset_pkg;
       end
     endtask
 
+    // A dead-layer mask, majority and run written ahead of each reset of one cycle, then one ID
+    // on every layer in the first cycle after it, which the rules must refuse with the reset
+    // values
+    task traffic_header();
+      tb_track tracks[$];
+      int roads[$];
+      int first;
+      longint start;
+      count_setup(tracks, roads);
+      reset_pool = tracks;
+      env.timing_checks = 0;
+      env.loose_stages = 1;
+      for (int k = 0; k < HEADER_RESETS; k++) begin
+        logic [LAYERS-1:0] dead = LAYERS'(1 + $urandom % ((1 << LAYERS) - 1));
+        longint reset_at;
+        int restored;
+        env.axil_write(REG_DEAD_LAYERS, 32'(dead));
+        env.axil_write(REG_MAJORITY, 32'(4 + $urandom % 2));
+        env.set_run(1);
+        start = env.now + LEAD_IN;
+        reset_at = start + (k % 2 ? 30 + $urandom % 200 : 6 + $urandom % 10);
+        env.send(traffic_event(), start);
+        reset_from(reset_at, 1, $sformatf("dead layers 0x%02h, %0d cycles after an opening", dead,
+                                          reset_at - start));
+        restored = loaded_road();
+        first_cycle_stimulus(pattern_beat(restored, env.tables.pattern[restored][71:0], 1'b1),
+                             empty_event(0), 1);
+        env.wait_inputs();
+        repeat (8) @(posedge env.vif.clk);
+        check_refused_headers($sformatf("reset %0d", k));
+        env.check_counters();
+        restore_loaded();
+        env.set_run(1);
+        env.send(traffic_event(), env.now + LEAD_IN);
+        env.drain();
+      end
+
+      // A last stream with the reset values, drained and checked whole
+      first = env.model.serial;
+      start = env.now + LEAD_IN;
+      for (int i = 0; i < 4; i++) begin
+        env.send(traffic_event(), start + i * PERIOD);
+        env.wait_until(start + i * PERIOD + 20);
+      end
+      env.drain();
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+
     // ------------------------------------------------------------------------
     // POWER-UP
     // ------------------------------------------------------------------------
+    // A reset of one edge from the initial state with one ID on every layer in the first cycle
+    // after it, refused because the run bit is clear
+    task power_header();
+      int first_road;
+      next_id = 16'($urandom);
+      first_road = env.random_road();
+      env.road_taken[first_road] = 1;
+      power_up(1, 0, pattern_beat(first_road, 72'($urandom), 1'b1), empty_event(0), 1);
+      env.wait_inputs();
+      repeat (8) @(posedge env.vif.clk);
+      check_refused_headers("power-up");
+      env.check_counters();
+      readback_check(TARGET_PATTERN, first_road);
+    endtask
+
     // A reset of one or two edges from the initial state, the first cycle after it, then maps,
     // constants and patterns, and a stream with loader beats during run and a second load
     task power_stream(int cycles);
