@@ -1,7 +1,9 @@
 // Event manager: header decisions, slot table, deadlines and flush.
 module eam_evt_mgr
   import eam_pkg::*;
-(
+#(
+    parameter int BANKS = 16
+) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     // Configuration
@@ -49,6 +51,7 @@ module eam_evt_mgr
   // a beat takes them as they stood in the cycle before the beat. A write that takes effect in
   // the opening cycle then applies from the next opening on.
   localparam int ACTIVE_DELAY = RSP_LATENCY + 1;
+  localparam snapshot_t RESET_ACTIVE = reset_snapshot(BANKS);
 
   if (HDR_LATENCY != 3) begin : g_latency_check
     $error("eam_evt_mgr decides headers with a fixed latency of 3 cycles");
@@ -220,11 +223,11 @@ module eam_evt_mgr
     end
   end
 
-  // Reset fills the line with cfg's reset values, so that an event opened right after reset
-  // takes them
+  // Reset fills the line with constants, not with cfg's output, because that output still holds
+  // the values from before a reset of one cycle at its only edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      active_r <= {ACTIVE_DELAY{i_active}};
+      active_r <= {ACTIVE_DELAY{RESET_ACTIVE}};
     end else begin
       active_r <= {active_r[ACTIVE_DELAY-2:0], i_active};
     end
@@ -603,6 +606,10 @@ module eam_evt_mgr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
       busy
   )) == ((in_flight == '0 && busy[oldest_slot]) ? SLOTS : 32'(in_flight)));
+
+  // The line's reset values are cfg's
+  a_reset_active :
+  assert property (@(posedge i_clk) !i_rst_n |=> i_active == RESET_ACTIVE);
 
   // The header that opens an event enters it
   a_open_entered :

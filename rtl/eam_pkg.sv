@@ -387,6 +387,23 @@ package eam_pkg;
     logic filter_enable;  // fine filter on for the sets that enable it
   } snapshot_t;
 
+  // Threshold registers after reset
+  function automatic snapshot_t reset_snapshot(int banks);
+    snapshot_t snapshot;
+    snapshot = '0;
+    snapshot.majority = RESET_MAJORITY;
+    snapshot.bank_enable = 16'((33'd1 << banks) - 1);
+    snapshot.chi2_cut = RESET_CHI2_CUT;
+    snapshot.chi2_cut_5p = RESET_CHI2_CUT_5P;
+    snapshot.dup_threshold = RESET_DUP_THRESHOLD;
+    snapshot.out_latency = RESET_OUT_LATENCY;
+    snapshot.input_deadline = RESET_INPUT_DEADLINE;
+    snapshot.enc_deadline = RESET_ENC_DEADLINE;
+    snapshot.comb_deadline = RESET_COMB_DEADLINE;
+    snapshot.dup_deadline = RESET_DUP_DEADLINE;
+    return snapshot;
+  endfunction
+
   // ==========================================================================
   // LINK_RX AND EVT_MGR
   // ==========================================================================

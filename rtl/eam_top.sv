@@ -209,7 +209,9 @@ module eam_top
       .i_veto(veto)
   );
 
-  eam_evt_mgr u_evt_mgr (
+  eam_evt_mgr #(
+      .BANKS(BANKS)
+  ) u_evt_mgr (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_active(active_cfg),
