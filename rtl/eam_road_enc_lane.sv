@@ -206,7 +206,9 @@ module eam_road_enc_lane
   // MASK ADDRESS COPIES
   // ==========================================================================
   // Each copy takes the index only for a road of its own banks and is zero otherwise. Equal
-  // copies would be merged by synthesis back into one register driving every bank.
+  // copies would be merged by synthesis back into one register driving every bank. Reset
+  // clears the copies, which a reset of one edge would otherwise load from the select stage as
+  // it stood before the reset.
   logic [COPIES-1:0] copy_load;
   logic [COPIES-1:0][INDEX_W-1:0] mask_index_r;
 
@@ -217,8 +219,12 @@ module eam_road_enc_lane
   end
 
   always_ff @(posedge i_clk) begin
-    for (int copy = 0; copy < COPIES; copy++) begin
-      mask_index_r[copy] <= copy_load[copy] ? {select_group_r, bit_index} : '0;
+    if (!i_rst_n) begin
+      mask_index_r <= '0;
+    end else begin
+      for (int copy = 0; copy < COPIES; copy++) begin
+        mask_index_r[copy] <= copy_load[copy] ? {select_group_r, bit_index} : '0;
+      end
     end
   end
 
