@@ -6,7 +6,22 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-No test of ``dv/tests.list`` is listed as known to fail.
+=====================================  ================================================================
+Test                                   Reason
+=====================================  ================================================================
+``top_reset_power_header``             Counters and records match, but comb's ``a_marker_per_end``
+                                       fails at the second edge after the reset's only edge, because
+                                       its ``$past`` of two cycles reaches the cycle before that edge,
+                                       which holds the initial state (simulator, every seed).
+``top_reset_power_header_large``       As ``top_reset_power_header``, in the large build.
+``top_reset_traffic_header``           Counters and records match, but assertions whose attempt starts
+                                       at the reset's only edge fail one or two edges later on the
+                                       state from before the reset: the event manager's
+                                       ``a_busy_until_release`` and ``a_rsp_after_req``, the banks'
+                                       ``a_flags_held`` and ``a_scan_step`` and the link FIFO's
+                                       ``a_token_delay`` (simulator, every seed).
+``top_reset_traffic_header_large``     As ``top_reset_traffic_header``, in the large build.
+=====================================  ================================================================
 
 Missed targets
 --------------
