@@ -9,17 +9,20 @@ between double backquotes, and covers every simulator and seed of that test.
 =====================================  ================================================================
 Test                                   Reason
 =====================================  ================================================================
-``top_reset_power_header``             Counters and records match, but comb's ``a_marker_per_end``
-                                       fails at the second edge after the reset's only edge, because
-                                       its ``$past`` of two cycles reaches the cycle before that edge,
-                                       which holds the initial state (simulator, every seed).
+``top_reset_power_header``             Counters and records match, but assertions fail on the state
+                                       from before the reset's only edge. In the simulator comb's
+                                       ``a_marker_per_end`` fails at the second edge after it, because
+                                       its ``$past`` of two cycles reaches the cycle before that edge.
+                                       In Verilator the banks' ``a_copy_gate_open`` and
+                                       ``a_flag_gate_open`` fail on their beat and end histories, and
+                                       in seed 3 comb's ``a_outputs_cleared`` fails at the reset edge.
 ``top_reset_power_header_large``       As ``top_reset_power_header``, in the large build.
-``top_reset_traffic_header``           Counters and records match, but assertions whose attempt starts
-                                       at the reset's only edge fail one or two edges later on the
-                                       state from before the reset: the event manager's
-                                       ``a_busy_until_release`` and ``a_rsp_after_req``, the banks'
-                                       ``a_flags_held`` and ``a_scan_step`` and the link FIFO's
-                                       ``a_token_delay`` (simulator, every seed).
+``top_reset_traffic_header``           Counters and records match, but in the simulator assertions
+                                       whose attempt starts at the reset's only edge fail one or two
+                                       edges later on the state from before the reset: the event
+                                       manager's ``a_busy_until_release`` and ``a_rsp_after_req``,
+                                       the banks' ``a_flags_held`` and ``a_scan_step`` and the link
+                                       FIFO's ``a_token_delay``. It passes in Verilator.
 ``top_reset_traffic_header_large``     As ``top_reset_traffic_header``, in the large build.
 =====================================  ================================================================
 
