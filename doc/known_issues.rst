@@ -285,6 +285,23 @@ Weaknesses found by reasoning or in review
   use. The model's six-layer run has left-out combinations and is not run on the RTL. At 40
   noise stubs per layer every combination that the filter vetoes is also above the chi-square
   cut, so the physics runs cannot show that a veto removes a track.
+- The top-level model applies a write of the run bit after the headers of the same cycle, while
+  the specification lets those headers see the new run bit. No test sends a header in the cycle
+  of a run write, so the difference is not exercised.
+- The readback bound is checked through polls of READBACK_STATUS. The specification gives no
+  cycle in which a register read samples its register, so a poll fails only when it is taken
+  more than the bound after the write, which is one cycle lenient if a read samples in the
+  cycle its address is taken.
+- The output checks of the first cycle of a reset run only in ``top_edge_reset_outputs``. At
+  power-up the track valid is unknown before the first clock edge, so the check stays off in the
+  other tests.
+- The bank's unit test with short resets (``am_bank_reset_short``) runs with the testbench's own
+  gate monitor off, because the monitor's beat and end history is not cleared by a reset.
+- For registers that reach control in the first cycle after a reset of one edge, the event
+  manager, cfg's outputs and strobes, and the link receiver's header path were read in full, and
+  the road encoder's mask copies were found that way. The copies of configuration in the other
+  units were read only in part. ``top_reset_power_header`` and ``top_reset_traffic_header``
+  check a header on every layer in that cycle.
 
 Clock gates of the banks
 ------------------------
