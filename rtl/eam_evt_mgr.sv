@@ -137,7 +137,7 @@ module eam_evt_mgr
   event_id_t [LAYERS-1:0] await_id;
   logic [LAYERS-1:0] trailer_valid;
   logic [LAYERS-1:0] trailer_good;
-  logic [LAYERS-1:0] trailer_overlong;
+  logic [LAYERS-1:0] overlong;
   logic [LAYERS-1:0] in_event;
 
   // Slot table writes of the header rules
@@ -308,7 +308,7 @@ module eam_evt_mgr
         .i_agreed            (agreed),
         .o_trailer_valid     (trailer_valid[layer]),
         .o_trailer_good      (trailer_good[layer]),
-        .o_trailer_overlong  (trailer_overlong[layer]),
+        .o_overlong          (overlong[layer]),
         .o_in_event_pre      (in_event_pre[layer]),
         .o_in_event_hdr      (in_event_hdr[layer]),
         .o_abort             (o_layer_abort[layer]),
@@ -416,7 +416,7 @@ module eam_evt_mgr
       .i_layer_hot       (layer_hot),
       .i_trailer_valid   (trailer_valid),
       .i_trailer_good    (trailer_good),
-      .i_trailer_overlong(trailer_overlong),
+      .i_overlong_reached(overlong),
       .i_out_start       (out_start_s2_r),
       .i_out_start_slot  (out_start_slot_s2_r),
       .i_flush           (flush_s2_r),

@@ -20,7 +20,7 @@ module eam_evt_mgr_layer
     // Trailer and abort
     output logic                                          o_trailer_valid,
     output logic                                          o_trailer_good,
-    output logic                                          o_trailer_overlong,
+    output logic                                          o_overlong,
     output logic                                          o_in_event_pre,
     output logic                                          o_in_event_hdr,
     output logic                                          o_abort,
@@ -43,7 +43,7 @@ module eam_evt_mgr_layer
   logic abort_r, abort_nxt;
   logic trailer_valid;
   logic trailer_good;
-  logic trailer_overlong;
+  logic overlong;
   logic closed;
   logic [SLOTS-1:0] oldest_match;
   logic [SLOTS-1:0] oldest_match_other;
@@ -85,12 +85,12 @@ module eam_evt_mgr_layer
   always_comb begin
     trailer_valid = i_close.valid[0];
     trailer_good = i_close.good[0];
-    trailer_overlong = i_close.overlong[0];
+    overlong = i_close.overlong[0];
     for (int frame = CLOSE_FRAMES - 1; frame >= 1; frame--) begin
       if (restart_r[frame]) begin
         trailer_valid = i_close.valid[frame];
         trailer_good = i_close.good[frame];
-        trailer_overlong = i_close.overlong[frame];
+        overlong = i_close.overlong[frame];
       end
     end
   end
@@ -147,7 +147,7 @@ module eam_evt_mgr_layer
   // ==========================================================================
   assign o_trailer_valid = trailer_valid;
   assign o_trailer_good = trailer_good;
-  assign o_trailer_overlong = trailer_overlong;
+  assign o_overlong = overlong;
   assign o_abort = abort_r;
   assign o_oldest_match = oldest_match;
   assign o_oldest_match_other = oldest_match_other;

@@ -11,7 +11,7 @@ module eam_evt_mgr_table
     input  logic           [    LAYERS-1:0][     SLOTS-1:0] i_layer_hot,
     input  logic           [    LAYERS-1:0]                 i_trailer_valid,
     input  logic           [    LAYERS-1:0]                 i_trailer_good,
-    input  logic           [    LAYERS-1:0]                 i_trailer_overlong,
+    input  logic           [    LAYERS-1:0]                 i_overlong_reached,
     input  logic                                            i_out_start,
     input  logic           [    SLOT_W-1:0]                 i_out_start_slot,
     input  logic                                            i_flush,
@@ -134,7 +134,8 @@ module eam_evt_mgr_table
       end
     end
 
-    // Trailers
+    // Trailers and overlong flags. A flag comes with a stub ahead of the layer's leave, so it
+    // counts however the layer leaves.
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (i_trailer_valid[layer] && i_in_event[layer] && i_layer_hot[layer][slot]) begin
@@ -143,9 +144,9 @@ module eam_evt_mgr_table
           if (!i_trailer_good[layer]) begin
             status_pre[slot][ST_LINK_ERROR] = 1'b1;
           end
-          if (i_trailer_overlong[layer]) begin
-            status_pre[slot][ST_OVERLONG] = 1'b1;
-          end
+        end
+        if (i_overlong_reached[layer] && i_in_event[layer] && i_layer_hot[layer][slot]) begin
+          status_pre[slot][ST_OVERLONG] = 1'b1;
         end
       end
     end

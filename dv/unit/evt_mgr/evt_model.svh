@@ -337,20 +337,22 @@ class evt_model;
 
   // OTHER INPUTS
   // The close counts in the frame of the newest header of the last CLOSE_FRAMES - 1 cycles that
-  // was not a duplicate, or in frame 0 without one
+  // was not a duplicate, or in frame 0 without one. An overlong flag is picked the same way and
+  // marks the event the layer is in.
   function void close(int l, layer_close_t c);
     int s;
     int frame = 0;
     for (int k = CLOSE_FRAMES - 1; k >= 1; k--) begin
       if (restarted[l][k]) frame = k;
     end
-    if (!in_event[l] || !c.valid[frame]) return;
+    if (!in_event[l]) return;
     s = layer_slot[l];
+    if (c.overlong[frame]) status[s][ST_OVERLONG] = 1;
+    if (!c.valid[frame]) return;
     in_event[l] = 0;
     left[s][l] = 1;
     good[s][l] = c.good[frame];
     if (!c.good[frame]) status[s][ST_LINK_ERROR] = 1;
-    if (c.overlong[frame]) status[s][ST_OVERLONG] = 1;
   endfunction
 
   function void abort_layers(int s);

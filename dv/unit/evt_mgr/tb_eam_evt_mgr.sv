@@ -267,12 +267,8 @@ module tb_eam_evt_mgr;
   endfunction
 
   // A trailer with no header in the cycles before it has a verdict for frame 0 only
-  function automatic void trailer(int layer, bit good = 1, bit overlong = 0);
-    close[layer] = '{
-        valid: CLOSE_FRAMES'(1),
-        good: CLOSE_FRAMES'(good),
-        overlong: CLOSE_FRAMES'(overlong)
-    };
+  function automatic void trailer(int layer, bit good = 1);
+    close[layer] = '{valid: CLOSE_FRAMES'(1), good: CLOSE_FRAMES'(good), overlong: '0};
   endfunction
 
   // Headers presented in the last cycles, bit k for k cycles before the coming edge
@@ -284,15 +280,20 @@ module tb_eam_evt_mgr;
     end
   end
 
-  // A trailer judged in several frames. Frames whose header was not sent are left out.
+  // A trailer or an overlong flag judged in several frames. Frames whose header was not sent
+  // are left out, and a stub that carries the flag closes no frame.
   function automatic void trailer_frames(int layer, layer_close_t verdict);
     bit [CLOSE_FRAMES-1:0] sent;
     sent = {recent_hdr[layer][CLOSE_FRAMES-2:0], 1'b1};
     close[layer] = '{
         valid: verdict.valid & sent,
         good: verdict.good & verdict.valid & sent,
-        overlong: verdict.overlong & verdict.valid & sent
+        overlong: verdict.overlong & ~verdict.valid & sent
     };
+  endfunction
+
+  function automatic void overlong_flag(int layer, bit [CLOSE_FRAMES-1:0] frames);
+    trailer_frames(layer, '{valid: '0, good: '0, overlong: frames});
   endfunction
 
   function automatic void all_hdr(int id, bit [LAYERS-1:0] mask = '1);
@@ -535,15 +536,15 @@ module tb_eam_evt_mgr;
     tick(10);
     hdr(0, 300);
     tick(2);
-    trailer_frames(0, '{valid: 3'b101, good: 3'b001, overlong: 3'b100});
+    trailer_frames(0, '{valid: 3'b101, good: 3'b001, overlong: 3'b000});
     hdr(1, 300);
     tick();
-    trailer_frames(1, '{valid: 3'b011, good: 3'b001, overlong: 3'b010});
+    trailer_frames(1, '{valid: 3'b011, good: 3'b001, overlong: 3'b000});
     hdr(2, 300);
     tick();
     hdr(2, 300);
     tick();
-    trailer_frames(2, '{valid: 3'b111, good: 3'b001, overlong: 3'b110});
+    trailer_frames(2, '{valid: 3'b111, good: 3'b001, overlong: 3'b000});
     hdr(3, 301);
     tick(2);
     trailer_frames(3, '{valid: 3'b101, good: 3'b100, overlong: 3'b000});
@@ -561,7 +562,6 @@ module tb_eam_evt_mgr;
         "window: duplicates counted");
     check(s300 != NO_EVENT && slot_status[s300].invalid_layers == 6'b111000,
           "window: layers 0 to 2 left 300 by good trailers, 3 and 4 by headers");
-    check(s300 != NO_EVENT && !slot_status[s300].status[ST_OVERLONG], "window: 300 not overlong");
     check(s301 != NO_EVENT && slot_status[s301].invalid_layers == 6'b110111,
           "window: layer 3 left 301 by a good trailer");
     check(s301 != NO_EVENT && joined[s301][4] && !input_closed[s301],
@@ -1109,6 +1109,57 @@ module tb_eam_evt_mgr;
     drain();
   endtask
 
+  // Overlong flags ahead of leaves without a trailer: the input deadline, a later header and a
+  // flush. A flag counts in the frame that the headers just ahead of it select.
+  task automatic test_overlong_leave();
+    do_reset();
+    active.input_deadline = 10'd100;
+    tick(2);
+    clear_seen();
+
+    // Layer 5 is closed by the input deadline
+    all_hdr(800);
+    tick(6);
+    overlong_flag(5, 3'b001);
+    all_trailer(6'b011111);
+    tick(110);
+    expect_status(800, ST_OVERLONG, 1, "overlong, then the input deadline");
+    expect_status(800, ST_INPUT_DEADLINE, 1, "overlong, then the input deadline");
+    expect_status(800, ST_LINK_ERROR, 0, "overlong, then the input deadline");
+
+    // Layer 2 leaves by the header of the next event. A flag right behind that header belongs to
+    // the new frame, which it does not mark.
+    all_hdr(801);
+    tick(6);
+    overlong_flag(2, 3'b001);
+    all_trailer(6'b111011);
+    tick(4);
+    hdr(2, 802);
+    tick();
+    overlong_flag(2, 3'b001);
+    tick(6);
+    expect_status(801, ST_OVERLONG, 1, "overlong, then a later header");
+    expect_status(801, ST_LINK_ERROR, 1, "overlong, then a later header");
+    expect_event(802, 6'b000100, "later header");
+    expect_status(802, ST_OVERLONG, 0, "flag of the frame left behind");
+
+    // A flag right behind a duplicate stays in its frame, then a flush
+    all_hdr(802, 6'b111011);
+    tick(6);
+    hdr(0, 802);
+    tick();
+    overlong_flag(0, 3'b001);
+    tick(6);
+    expect_status(802, ST_OVERLONG, 1, "flag behind a duplicate");
+    check(strobe_seen[0][CLS_DUP_HEADER] == 1, "duplicate counted");
+    flush = 1'b1;
+    tick(6);
+    expect_status(802, ST_FLUSHED, 1, "overlong, then a flush");
+    expect_status(802, ST_OVERLONG, 1, "overlong, then a flush");
+    active = reset_active();
+    drain();
+  endtask
+
   // A flush spares the events whose output has started, also one that starts in the cycle in
   // which the flush arrives. The input of every busy event closes.
   task automatic test_flush_started();
@@ -1184,6 +1235,16 @@ module tb_eam_evt_mgr;
           plan[l][t] = '{kind: 1, id: id, verdict: '0};
           cursor[l]  = t;
         end
+        if ($urandom_range(99) < 10) begin
+          // An overlong flag, now and then right behind a header
+          t += $urandom_range(99) < 20 ? $urandom_range(2, 1) : 2 + $urandom_range(150);
+          verdict = '0;
+          for (int frame = 0; frame < CLOSE_FRAMES; frame++) begin
+            verdict.overlong[frame] = $urandom_range(99) < 60;
+          end
+          plan[l][t] = '{kind: 2, id: 0, verdict: verdict};
+          cursor[l]  = t;
+        end
         if ($urandom_range(99) >= 5) begin
           // Now and then right behind a header, with a verdict per frame
           t += $urandom_range(
@@ -1196,8 +1257,7 @@ module tb_eam_evt_mgr;
           verdict = '0;
           for (int frame = 0; frame < CLOSE_FRAMES; frame++) begin
             verdict.valid[frame] = frame == 0 || $urandom_range(99) < 80;
-            verdict.good[frame] = $urandom_range(99) >= 8;
-            verdict.overlong[frame] = $urandom_range(99) < 4;
+            verdict.good[frame]  = $urandom_range(99) >= 8;
           end
           plan[l][t] = '{kind: 2, id: 0, verdict: verdict};
           cursor[l]  = t;
@@ -1285,6 +1345,7 @@ module tb_eam_evt_mgr;
     test_refused_open_id();
     test_input_deadline();
     test_flush();
+    test_overlong_leave();
     test_flush_started();
 
     do_reset();
