@@ -6,17 +6,7 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-======================================  ======================================================
-test                                    reason
-======================================  ======================================================
-``top_edge_overlong_deadline``          A layer that sends more than 128 stubs and is then
-                                        closed by the input deadline leaves the overlong bit
-                                        (5) out of the event's trailer, while the layer's
-                                        overlong counter counts the event. The same layer
-                                        ending by its trailer under a raised deadline sets
-                                        the bit.
-``top_edge_overlong_deadline_large``    The same in the large build.
-======================================  ======================================================
+No test of ``dv/tests.list`` is listed as known to fail.
 
 Missed targets
 --------------

@@ -47,6 +47,7 @@ module eam_link_rx_frame
   // Verdicts of a CRC beat, frame 0 the decided one and frame k that of the header k cycles back
   logic [PENDING-1:0] frame_open;
   logic [PENDING-1:0] close_valid;
+  logic [PENDING-1:0] overlong_hit;  // the beat is the frame's first stub past the cap
   verdict_t [PENDING-1:0] verdict;
 
   // Headers decided in the last cycles that were not duplicates, newest in bit 1
@@ -94,10 +95,15 @@ module eam_link_rx_frame
   // ==========================================================================
   // CLOSE
   // ==========================================================================
+  // The overlong flag leaves with the stub that crosses the cap rather than with the CRC beat,
+  // because a layer that leaves by an abort or a later header sends no close.
   always_comb begin
     unused_stubs = 1'b0;
     for (int frame = 0; frame < PENDING; frame++) begin
       frame_open[frame] = frame == 0 || pending[frame];
+      overlong_hit[frame] = i_take && kind == BEAT_STUB && frame_open[frame] &&
+          beat_fits(live_ctx[frame].state, kind, i_tlast) && !live_ctx[frame].overlong &&
+          live_ctx[frame].stubs >= STUB_COUNT_W'(MAX_STUBS);
       close_valid[frame] = i_take && kind == BEAT_CRC && frame_open[frame] &&
           beat_fits(live_ctx[frame].state, kind, i_tlast);
       verdict[frame] = '{
@@ -108,7 +114,7 @@ module eam_link_rx_frame
       close_nxt.valid[frame] = close_valid[frame];
       close_nxt.good[frame] = close_valid[frame] && verdict[frame].crc_ok
           && live_ctx[frame].count_ok && !live_ctx[frame].bad;
-      close_nxt.overlong[frame] = close_valid[frame] && live_ctx[frame].overlong;
+      close_nxt.overlong[frame] = overlong_hit[frame];
       unused_stubs = unused_stubs ^ (^live_ctx[frame].stubs);
     end
   end
@@ -265,8 +271,10 @@ module eam_link_rx_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |close_nxt.valid |-> i_tlast);
 
   a_good_only_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((o_close.good | o_close.overlong) & ~o_close.valid) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_close.good & ~o_close.valid) == '0);
+
+  a_overlong_on_stub :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_close.overlong & o_close.valid) == '0);
 
   // Frame 1 has seen no count beat yet
   a_no_close_after_header :

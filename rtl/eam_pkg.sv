@@ -430,13 +430,14 @@ package eam_pkg;
   // arrive before the headers ahead of it are decided, so the close has a verdict for each frame
   // it may belong to. Frame k (1 and up) was started by the header k cycles before the close,
   // and frame 0 is the one decided before them. The newest of those headers that is not a
-  // duplicate picks its frame, and frame 0 applies when there is none.
+  // duplicate picks its frame, and frame 0 applies when there is none. The same message carries
+  // the overlong flag, with valid low, one cycle after the first stub past the 128 cap.
   localparam int CLOSE_FRAMES = HDR_LATENCY;
 
   typedef struct packed {
     logic [CLOSE_FRAMES-1:0] valid;
     logic [CLOSE_FRAMES-1:0] good;
-    logic [CLOSE_FRAMES-1:0] overlong;  // stubs past the 128 cap were dropped
+    logic [CLOSE_FRAMES-1:0] overlong;  // first stub past the cap, dropped
   } layer_close_t;
 
   // ==========================================================================

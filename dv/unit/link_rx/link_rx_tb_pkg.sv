@@ -217,9 +217,9 @@ package link_rx_tb_pkg;
     endfunction
 
     // Replays the frame begun by the header in cycle start over the beats up to cycle
-    // stop - 1, then judges the CRC beat of cycle stop. Later headers are duplicates and
-    // not part of the frame.
-    function void judge_crc(const ref cycle_item_t items[$], input int start, input int stop);
+    // stop - 1, then judges the CRC or stub beat of cycle stop. Later headers are duplicates
+    // and not part of the frame. A stub is flagged when it is the first past the cap.
+    function void judge_frame(const ref cycle_item_t items[$], input int start, input int stop);
       bit [31:0] words[$];
       frame_e state = F_STUBS;
       int stubs = 0;
@@ -244,13 +244,15 @@ package link_rx_tb_pkg;
           bad = 1;
         end
       end
+      if (items[stop].user == 2'(BEAT_STUB)) begin
+        if (fits(state, items[stop].user, items[stop].last) && stubs == STUB_LIMIT) begin
+          close[stop] = '{valid: 0, good: 0, overlong: 1};
+        end
+        return;
+      end
       crc_ok = crc32_words(words) == items[stop].data;
       if (state == F_COUNTED && items[stop].last) begin
-        close[stop] = '{
-            valid: 1,
-            good: crc_ok && count_ok && !bad,
-            overlong: stubs > STUB_LIMIT
-        };
+        close[stop] = '{valid: 1, good: crc_ok && count_ok && !bad, overlong: 0};
         close_crc_ok[stop] = crc_ok;
         close_count_ok[stop] = count_ok;
       end
@@ -263,9 +265,9 @@ package link_rx_tb_pkg;
       end
     endfunction
 
-    // A CRC beat belongs to the frame of the newest header before it that was not a
+    // A CRC or stub beat belongs to the frame of the newest header before it that was not a
     // duplicate, so it is judged once the headers ahead of it are decided. An abort
-    // after that header's decision, up to the CRC beat, has ended the frame. An abort in
+    // after that header's decision, up to the beat, has ended the frame. An abort in
     // the decision cycle acts ahead of the header.
     function void judge(const ref cycle_item_t items[$], input int cycle);
       int start = -1;
@@ -279,7 +281,7 @@ package link_rx_tb_pkg;
       for (int when = start + LATENCY + 1; when <= cycle; when++) begin
         if (aborted[when]) return;
       end
-      judge_crc(items, start, cycle);
+      judge_frame(items, start, cycle);
     endfunction
 
     // Decision point: membership, tokens and error classes
@@ -389,7 +391,7 @@ package link_rx_tb_pkg;
           arrive(items, cycle);
         end
         if (judged >= 0 && judged < cycles && items[judged].valid
-            && items[judged].user == 2'(BEAT_CRC)) begin
+            && items[judged].user inside {2'(BEAT_CRC), 2'(BEAT_STUB)}) begin
           judge(items, judged);
         end
       end

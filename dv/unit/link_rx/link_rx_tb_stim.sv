@@ -258,6 +258,43 @@ package link_rx_tb_stim;
     script.event_beats(16'd64, 1, 4);
   endfunction
 
+  // Overlong frames that end without their trailer: by an abort (the input deadline or a
+  // flush), by a header that enters the next event and by a refused header. The flag must
+  // leave with the 129th stub each time, and a duplicate header just ahead of that stub keeps
+  // the frame.
+  function automatic void overlong_cut(script_builder script);
+    int mark;
+    script.event_beats(16'd70, 140, 0, HDR_ENTER, 0, 0, 0);
+    script.abort_at(script.now());
+    script.framed(2'(BEAT_STUB), 32'h7000_0001);
+    script.framed(2'(BEAT_COUNT), 32'd141);
+    script.trailer_crc();
+    script.idle(3);
+
+    script.event_beats(16'd71, 129, 1, HDR_ENTER, 0, 0, 0);
+    script.event_beats(16'd72, 130, 2, HDR_ENTER, 0, 0, 0);
+    script.event_beats(16'd73, 200, 3, HDR_DROP, 0, 0, 0);
+    script.idle(2);
+
+    script.event_beats(16'd74, 128, 4, HDR_ENTER, 0, 0, 0);
+    script.repeat_header(16'd74);
+    mark = script.now();
+    script.framed(2'(BEAT_STUB), 32'h7400_0001);
+    script.abort_at(mark + LATENCY);
+    script.idle(4);
+
+    script.event_beats(16'd75, 129, 5, HDR_ENTER, 0, 0, 0);
+    script.abort_at(script.now() - 1 + LATENCY);
+    script.idle(4);
+
+    // An abort in the cycle of the 129th stub comes first, so that stub is a late beat
+    script.event_beats(16'd76, 128, 6, HDR_ENTER, 0, 0, 0);
+    script.abort_at(script.now());
+    script.framed(2'(BEAT_STUB), 32'h7600_0001);
+    script.idle(4);
+    script.event_beats(16'd77, 2, 7);
+  endfunction
+
   // ==========================================================================
   // RANDOM TRAFFIC
   // ==========================================================================

@@ -58,6 +58,7 @@ module tb_eam_link_rx;
   int merged_checked;
   int token_latency;
   int closes_checked;
+  int overlong_checked;
   int strobes_checked;
   longint cycle_count;
 
@@ -256,6 +257,9 @@ module tb_eam_link_rx;
         if (model.close[judged].valid) begin
           closes_checked++;
         end
+        if (model.close[judged].overlong) begin
+          overlong_checked++;
+        end
       end
 
       // Tokens in order, each at the same latency after its decision. Each token is also
@@ -416,6 +420,7 @@ module tb_eam_link_rx;
     script_builder script;
     errors = 0;
     checks = 0;
+    overlong_checked = 0;
     cycle_count = 0;
     token_latency = -1;
     rst_n = 1'b0;
@@ -445,6 +450,11 @@ module tb_eam_link_rx;
         short_frames(script);
         run_phase(test_name, script);
       end
+      "overlong_cut": begin
+        script = new();
+        overlong_cut(script);
+        run_phase(test_name, script);
+      end
       "late_joins": begin
         script = new();
         late_joins(script);
@@ -453,11 +463,13 @@ module tb_eam_link_rx;
       default: check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
-    $display("checks %0d: closes %0d, tokens %0d (%0d with ends, %0d of the rules), strobes %0d",
-             checks, closes_checked, tokens_checked, merged_checked, plain_checked,
-             strobes_checked);
+    $display("checks %0d: closes %0d, overlong %0d, tokens %0d (%0d with ends, %0d of the rules)",
+             checks, closes_checked, overlong_checked, tokens_checked, merged_checked,
+             plain_checked);
+    $display("strobes %0d", strobes_checked);
     if (errors == 0 && checks > 0 && tokens_checked > 0 && closes_checked > 0
-        && plain_checked >= tokens_checked && merged_checked > 0) begin
+        && plain_checked >= tokens_checked && merged_checked > 0
+        && (test_name != "overlong_cut" || overlong_checked > 0)) begin
       $display("TEST PASSED");
     end else begin
       $error("%0d errors", errors);
