@@ -277,19 +277,22 @@ module eam_data_org_bcast
   // A finished slot is never armed again, and an entry of its event at a FIFO
   // head is dropped at once, never broadcast
   a_finished_unarmed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (finished_r & armed_r) == '0)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) (finished_r & armed_r) == '0)
   else $error("finished slot armed again");
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_finished_head
     a_finished_head_dropped :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_head_valid[layer] && finished_r[i_head_slot[layer]] |-> drop_head[layer])
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_head_valid[layer] && finished_r[i_head_slot[layer]] |-> drop_head[layer])
     else
       $error("layer %0d FIFO head holds an entry of finished slot %0d", layer, i_head_slot[layer]);
   end
 
   a_finished_not_broadcast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_head != '0 |-> !finished_r[slot_r]);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) take_head != '0 |-> !finished_r[slot_r]);
 
   // Layers whose START the slot took, for the check of a normal finish
   logic [LAYERS-1:0][SLOTS-1:0] started_r;

@@ -585,13 +585,16 @@ module eam_road_enc
   assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) end_pop |=> report_r.valid);
 
   a_hwm_after_report :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      report_r.valid |=> o_hwm_roads == 16'($past(
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) report_r.valid |=> o_hwm_roads == 16'($past(
       report_r.count
   )));
 
   a_hwm_zero_otherwise :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !report_r.valid |=> o_hwm_roads == '0);
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) !report_r.valid |=> o_hwm_roads == '0);
 
   a_rank_bound :
   assert property (@(posedge i_clk) disable iff (!$sampled(
