@@ -581,7 +581,7 @@ combinations granted. The event ID is the agreed ID.
      - the input deadline closed or skipped a layer
    * - 5
      - overlong
-     - a layer sent more than 128 stubs, also when the input deadline closed it later
+     - a layer sent more than 128 stubs, however it left the event (trailer, later header, input deadline or flush)
    * - 6
      - superstrip cap
      - a ninth stub of a superstrip was dropped
