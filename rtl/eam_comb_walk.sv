@@ -328,7 +328,7 @@ module eam_comb_walk
     if (!i_rst_n) begin
       out_of_reset_r <= '0;
     end else begin
-      out_of_reset_r <= out_of_reset_r << 1 | STUB_READ_LATENCY'(1);
+      out_of_reset_r <= STUB_READ_LATENCY'({out_of_reset_r, 1'b1});
     end
   end
 
