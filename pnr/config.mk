@@ -112,8 +112,10 @@ export HOLD_SLACK_MARGIN = 10
 # comb's pattern copies and road buffers take their addresses from staging registers one
 # inverter away from the macros, whose hold time is 50 ps at the fast corner. In two layouts
 # routing took 12 and 16 ps of the margin on such a path and left it short at the fast
-# corner, so comb is repaired 30 ps past zero.
-ifeq ($(DESIGN_NICKNAME),eam_comb)
+# corner, so comb is repaired 30 ps past zero. The data organizer's lane has the same paths
+# into its head tables, and routing took at least 16 ps of the margin on one of them, so it is
+# repaired the same way.
+ifneq ($(filter $(DESIGN_NICKNAME),eam_comb eam_data_org_lane),)
 export HOLD_SLACK_MARGIN = 30
 endif
 
