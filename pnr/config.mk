@@ -120,9 +120,8 @@ export HOLD_SLACK_MARGIN = 30
 endif
 
 # After the clock tree, the output unit's hold repair stopped at the flow's cap of buffers with
-# 1,043 ends short by up to 152 ps at the fast corner, most of them input paths that need over
-# 100 ps of buffers each. A hook repairs hold again with a wider cap wherever ends are left
-# short after the flow's own repair.
+# 1,043 ends short by up to 152 ps. A hook repairs hold again with a wider cap wherever ends
+# are left short after the flow's own repair.
 export POST_CTS_TCL = $(PNR_HOME)hold_repair.tcl
 
 # ============================================================================
