@@ -96,37 +96,24 @@ Figures are from ``make pnr`` and ``make equiv``, or from their targets for one 
 (``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``) where a layout was
 made again on its own. Cells are the routed standard cells without taps and fill (synthesis gave
 fewer, before buffering, hold repair and the clock tree). Slack is worst and total, in ps, at the
-slow (WC) and fast (BC) corner. Run times are of the flow alone, on two or three threads, while
+slow (WC) and fast (BC) corner. Run times are of the flow alone, on two to four threads, while
 other runs shared the machine, whose load rose above 100 at times.
 
 The layouts below were made on the RTL that ships, each by its own target
-(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``, PNR_THREADS=2 to 4).
-Several were made on a unit's own change before the package gained constants and types of
-other units (the ends bit of the link tokens, the refused-ID count's width, the due level's
-lead, the filter's counter index), none of which their tops read. In this round:
+(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``). All but those of
+evt_mgr, cfg, road_enc_b2 and comb were made in this round with PNR_THREADS=2, two at a time,
+while other runs loaded the machine to between 15 and 100. The rows of evt_mgr, cfg and
+road_enc_b2, and comb's layouts below, were made while the clock had 20 ps of hold
+uncertainty. evt_mgr and cfg were laid out on the final RTL, after the one-hot slots of the
+header rules, the count of refused IDs, the due level's lead and the filter's register and
+counter. The road encoder was laid out in an earlier round on sources equal in every file
+that its top reads, apart from package constants that it does not use.
 
-- evt_mgr and cfg on the final RTL, after the one-hot slots of the header rules, the count of
-  refused IDs, the due level's lead and the filter's register and counter. Flows of 85 s and
-  61 s, equivalence checks of 17 s and 10 s.
-- the filter and its constant store when they were added, and fit once its pass bit took the
-  veto. Equivalence checks of 24 s, 87 s and 93 s.
-- the link receiver and the stub mapper once the link tokens carried their ``ends`` bit.
-  Equivalence checks of 12 s and 67 s.
-- the bank at 64, 256 and 1,024 patterns and the data organizer's lane once the bank gated its
-  clocks and every broadcast beat carried its event's bank enables (see "Clock gates" below).
-  Flows of 194 s, 516 s, 1,109 s and 355 s on four threads, equivalence checks of 34 s,
-  149 s, 172 s and 34 s. The RTL that ships differs from theirs only in a comment among the
-  bank's assertions, and the bank's netlist at 64 patterns from it is the same byte for byte.
-- dup once its drain list took out's discard, and out once it loads the next event's trailer as
-  the current one is taken. Equivalence checks of 382 s and 4 s.
-- comb at a lower placement density, once with its reset registered on entry, and twice with
-  its reset registered and its outputs held low through reset (below).
-
-Each passed on its first attempt but comb and the gated bank at 1,024 patterns, whose first
-flow was ended by the kernel (below). fit_const and filter_const were laid out again once
-their readback moved into ``eam_table_readback``. The road encoder was laid out in an
-earlier round on sources equal in every file that its top reads, apart from package
-constants that it does not use.
+Each layout of this round passed on its first attempt but the data organizer's lane (below).
+The bank's first flow at 1,024 patterns was stopped during clock-tree synthesis, when the
+machine ran short of memory, and the run in the table was started again from its synthesis.
+The equivalence checks took 2 to 71 s, but 106 s for the bank and 349 s for dup. The largest
+flows peaked at 6.4 GB (the bank) and 4.7 GB (dup), and the others at 3.3 GB or less.
 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
@@ -134,33 +121,30 @@ Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  B
 eam_evt_mgr        34,194   0       90 x 90    493 / 0     54 / 0    1214 / 0  14 / 0    0    0         85     equal
 eam_cfg            30,364   0       90 x 90    673 / 0     69 / 0    808 / 0   21 / 0    0    0         61     equal
 eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
-eam_link_rx        2,358    0       31 x 31    877 / 0     31 / 0    903 / 0   10 / 0    0    0         160    equal
-eam_data_org_lane  45,128   84      316 x 309  632 / 0     47 / 0    1244 / 0  6 / 0     0    0         355    equal
-eam_ssid_map       189,917  24      416 x 416  293 / 0     53 / 0    1098 / 0  14 / 0    0    0         865    equal
-eam_fit            207,194  0       346 x 346  230 / 0     53 / 0    1088 / 0  8 / 0     0    0         861    equal
-eam_fit_const      138,676  0       281 x 281  295 / 0     71 / 0    1126 / 0  22 / 0    0    0         531    equal
-eam_filter         56,631   0       188 x 188  733 / 0     54 / 0    1329 / 0  9 / 0     0    0         149    equal
-eam_filter_const   45,420   0       167 x 167  1040 / 0    75 / 0    1474 / 0  24 / 0    0    0         314    equal
-eam_am_bank_p64    31,058   0       100 x 100  1342 / 0    42 / 0    1606 / 0  12 / 0    0    0         194    equal
-eam_am_bank_p256   124,019  0       192 x 192  884 / 0     46 / 0    1404 / 0  10 / 0    0    0         516    equal
-eam_am_bank        438,393  2       354 x 354  604 / 0     42 / 0    1265 / 0  10 / 0    0    0         1109   equal
-eam_out            5,826    4       64 x 64    665 / 0     49 / 0    799 / 0   10 / 0    0    0         95     equal
-eam_dup            321,947  16      295 x 295  797 / 0     45 / 0    1378 / 0  10 / 0    0    0         2072   equal
+eam_link_rx        2,798    0       31 x 31    877 / 0     44 / 0    904 / 0   10 / 0    0    0         146    equal
+eam_data_org_lane  51,594   84      316 x 309  524 / 0     63 / 0    1252 / 0  10 / 0    0    0         179    equal
+eam_ssid_map       225,930  24      416 x 416  133 / 0     27 / 0    1097 / 0  7 / 0     0    0         491    equal
+eam_fit            228,229  0       346 x 346  206 / 0     66 / 0    1059 / 0  6 / 0     0    0         612    equal
+eam_fit_const      162,340  0       281 x 281  272 / 0     69 / 0    1148 / 0  4 / 0     0    0         238    equal
+eam_filter         63,033   0       188 x 188  585 / 0     61 / 0    1257 / 0  4 / 0     0    0         378    equal
+eam_filter_const   54,954   0       167 x 167  826 / 0     73 / 0    1350 / 0  6 / 0     0    0         265    equal
+eam_am_bank_p64    39,754   0       100 x 100  1254 / 0    71 / 0    1561 / 0  9 / 0     0    0         221    equal
+eam_am_bank_p256   152,496  0       192 x 192  1012 / 0    61 / 0    1472 / 0  6 / 0     0    0         598    equal
+eam_am_bank        531,579  2       354 x 354  510 / 0     61 / 0    1234 / 0  7 / 0     0    0         1444   equal
+eam_out            7,452    4       64 x 64    597 / 0     41 / 0    765 / 0   9 / 0     0    0         58     equal
+eam_dup            365,356  16      295 x 295  685 / 0     28 / 0    1336 / 0  1 / 0     0    0         2166   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
 These pass: all nets routed, no DRC violation, no negative slack at either corner, and the
 routed netlist proved equal to its RTL. The bank's three layouts carry the usage counts (two
 register-file tiles of the count RAM at 1,024 patterns, flops at the smaller sizes).
 
-The bank at its full 1,024 patterns was laid out with its clock gates (``make
-build/pnr/eam_am_bank/layout.json build/pnr/eam_am_bank/equivalence.done PNR_THREADS=4``,
-383,308 cells by synthesis). The first flow placed and routed it, but the kernel ended the
-final report's step for want of memory (signal 9 at 3.3 GB, while other runs held most of the
-machine's 24 GB), so the layout had no final timing. The second flow, from the same netlist and
-config, passes with no violation in 1,109 s, and its equivalence check took 172 s. Without the
-gates the bank had 434,877 cells after routing and +771 ps of setup slack at the slow corner.
-Its least setup slack (+604 ps) now runs from the reset input to the bus copies' valid register
-(``bcast_any_r``). The config keeps M5 off
+The bank at its full 1,024 patterns is laid out with its clock gates (383,308 cells by
+synthesis). Its least setup slack (+510 ps at the slow corner) runs from the reset input to a
+bus copy's valid register (``bcast_valid_r``), and its least hold slack (+7 ps at the fast
+corner) from a match latch to its mask register within one pattern group. Without the gates,
+in an earlier round, the bank had 434,877 cells after routing and +771 ps of setup slack at the
+slow corner. The config keeps M5 off
 the pin edges of the bank's two macros, as for comb and the data organizer's lane, because an
 earlier layout without that keep-out routed with three violations left on M4 at a pin of one of
 the count RAM's register files (an end-of-line rule, a spacing and a short to the supply).
@@ -182,24 +166,23 @@ missed:
   a loader write and a readback take one cycle more. The layout has 44,372 fewer cells, most of
   them hold buffers. Its least setup slack (+269 ps) is on the reset input to a lane's first
   token register, and its least hold slack (+11 ps) between two of a lane's stage registers.
-  Laid out again with the ``ends`` bit in every stage, it has 189,917 cells and +293 ps of setup
-  and +14 ps of hold slack at their corners.
+  Laid out with the ``ends`` bit in every stage and 50 ps of hold uncertainty, it has 225,930
+  cells. Its least setup slack (+133 ps) is on the reset input to a lane's first token register
+  (``token1_r``), which the hold buffers on the input paths lengthen, and its least hold slack
+  (+7 ps) on a flop of a lane's lookup table that feeds itself.
 
-The fine filter and its constant store were laid out by their own targets (``make
-build/pnr/eam_filter/layout.json build/pnr/eam_filter/equivalence.done``, and the same for
-``eam_filter_const``, PNR_THREADS=2), side by side on their first attempt, while the machine was
-loaded to about 100. Both take the fitter's pin-bound die. The filter was laid out again after
-its half products were written through one function, which left its netlist the same. The
-second run gave the same figures in 149 s of flow, against 895 s under the heavier load, and its
-equivalence check took 24 s. The constant store's took 87 s. fit and cfg were laid out again by their targets with the veto input and with the filter's
-register and counter, each on its first attempt, fit while the machine was loaded to about 40.
-Their checks took 93 s and 13 s.
+dup's least hold slack (+0.9 ps at the fast corner) lies between two registers of
+its FIFO's staging (``group_data_r`` to ``bypass_data_r``).
 
-fit and fit_const were laid out again by their own targets (PNR_THREADS=2) after the
-five-parameter sets were added, one after the other, each on its first attempt. fit ran while the
-machine was loaded to about 50, and fit_const when the load had fallen to about 10. Their
-equivalence checks took 918 s and 237 s, and the stub mapper's took 111 s. The fit row above is
-of the later layout with the veto input.
+The data organizer's lane needed a second attempt. The first, from the usual config, routed
+without DRC violations and was proved equal to its RTL, but it missed hold at the fast corner
+by 6 ps (13 ps in total) from a head table's staged address register (``group_addr_r``)
+through one inverter to the write address of its ``fakeregfile_128x64`` tile, whose hold time
+is 50 ps. Hold repair had left every path 10 ps past zero after global routing, and routing
+took at least 16 ps of that on this path, as at comb's macros. The config now repairs the
+lane's hold 30 ps past zero, as comb's, and the second attempt passes (+10 ps at the fast
+corner). The first attempt had 50,552 cells, +496 ps of WC setup slack and a flow of 635 s
+under a load of about 100.
 
 comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
@@ -357,23 +340,24 @@ Synthesis times the setup check alone, in ``gates.rpt`` beside each unit's repor
 The figures below are from the layouts of the table above, in ps. Insertion delay is the range
 of clock arrival at the registers' clock pins at the slow corner after routing, with the
 number of registers. Hold repair gives the endpoints that missed hold and the buffers added,
-after the clock tree and again after global routing.
+after the clock tree (by the flow's repair, then by ``pnr/hold_repair.tcl``) and again after
+global routing.
 
-=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
-Layout             Gates  Gates WC        Gates BC        Free clock            Behind gates            Hold after tree     Hold after routing
+=================  =====  ==============  ==============  ====================  ======================  ========================  ==================
+Layout             Gates  Gates WC        Gates BC        Free clock            Behind gates            Hold after tree           Hold after routing
                           setup / hold    setup / hold
-=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
-eam_am_bank_p64    5      1369 / 52       1632 / 31       191 to 204 (1,407)    190 to 212 (5,628)      306 / 1,369         12 / 325
-eam_am_bank_p256   17     967 / 181       1457 / 82       268 to 285 (4,489)    275 to 297 (22,512)     954 / 4,322         185 / 1,576
-eam_am_bank        65     695 / 220       1322 / 90       469 to 490 (558)      464 to 497 (90,048)     1,229 / 10,549      296 / 5,629
-=================  =====  ==============  ==============  ====================  ======================  ==================  ==================
+=================  =====  ==============  ==============  ====================  ======================  ========================  ==================
+eam_am_bank_p64    5      1290 / 105      1592 / 41       192 to 204 (1,407)    192 to 212 (5,628)      6,943 / 6,128 + 3,845     11 / 386
+eam_am_bank_p256   17     1135 / 123      1527 / 39       268 to 286 (4,489)    274 to 296 (22,512)     26,374 / 24,330 + 8,826   283 / 1,514
+eam_am_bank        65     696 / 242       1327 / 84       471 to 492 (558)      468 to 499 (90,048)     87,780 / 86,623 + 16,611  1,263 / 7,341
+=================  =====  ==============  ==============  ====================  ======================  ========================  ==================
 
 We laid the bank out at 256 patterns with its gates as soon as the first complete RTL of the
 gates was in, before the rest of the closure (``make
 build/pnr/eam_am_bank_p256/layout.json build/pnr/eam_am_bank_p256/equivalence.done
 PNR_THREADS=4``, in a build folder of its own, on a copy of the RTL equal to that of the commit
-that added the gates). It passed, and the later layout of the same RTL in the table above gave
-the same netlist and slacks. What it showed:
+that added the gates). It passed, and a later layout of the same RTL, with the same constraints,
+gave the same netlist and slacks. What it showed:
 
 - Skew. The branches behind the gates are balanced with the free-running clock to within the
   tree's own spread. At the slow corner the registers behind gates are clocked 275 to 297 ps
@@ -384,7 +368,7 @@ the same netlist and slacks. What it showed:
   registered end of event from its input, and repair added 4,322 buffers. After global routing
   185 endpoints missed by up to 10 ps, one of them the test input of a latch gate, and 1,576
   more buffers closed them. The bank without gates had 123,180 cells after routing against
-  124,019 now.
+  124,019 with them.
 - Cloning. Synthesis gave 17 gates and the routed netlist holds 17, sized up to
   ``ICGx8DC_ASAP7_75t_R`` (14) and ``ICGx6p67DC_ASAP7_75t_R`` (3). The clock tree and repair
   were left at the config's settings, since neither copied a gate.
@@ -400,14 +384,21 @@ equal, with 12 gates before and after the layout.
 Notes
 -----
 
+- The clock keeps 50 ps of uncertainty for setup and for hold. After the clock tree the routed
+  skew is part of the arrival times, so on hold the uncertainty is the margin for extraction,
+  variation and the RAM macros, whose hold checks at both corners come from their single
+  typical corner.
 - Hold is repaired with 10 ps of margin (``HOLD_SLACK_MARGIN``). Without it, flops of the
   configuration counters that feed themselves were left 1.3 ps short at the fast corner. comb's
-  hold is repaired with 30 ps, because routing took 12 and 16 ps of the margin at its macros'
-  address pins in two layouts.
-- The clock keeps 50 ps of uncertainty for setup and 20 ps for hold, since period jitter does
-  not count in a check between launch and capture on one edge. With 50 ps on hold as well,
-  ``eam_out`` missed hold at the fast corner by 5 ps over 219 endpoints, because hold repair
-  stopped at the flow's buffer limit.
+  hold and the data organizer lane's are repaired with 30 ps, because routing took 12 ps and
+  more of the margin at their macros' address pins.
+- After the clock tree the flow's hold repair stops once it has added buffers for a fifth of
+  the instances. ``pnr/hold_repair.tcl`` (``POST_CTS_TCL``) then repairs hold again, with a cap
+  of half the instances, wherever the worst hold slack is still under the repair margin. This
+  closes ``eam_out``, where the flow's repair found 1,043 endpoints short by up to 152 ps and
+  stopped at its cap of 1,031 buffers (1,027 added). The hook added 1,667 more and left +10 ps,
+  and the routed layout has +9 ps at the fast corner. Every layout of this round but link_rx
+  and dup reached the flow's cap and was closed by the hook.
 - After macro placement ``pnr/macro_pins.tcl`` moves each RAM macro sideways by less than one
   M5 pitch, so that no M5 track crosses a signal pin. Without it the router dropped vias onto
   the narrow pins of ``fakeregfile_128x64``, whose landings came too near the macro's own supply
