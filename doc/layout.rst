@@ -100,14 +100,12 @@ slow (WC) and fast (BC) corner. Run times are of the flow alone, on two to four 
 other runs shared the machine, whose load rose above 100 at times.
 
 The layouts below were made on the RTL that ships, each by its own target
-(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``). All but those of
-evt_mgr, cfg, road_enc_b2 and comb were made in this round with PNR_THREADS=2, two at a time,
-while other runs loaded the machine to between 15 and 100. The rows of evt_mgr, cfg and
-road_enc_b2, and comb's layouts below, were made while the clock had 20 ps of hold
-uncertainty. evt_mgr and cfg were laid out on the final RTL, after the one-hot slots of the
-header rules, the count of refused IDs, the due level's lead and the filter's register and
-counter. The road encoder was laid out in an earlier round on sources equal in every file
-that its top reads, apart from package constants that it does not use.
+(``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``), with PNR_THREADS=2,
+two at a time, while other runs loaded the machine to between 15 and 100. All of them, comb's
+below included, were made with 50 ps of clock uncertainty for setup and for hold. The layouts
+of evt_mgr, cfg, road_enc_b2, link_rx, out and comb were made from the RTL with this round's
+repairs of those units, and the others from sources that differ from the shipped ones only in
+assertions, which synthesis does not read.
 
 Each layout of this round passed on its first attempt but the data organizer's lane (below).
 The bank's first flow at 1,024 patterns was stopped during clock-tree synthesis, when the
@@ -118,10 +116,10 @@ flows peaked at 6.4 GB (the bank) and 4.7 GB (dup), and the others at 3.3 GB or 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        34,194   0       90 x 90    493 / 0     54 / 0    1214 / 0  14 / 0    0    0         85     equal
-eam_cfg            30,364   0       90 x 90    673 / 0     69 / 0    808 / 0   21 / 0    0    0         61     equal
-eam_road_enc_b2    25,371   0       87 x 87    1209 / 0    44 / 0    1553 / 0  9 / 0     0    0         184    equal
-eam_link_rx        2,798    0       31 x 31    877 / 0     44 / 0    904 / 0   10 / 0    0    0         146    equal
+eam_evt_mgr        35,439   0       88 x 88    395 / 0     77 / 0    1161 / 0  9 / 0     0    0         102    equal
+eam_cfg            34,797   0       90 x 90    441 / 0     77 / 0    701 / 0   9 / 0     0    0         343    equal
+eam_road_enc_b2    28,758   0       87 x 87    1130 / 0    76 / 0    1504 / 0  9 / 0     0    0         212    equal
+eam_link_rx        2,792    0       31 x 31    883 / 0     48 / 0    906 / 0   9 / 0     0    0         41     equal
 eam_data_org_lane  51,594   84      316 x 309  524 / 0     63 / 0    1252 / 0  10 / 0    0    0         179    equal
 eam_ssid_map       225,930  24      416 x 416  133 / 0     27 / 0    1097 / 0  7 / 0     0    0         491    equal
 eam_fit            228,229  0       346 x 346  206 / 0     66 / 0    1059 / 0  6 / 0     0    0         612    equal
@@ -131,7 +129,7 @@ eam_filter_const   54,954   0       167 x 167  826 / 0     73 / 0    1350 / 0  6
 eam_am_bank_p64    39,754   0       100 x 100  1254 / 0    71 / 0    1561 / 0  9 / 0     0    0         221    equal
 eam_am_bank_p256   152,496  0       192 x 192  1012 / 0    61 / 0    1472 / 0  6 / 0     0    0         598    equal
 eam_am_bank        531,579  2       354 x 354  510 / 0     61 / 0    1234 / 0  7 / 0     0    0         1444   equal
-eam_out            7,452    4       64 x 64    597 / 0     41 / 0    765 / 0   9 / 0     0    0         58     equal
+eam_out            7,317    4       64 x 64    621 / 0     70 / 0    777 / 0   9 / 0     0    0         282    equal
 eam_dup            365,356  16      295 x 295  685 / 0     28 / 0    1336 / 0  1 / 0     0    0         2166   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 
