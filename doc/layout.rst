@@ -182,6 +182,18 @@ lane's hold 30 ps past zero, as comb's, and the second attempt passes (+10 ps at
 corner). The first attempt had 50,552 cells, +496 ps of WC setup slack and a flow of 635 s
 under a load of about 100.
 
+comb was laid out on the RTL that ships, with its hold of the road port for a waiting pattern
+readback and its one-cycle mark, at 50 ps of hold uncertainty (``eam_comb, hold 50``, by ``make
+build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads, flow
+3,673 s, equivalence proved). It routed without DRC violations and met hold at both corners, but
+missed setup at the slow corner by 172 ps (-1,243 ps in total) on paths from the road input
+(``i_road``) through about 30 hold buffers to a pattern copy's staged write data
+(``group_wdata_r``). After the clock tree (616 to 752 ps at the slow corner) 81,782 endpoints
+fell short of the hold margin, and the flow's repair stopped at its cap with -426 ps left. The
+hook's second repair closed them with 168,759 buffers in all. A second attempt with hold
+repaired 10 ps past zero was ended by the kernel in global routing, when the machine ran out of
+memory, and has no result. The rows below it are of earlier RTL at 20 ps of hold uncertainty.
+
 comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
 before the windows, the deal by size and the registered head rows). The first rebuild's second
@@ -277,6 +289,7 @@ the reset input drives five cells. Two layouts were made of this RTL from the sa
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                      Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb, hold 50           631,832  232     671 x 671  -172 / -1243 62 / 0       420 / 0   1 / 0       0    0         3673   equal
 eam_comb                    516,579  232     671 x 671  121 / 0     61 / 0       553 / 0   11 / 0      0    0         1516   equal
 eam_comb, hold margin 10    477,076  232     671 x 671  231 / 0     37 / 0       604 / 0   -2 / -2     0    0         3319   no answer
 eam_comb, reset from input  466,623  232     671 x 671  -42 / -76   21 / 0       535 / 0   -6 / -15    0    0         1134   equal

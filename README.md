@@ -239,8 +239,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +50 ps by the synthesis estimate (from the reset input to the loader's ready, 5 levels); the netlist's own timing -135 ps (inside the event manager, from a slot's age order to a layer's last ID, 45 levels, known issue) | `make synth` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +52 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels; inside the bank +211 ps); the netlist's own timing -368 ps (inside the event manager, from a slot's age order to the last refused ID, 46 levels, known issue) | `make synth` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 16 of 16 layouts pass: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing; comb's passes with its registered reset. | `make pnr` |
-| routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from, the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass at 50 ps of clock uncertainty for setup and hold: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing. comb misses WC setup by 172 ps on its road input's hold-buffered paths (known issue) | `make pnr` |
+| routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from (comb's too), the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
 | fitted parameters of the RTL's records within one output LSB of a float64 fit | 99.9%, none past 2 LSB | 100% of 6,524, largest 0.56 LSB | `make physics` |
@@ -291,29 +291,30 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 34,194 | 90 x 90 | 493 | 54 | 1,214 | 14 | 0 | equal |
-| cfg | 30,364 | 90 x 90 | 673 | 69 | 808 | 21 | 0 | equal |
-| road_enc, 2 banks | 25,371 | 87 x 87 | 1,209 | 44 | 1,553 | 9 | 0 | equal |
-| link_rx | 2,358 | 31 x 31 | 877 | 31 | 903 | 10 | 0 | equal |
-| data_org, one layer lane | 45,128 | 316 x 309 | 632 | 47 | 1,244 | 6 | 0 | equal |
-| ssid_map | 189,917 | 416 x 416 | 293 | 53 | 1,098 | 14 | 0 | equal |
-| out | 5,826 | 64 x 64 | 665 | 49 | 799 | 10 | 0 | equal |
-| fit | 207,194 | 346 x 346 | 230 | 53 | 1,088 | 8 | 0 | equal |
-| fit_const | 138,676 | 281 x 281 | 295 | 71 | 1,126 | 22 | 0 | equal |
-| filter | 56,631 | 188 x 188 | 733 | 54 | 1,329 | 9 | 0 | equal |
-| filter_const | 45,420 | 167 x 167 | 1,040 | 75 | 1,474 | 24 | 0 | equal |
-| dup | 321,947 | 295 x 295 | 797 | 45 | 1,378 | 10 | 0 | equal |
-| comb | 516,579 | 671 x 671 | 121 | 61 | 553 | 11 | 0 | equal |
-| am_bank, 64 patterns | 31,058 | 100 x 100 | 1,342 | 42 | 1,606 | 12 | 0 | equal |
-| am_bank, 256 patterns | 124,019 | 192 x 192 | 884 | 46 | 1,404 | 10 | 0 | equal |
-| am_bank, 1,024 patterns | 438,393 | 354 x 354 | 604 | 42 | 1,265 | 10 | 0 | equal |
+| evt_mgr | 35,439 | 88 x 88 | 395 | 77 | 1,161 | 9 | 0 | equal |
+| cfg | 34,797 | 90 x 90 | 441 | 77 | 701 | 9 | 0 | equal |
+| road_enc, 2 banks | 28,758 | 87 x 87 | 1,130 | 76 | 1,504 | 9 | 0 | equal |
+| link_rx | 2,792 | 31 x 31 | 883 | 48 | 906 | 9 | 0 | equal |
+| data_org, one layer lane | 51,594 | 316 x 309 | 524 | 63 | 1,252 | 10 | 0 | equal |
+| ssid_map | 225,930 | 416 x 416 | 133 | 27 | 1,097 | 7 | 0 | equal |
+| out | 7,317 | 64 x 64 | 621 | 70 | 777 | 9 | 0 | equal |
+| fit | 228,229 | 346 x 346 | 206 | 66 | 1,059 | 6 | 0 | equal |
+| fit_const | 162,340 | 281 x 281 | 272 | 69 | 1,148 | 4 | 0 | equal |
+| filter | 63,033 | 188 x 188 | 585 | 61 | 1,257 | 4 | 0 | equal |
+| filter_const | 54,954 | 167 x 167 | 826 | 73 | 1,350 | 6 | 0 | equal |
+| dup | 365,356 | 295 x 295 | 685 | 28 | 1,336 | 1 | 0 | equal |
+| comb | 631,832 | 671 x 671 | -172 | 62 | 420 | 1 | 0 | equal |
+| am_bank, 64 patterns | 39,754 | 100 x 100 | 1,254 | 71 | 1,561 | 9 | 0 | equal |
+| am_bank, 256 patterns | 152,496 | 192 x 192 | 1,012 | 61 | 1,472 | 6 | 0 | equal |
+| am_bank, 1,024 patterns | 531,579 | 354 x 354 | 510 | 61 | 1,234 | 7 | 0 | equal |
 
-comb passes with its abort and its reset registered on entry (its outputs held low from the
-first cycle of reset to the first cycle after it), its clock tree held to 5% skew, its cells
-placed at a density of 0.55 and its hold repaired to 30 ps, since routing took up to 16 ps of
-the usual 10 ps at its macros' address pins. With its reset taken straight from the input it
-had missed WC setup by 42 ps, and its first layout with the registered reset missed BC hold by
-2 ps at a pattern copy's address pin. The bank's gates were first laid out at 256 patterns:
+Every layout takes 50 ps of clock uncertainty for setup and for hold. Where the flow's hold
+repair after the clock tree stops at its cap of buffers, a hook repairs hold again with a wider
+cap (`pnr/hold_repair.tcl`), which every layout but link_rx and dup needed. comb and data_org's
+lane are repaired 30 ps past zero, the others 10 ps. comb misses setup at the slow corner on
+paths from its road input through the hold buffers of the input paths to a pattern copy's
+staged write data, and a second attempt was ended by the kernel for lack of memory (known
+issue). The bank's gates were first laid out at 256 patterns:
 the layout flow kept every gate cell (17 before and after), gated and free registers met within
 29 ps of insertion delay at WC, and hold repair put 4,322 buffers on 954 endpoints after the
 clock tree and 1,576 more after global routing.
