@@ -32,7 +32,9 @@ Missed targets
   alone meets the clock in both timings. In the whole builds the area wire loads of the large
   die make each long net slow, which the estimate's buffer trees repair. In the previous round
   the large build missed by 244 ps inside dup and the small build by 427 ps inside the event
-  manager. No attempt was made at these paths this round.
+  manager. No attempt was made at these paths, and the whole builds were not synthesized again
+  on the RTL with this round's repairs. The event manager alone now has +6 ps by the estimate
+  and +17 ps in its own timing (``make build/synth/eam_evt_mgr/summary.json``).
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,582
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+59 ps).

@@ -12,10 +12,11 @@ of valid-ready pairs and RAM read data. Above the rated rate the deadlines and
 out's cut at each trailer's due cycle keep every trailer on time unless the track
 stream holds it. The banks clock their patterns, match latches, flags and scan
 buffers through clock gates that open only in the cycles in which those registers
-can change. Synthesis of the whole large build meets 2,777 ps at the slow corner
-with 52 ps to spare by its estimate of the layout (`make synth`), and the small
-build with 50 ps. The netlist's own timing without placement is negative in both
-(see the results). This is release 1.0, and the VERSION register reads 1.0.
+can change. Every unit meets 2,777 ps at the slow corner by the synthesis
+estimate. Synthesis of the whole large build met it with 52 ps to spare by its
+estimate of the layout (`make synth`), and the small build with 50 ps, on the RTL
+before this round's repairs, which were not synthesized as whole builds. The
+netlist's own timing without placement is negative in both (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
  stub links x6 (AXI4-Stream, 32 bit)                     loader (128 bit)  AXI4-Lite
@@ -235,10 +236,10 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +11 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +34 ps, from a slot's busy bit through the header rules to a layer's last ID, 51 levels; comb +59 ps) | `make synth` |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +17 ps, 49 levels; comb +77 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +50 ps by the synthesis estimate (from the reset input to the loader's ready, 5 levels); the netlist's own timing -135 ps (inside the event manager, from a slot's age order to a layer's last ID, 45 levels, known issue) | `make synth` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +52 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels; inside the bank +211 ps); the netlist's own timing -368 ps (inside the event manager, from a slot's age order to the last refused ID, 46 levels, known issue) | `make synth` |
+| clock at the slow corner, whole small build, on the RTL before this round's repairs | 2,777 ps | +50 ps by the synthesis estimate (from the reset input to the loader's ready, 5 levels); the netlist's own timing -135 ps (inside the event manager, from a slot's age order to a layer's last ID, 45 levels, known issue) | `make synth` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances, on the RTL before this round's repairs | 2,777 ps | +52 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels; inside the bank +211 ps); the netlist's own timing -368 ps (inside the event manager, from a slot's age order to the last refused ID, 46 levels, known issue) | `make synth` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass at 50 ps of clock uncertainty for setup and hold: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing. comb misses WC setup by 172 ps on its road input's hold-buffered paths (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from (comb's too), the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -257,8 +258,11 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 ### Synthesis
 
-`make synth` at 2,777 ps at the slow corner, slack in ps, every row from one run of `make synth`
-on the RTL that ships. The estimate places the cells, adds the clock tree and buffers wide
+`make synth` at 2,777 ps at the slow corner, slack in ps. The rows of comb, cfg, evt_mgr,
+data_org, link_rx, out and road_enc are from their own targets (`make
+build/synth/<unit>/summary.json`) on the RTL that ships. The other rows are from `make synth` on
+the RTL before this round's repairs, which changed none of those units' logic but that of the
+whole builds, and the whole builds were not synthesized again. The estimate places the cells, adds the clock tree and buffers wide
 nets, and decides. The netlist's own timing takes an ideal clock and area wire loads.
 `doc/layout.rst` gives cells, levels and run times.
 
@@ -267,19 +271,19 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 | whole large build (bank's timing model for its 16 instances) | +52 | -368 |
 | whole small build | +50 | -135 |
 | am_bank (1,024 patterns) | +211 | +917 |
-| road_enc | +133 | +493 |
-| comb | +17 | +59 |
-| cfg | +79 | +608 |
-| evt_mgr | +11 | +34 |
-| data_org | +718 | +668 |
+| road_enc | +133 | +430 |
+| comb | +17 | +77 |
+| cfg | +49 | +590 |
+| evt_mgr | +6 | +17 |
+| data_org | +800 | +633 |
 | ssid_map | +316 | +951 |
-| link_rx | +378 | +503 |
+| link_rx | +368 | +490 |
 | fit | +174 | +115 |
 | fit_const | +626 | +627 |
 | filter | +285 | +191 |
 | filter_const | +1,027 | +981 |
 | dup | +17 | +447 |
-| out | +599 | +692 |
+| out | +579 | +672 |
 
 ### Layouts
 
