@@ -443,23 +443,25 @@ Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 eam_am_bank       383,308    90,604     +211      8       +917           86
 eam_top_small     1,833,229  390,553    +50       5       -135           151
 eam_top_large     1,800,581  324,724    +52       4       -368           372
-eam_road_enc      134,728    24,378     +133      1       +493           18
-eam_comb          353,582    77,469     +17       6       +59            37
-eam_cfg           24,837     5,142      +79       3       +608           2
-eam_evt_mgr       25,367     3,329      +11       51      +34            8
-eam_data_org      118,633    25,080     +718      6       +668           48
+eam_road_enc      134,810    24,378     +133      1       +430           11
+eam_comb          353,523    77,476     +17       6       +77            30
+eam_cfg           24,259     5,136      +49       8       +590           2
+eam_evt_mgr       24,675     3,329      +6        49      +17            5
+eam_data_org      118,600    25,000     +800      21      +633           18
 eam_ssid_map      143,301    34,449     +316      2       +951           19
 eam_fit           122,849    13,934     +174      45      +115           62
 eam_filter        35,686     5,983      +285      44      +191           11
 eam_fit_const     79,204     21,248     +626      16      +627           11
 eam_filter_const  26,840     7,700      +1027     9       +981           7
 eam_dup           272,747    43,979     +17       30      +447           153
-eam_link_rx       2,165      397        +378      2       +503           1
-eam_out           3,509      849        +599      6       +692           1
+eam_link_rx       2,169      397        +368      2       +490           0
+eam_out           3,506      849        +579      6       +672           1
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
-whole builds by theirs, on the RTL that ships (SYNTH_THREADS=2 or 3). The bank and the data
+whole builds by theirs (SYNTH_THREADS=2 or 3). The rows of comb, cfg, evt_mgr, data_org, link_rx,
+out and road_enc were made again on the RTL that ships (SYNTH_THREADS=1). The whole builds' rows
+are of the RTL before this round's repairs, and were not made again. The bank and the data
 organizer were synthesized again by their targets once the bank gated its clocks and the
 broadcast carried the bank enables. Both least slacks by the estimate now run from the reset
 input, in the bank to a match latch behind a gate (``g_group[5].latch_r``). The bank's 65 gate
