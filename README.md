@@ -164,8 +164,12 @@ the other tests that `make mutants` uses.
 
 ### CI time
 
-On a clean clone with an empty HOME, `.ci/run` passed on all 8 cores of this machine in
-1,528 s on the RTL that ships (765 runs, all passed, no test listed as known to fail). The test step is bound by the total work of its runs: the large top-level testbench's Verilator build ended after 673 s and the longest run took 203 s (`top_count_kinds_large` in the simulator). Verilator
+On a clean clone with an empty HOME, `.ci/run` ran on all 8 cores of this machine on the RTL
+that ships, beside no other load but its own, and every step passed but two runs of `make test`
+(881 passed, 2 failed) and `make coverage`, which refuses a failed run. The two are the
+Verilator runs now listed in `doc/known_issues.rst`. Run again with that list, both count as
+known and `make coverage` passes. The test step took 1,499 s, and the large top-level
+testbench's Verilator build ended after 658 s. Verilator
 builds comb's unit testbench without optimization (`dv/tests.list` gives the reason).
 
 On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
@@ -179,11 +183,11 @@ files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 35 | 60 |
-| `make test` | 1,316 | 2,797 |
+| `make lint` | 50 | 60 |
+| `make test` | 1,499 | 2,797 |
 | `make elab` | 11 | 35 |
-| `make mutants`, with `make formal` beside it | 70 and 156 | 450 and 625 |
-| `make coverage` | 10 | 6 |
+| `make mutants`, with `make formal` beside it | 65 and 145 | 450 and 625 |
+| `make coverage` | 13 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -232,7 +236,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock gates in the bank: single beats one, two and three cycles apart under changing masks, every pattern group written, test mode toggling; every gated clock edge compared with the stimulus | as specified | as specified, both simulators | `make test` (`am_bank_gate`, `am_bank_gate_p64`, `am_bank_gate_test_mode`) |
 | bank clock gates: every gated register keeps its value while its gate's enable is low, and a valid bus copy holds what its input stage held in the cycle before | proved | proved unbounded (k-induction, depth 6) with every input free, on a bank of 16 patterns (one group) and of 128 patterns (two groups), with a gate model that passes every edge | `make formal` |
 | share of the gated registers' clock edges removed, one event per 144 cycles at the caps | no target | 92.7% with every bank enabled (both builds), 96.3% with BANK_ENABLE 0x00FF (large build); counted over the registers of the specification's gate table | `make test` (`top_gate_share`, `top_gate_share_large`, `top_gate_share_half_large`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | line 99.7% (916 of 919), branch 99.0% (1,226 of 1,238), cover points 397 of 397 | `make coverage` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | line 99.7% (917 of 920), branch 99.0% (1,234 of 1,246), cover points 397 of 397 | `make coverage` |
 | planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
@@ -251,8 +255,9 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found on the RTL with five-parameter sets, the same conditions (500 events, 1,503 covered tracks), and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 98.3% (1,478 of 1,503), and 100% of 7,940 (largest 0.55 LSB), as the NumPy model; 19.2% found by the NumPy model with four-parameter sets (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
-The RTL physics figures come from the first 500 events of the toy tracker's study, run through
-the large build in the simulator, and the study's 3,000 events on the NumPy model give the
+`make gates` and `make physics` were not run again on the RTL with this round's repairs, so
+their rows are of the RTL before them. The RTL physics figures come from the first 500 events of
+the toy tracker's study, run through the large build in the simulator, and the study's 3,000 events on the NumPy model give the
 larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses are listed in
 `doc/known_issues.rst`.
 
