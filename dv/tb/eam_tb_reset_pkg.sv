@@ -317,6 +317,19 @@ package eam_tb_reset_pkg;
       end
     endtask
 
+    // A stream at the rated rate, drained, with one trailer per event and the counters checked
+    task rated_stream_checked(int events, output int first);
+      longint start = env.now + LEAD_IN;
+      first = env.model.serial;
+      for (int i = 0; i < events; i++) begin
+        env.send(traffic_event(), start + i * PERIOD);
+        env.wait_until(start + i * PERIOD + 20);
+      end
+      env.drain();
+      check_one_trailer_each(first);
+      env.check_counters();
+    endtask
+
     // A dead-layer mask, majority and run written ahead of each reset of one cycle, then one ID
     // on every layer in the first cycle after it, which the rules must refuse with the reset
     // values
@@ -354,16 +367,8 @@ package eam_tb_reset_pkg;
         env.drain();
       end
 
-      // A last stream with the reset values, drained and checked whole
-      first = env.model.serial;
-      start = env.now + LEAD_IN;
-      for (int i = 0; i < 4; i++) begin
-        env.send(traffic_event(), start + i * PERIOD);
-        env.wait_until(start + i * PERIOD + 20);
-      end
-      env.drain();
-      check_one_trailer_each(first);
-      env.check_counters();
+      // A last stream with the reset values
+      rated_stream_checked(4, first);
     endtask
 
     // ------------------------------------------------------------------------
@@ -563,16 +568,8 @@ package eam_tb_reset_pkg;
         end
       end
 
-      // A stream at the rated rate after the last reset, drained and checked whole
-      first = env.model.serial;
-      start = env.now + LEAD_IN;
-      for (int i = 0; i < 6; i++) begin
-        env.send(traffic_event(), start + i * PERIOD);
-        env.wait_until(start + i * PERIOD + 20);
-      end
-      env.drain();
-      check_one_trailer_each(first);
-      env.check_counters();
+      // A stream at the rated rate after the last reset
+      rated_stream_checked(6, first);
       foreach (wildcards[b]) begin
         expect_usage(wildcards[b], wildcard_expected(b, first), $sformatf(
                      "wildcard of bank %0d after the sweep of resets", b));
