@@ -9,14 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 ======================================  ======================================================
 test                                    reason
 ======================================  ======================================================
-``top_reset_power_header``              In Verilator at seed 3, comb's ``a_outputs_cleared``
-                                        fails at the first clock edge. Its history register
-                                        (``reset_before_r``) has no initial value, and at the
-                                        only edge of a power-up reset of one edge it shows
-                                        its random start value, so the check reads comb's
-                                        outputs from before the reset. The counters and
-                                        records are exact in the simulator and in Verilator's
-                                        other seeds. The assertion is not yet mended.
 ``top_edge_reset_outputs``              In Verilator at seed 2, the second trial's event
                                         presented no first record beat within 2,000 cycles of
                                         its opening, after the first trial's reset of one
