@@ -311,11 +311,21 @@ Weaknesses found by reasoning or in review
   other tests.
 - The bank's unit test with short resets (``am_bank_reset_short``) runs with the testbench's own
   gate monitor off, because the monitor's beat and end history is not cleared by a reset.
-- For registers that reach control in the first cycle after a reset of one edge, the event
-  manager, cfg's outputs and strobes, and the link receiver's header path were read in full, and
-  the road encoder's mask copies were found that way. The copies of configuration in the other
-  units were read only in part. ``top_reset_power_header`` and ``top_reset_traffic_header``
-  check a header on every layer in that cycle.
+- For registers that reach control or a port in the first cycle after a reset of one edge, the
+  event manager, cfg's outputs and strobes, the link receiver's header path, the road encoder
+  and its lanes, comb and its submodules, dup, the fitter, the filter, both constant stores, out,
+  the data organizer and its submodules, the bank and its usage counts, the superstrip map, the
+  table readback, the RAM wrappers and the clock gates were read in full. The rest of the link
+  receiver and of cfg was checked register by register, each register's reset value and, for a
+  register without reset, the valid that qualifies it, but not read line by line.
+  ``top_reset_power_header`` and ``top_reset_traffic_header`` check a header on every layer in
+  that cycle.
+- A loader beat taken in the cycle before a reset of one edge is presented by cfg in the reset
+  cycle. The fit and filter constant stores and comb's pattern copies write it, while the
+  superstrip map and the bank register the write with a reset and drop it, so the module map and
+  hot-strip mask keep their old entry. A readback of that entry then returns the old value, where
+  the specification's rule for a readback after a beat to its entry asks for the beat's. No test
+  takes a beat in that cycle.
 
 Clock gates of the banks
 ------------------------
