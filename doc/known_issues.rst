@@ -309,8 +309,6 @@ Weaknesses found by reasoning or in review
 - The output checks of the first cycle of a reset run only in ``top_edge_reset_outputs``. At
   power-up the track valid is unknown before the first clock edge, so the check stays off in the
   other tests.
-- The bank's unit test with short resets (``am_bank_reset_short``) runs with the testbench's own
-  gate monitor off, because the monitor's beat and end history is not cleared by a reset.
 - For registers that reach control in the first cycle after a reset of one edge, the event
   manager, cfg's outputs and strobes, and the link receiver's header path were read in full, and
   the road encoder's mask copies were found that way. The copies of configuration in the other

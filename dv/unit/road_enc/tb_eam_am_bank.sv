@@ -516,6 +516,17 @@ module tb_eam_am_bank;
     latch_edge_seen = '0;
     flag_edge_seen = '0;
     scan_edge_seen = 1'b0;
+
+    // Reset discards the beats, ends, writes and takes in flight, so none of them may open a
+    // gate after it
+    if (!rst_n) begin
+      for (int cycle = 0; cycle < HISTORY; cycle++) begin
+        beat_history[cycle]  = 1'b0;
+        end_history[cycle]   = 1'b0;
+        write_history[cycle] = -1;
+        take_history[cycle]  = 1'b0;
+      end
+    end
   end
 
   // ==========================================================================
@@ -917,7 +928,8 @@ module tb_eam_am_bank;
   endtask
 
   // Resets of one, two and three cycles in mid-traffic, taken with the end of an event on its
-  // way to the copy or early in the scan, while superstrips keep arriving
+  // way to the copy or early in the scan, while superstrips keep arriving, with the gate monitor
+  // on
   int reset_lengths[4];
   int resets_with_beats = 0;  // resets that discard what is in flight
   int resets_with_ends = 0;
@@ -935,7 +947,8 @@ module tb_eam_am_bank;
 
   task automatic test_reset_short(input int rounds);
     event_t ev;
-    read_percent = 20;
+    read_percent   = 20;
+    gate_checks_on = 1'b1;
     load_bank(90);
     for (int round = 0; round < rounds; round++) begin
       for (int event_index = 0; event_index < 3; event_index++) begin
