@@ -306,9 +306,9 @@ Weaknesses found by reasoning or in review
   cycle in which a register read samples its register, so a poll fails only when it is taken
   more than the bound after the write, which is one cycle lenient if a read samples in the
   cycle its address is taken.
-- The output checks of the first cycle of a reset run only in ``top_edge_reset_outputs``. At
-  power-up the track valid is unknown before the first clock edge, so the check stays off in the
-  other tests.
+- The top-level output check in reset leaves out the first rising edge of the clock, whose
+  sample shows the outputs before any clock edge. A power-up reset of one edge
+  (``top_reset_power_one``, ``top_reset_power_header``) therefore has no reset cycle checked.
 - For registers that reach control in the first cycle after a reset of one edge, the event
   manager, cfg's outputs and strobes, and the link receiver's header path were read in full, and
   the road encoder's mask copies were found that way. The copies of configuration in the other

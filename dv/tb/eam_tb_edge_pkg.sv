@@ -672,7 +672,6 @@ package eam_tb_edge_pkg;
         watch_reset();
       join_none
       start(4, 0, 0);
-      env.first_reset_checked = 1;
       mild_constants(beats);
       env.load(beats);
       random_tracks(3, tracks);

@@ -528,8 +528,10 @@ package eam_tb_env_pkg;
       previous_held = 0;
       out_stalled = 0;
       keep_taken = 0;
-      reset_seen = 0;
-      first_reset_checked = 0;
+      reset_cycles_checked = 0;
+      reset_starts_checked = 0;
+      resets_driven = 0;
+      reset_before = 0;
     endfunction
 
     function void fail(string text);
@@ -554,8 +556,10 @@ package eam_tb_env_pkg;
     bit loader_moved;
     bit ctrl_write_open;  // CTRL write presented and not yet taken by the model
     logic [31:0] ctrl_write_data;
-    bit reset_seen;
-    bit first_reset_checked;
+    int reset_cycles_checked;
+    int reset_starts_checked;  // first cycles of a reset after the first edge
+    int resets_driven;  // by reset() and reset_in_traffic() with reset high before
+    bit reset_before;  // reset low in the sample before
 
     function void sample_cycle();
       foreach (stub_moved[layer]) stub_moved[layer] = 0;
@@ -565,10 +569,12 @@ package eam_tb_env_pkg;
         finish();
       end
       if (!vif.rst_n) begin
-        // Outputs settle at the first reset edge, but no transfer may move in it. With
-        // first_reset_checked set, that edge is checked like every other reset edge.
-        if (!reset_seen && !first_reset_checked) begin
-          reset_seen = 1;
+        // The first rising edge (now 1) is left out of the output check, because its sample
+        // shows the outputs before any clock edge, when no reset edge has reached a register and
+        // the registers hold their initial values (unknown, or random in Verilator). Only a
+        // transfer is refused there. Every later reset cycle is checked in full, the first
+        // cycle of every reset in mid-run included.
+        if (now == 1) begin
           if ((vif.stub_tvalid & vif.stub_tready) !== '0
               || (vif.ld_tvalid === 1'b1 && vif.ld_tready === 1'b1)
               || (vif.trk_tvalid === 1'b1 && vif.trk_tready === 1'b1)
@@ -576,7 +582,7 @@ package eam_tb_env_pkg;
               || (vif.axil_wvalid === 1'b1 && vif.axil_wready === 1'b1)
               || (vif.axil_arvalid === 1'b1 && vif.axil_arready === 1'b1)) begin
             fail($sformatf(
-                 "a transfer moved in the first reset cycle (stub %b, loader %b, AW %b, W %b, AR %b)",
+                 "a transfer moved at the first clock edge (stub %b, loader %b, AW %b, W %b, AR %b)",
                  vif.stub_tvalid & vif.stub_tready,
                  vif.ld_tvalid & vif.ld_tready,
                  vif.axil_awvalid & vif.axil_awready,
@@ -584,23 +590,31 @@ package eam_tb_env_pkg;
                  vif.axil_arvalid & vif.axil_arready
                  ));
           end
+          reset_before = 1;
           return;
         end
-        reset_seen = 1;
+        if (!reset_before) reset_starts_checked++;
+        reset_before = 1;
+        reset_cycles_checked++;
         if (vif.stub_tready !== '0 || vif.ld_tready !== 1'b0 || vif.trk_tvalid !== 1'b0
             || vif.axil_awready !== 1'b0 || vif.axil_wready !== 1'b0
             || vif.axil_arready !== 1'b0 || vif.axil_bvalid !== 1'b0
             || vif.axil_rvalid !== 1'b0) begin
           fail($sformatf(
-               "a ready or valid output is not low during reset (track TVALID %b, BVALID %b, RVALID %b)",
+               "an output is not low during reset (track TVALID %b, BVALID %b, RVALID %b, stub TREADY %b, loader TREADY %b, AWREADY %b, WREADY %b, ARREADY %b)",
                vif.trk_tvalid,
                vif.axil_bvalid,
-               vif.axil_rvalid
+               vif.axil_rvalid,
+               vif.stub_tready,
+               vif.ld_tready,
+               vif.axil_awready,
+               vif.axil_wready,
+               vif.axil_arready
                ));
         end
         return;
       end
-      reset_seen = 0;
+      reset_before = 0;
       if (vif.stub_tready !== {LAYERS{1'b1}}) begin
         fail($sformatf("stub TREADY %b outside reset", vif.stub_tready));
       end
@@ -724,6 +738,7 @@ package eam_tb_env_pkg;
     // ------------------------------------------------------------------------
     task reset();
       @(negedge vif.clk);
+      if (vif.rst_n === 1'b1) resets_driven++;
       vif.rst_n = 1'b0;
       repeat (RESET_CYCLES) @(negedge vif.clk);
       model.reset();
@@ -761,6 +776,7 @@ package eam_tb_env_pkg;
     task reset_in_traffic(int cycles);
       hold_in_reset = 1;
       @(posedge vif.clk);
+      if (vif.rst_n === 1'b1) resets_driven++;
       vif.rst_n <= 1'b0;
       repeat (cycles) @(posedge vif.clk);
       model.reset();
@@ -1848,6 +1864,15 @@ package eam_tb_env_pkg;
         fail($sformatf("%0d testbench assertions failed", stream_sink::assertion_failures));
       end
       if (!inputs_idle()) fail("stimulus not sent");
+      if (reset_starts_checked < resets_driven) begin
+        fail($sformatf(
+             "%0d resets driven, the first cycle of only %0d checked",
+             resets_driven,
+             reset_starts_checked
+             ));
+      end
+      $display("%0d reset cycles checked, %0d of them the first cycle of a reset",
+               reset_cycles_checked, reset_starts_checked);
       coverage.report();
       $display("%s: %0d items compared, %0d mismatches, %0d late trailers, %0d output cuts",
                test_name, compared, failures, trailers_late, out_cuts);
