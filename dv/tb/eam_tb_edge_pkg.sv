@@ -539,6 +539,7 @@ package eam_tb_edge_pkg;
       while (env.axil_busy) @(posedge env.vif.clk);
       env.axil_busy = 1;
       @(negedge env.vif.clk);
+      env.open_write(REG_MAJORITY, 32'd3);
       env.vif.axil_awaddr  = REG_MAJORITY;
       env.vif.axil_wdata   = 32'd3;
       env.vif.axil_wstrb   = 4'hF;
@@ -568,8 +569,7 @@ package eam_tb_edge_pkg;
           break;
         end
       end
-      // The write took effect, so the model takes it; reset then restores the default
-      env.model.reg_write(REG_MAJORITY, 32'd3, env.now);
+      // The model takes the write at the next edge, and reset then restores the default
     endtask
 
     // Reset for the given cycles, driven at falling edges as a source outside the block would.
@@ -596,15 +596,16 @@ package eam_tb_edge_pkg;
       env.loader_queue.push_back(beat);
       repeat (cycles) @(negedge env.vif.clk);
       env.vif.rst_n = 1'b1;
-      env.vif.axil_awaddr = REG_CHI2_CUT;
-      env.vif.axil_wdata = 32'h1234;
-      env.vif.axil_wstrb = 4'hF;
+      env.open_write(REG_CHI2_CUT, 32'h1234);
+      env.vif.axil_awaddr  = REG_CHI2_CUT;
+      env.vif.axil_wdata   = 32'h1234;
+      env.vif.axil_wstrb   = 4'hF;
       env.vif.axil_awvalid = 1'b1;
-      env.vif.axil_wvalid = 1'b1;
-      env.vif.axil_bready = 1'b1;
-      env.vif.axil_araddr = REG_MAJORITY;
+      env.vif.axil_wvalid  = 1'b1;
+      env.vif.axil_bready  = 1'b1;
+      env.vif.axil_araddr  = REG_MAJORITY;
       env.vif.axil_arvalid = 1'b1;
-      env.vif.axil_rready = 1'b1;
+      env.vif.axil_rready  = 1'b1;
       @(posedge env.vif.clk);
       aw = env.vif.axil_awready === 1'b1;
       w = env.vif.axil_wready === 1'b1;
@@ -632,10 +633,7 @@ package eam_tb_edge_pkg;
           if (env.vif.axil_awvalid && env.vif.axil_awready) aw = 1;
           if (env.vif.axil_wvalid && env.vif.axil_wready) w = 1;
           if (env.vif.axil_arvalid && env.vif.axil_arready) ar = 1;
-          if (!b_done && env.vif.axil_bvalid === 1'b1) begin
-            b_done = 1;
-            env.model.reg_write(REG_CHI2_CUT, 32'h1234, env.now);
-          end
+          if (env.vif.axil_bvalid === 1'b1) b_done = 1;
           if (!r_done && env.vif.axil_rvalid === 1'b1) begin
             r_done = 1;
             data   = env.vif.axil_rdata;
@@ -649,6 +647,7 @@ package eam_tb_edge_pkg;
         end
         if (!(b_done && r_done)) env.fail("accesses after reset not answered");
       end
+      env.close_write();
       env.vif.axil_awvalid = 1'b0;
       env.vif.axil_wvalid = 1'b0;
       env.vif.axil_arvalid = 1'b0;

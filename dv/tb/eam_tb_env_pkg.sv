@@ -518,6 +518,9 @@ package eam_tb_env_pkg;
       dup_cut_allowed = 1;
       internal_streams = 1;
       foreach (overflow_events[layer]) overflow_events[layer] = 0;
+      foreach (header_cycle[layer]) header_cycle[layer] = -1;
+      write_open = 0;
+      write_effect = -1;
       loader_held = 0;
       out_held = 0;
       trailer_seen = 0;
@@ -552,12 +555,16 @@ package eam_tb_env_pkg;
 
     bit stub_moved[LAYERS];
     bit loader_moved;
-    bit ctrl_write_open;  // CTRL write presented and not yet taken by the model
-    logic [31:0] ctrl_write_data;
+    bit write_open;  // write presented and not yet taken by the model
+    logic [11:0] write_address;
+    logic [31:0] write_data;
+    longint write_effect;  // cycle in which the last write took effect
+    longint header_cycle[LAYERS];  // last cycle in which a header moved on each layer
     bit reset_seen;
     bit first_reset_checked;
 
     function void sample_cycle();
+      bit write_now;
       foreach (stub_moved[layer]) stub_moved[layer] = 0;
       loader_moved = 0;
       if (now > watchdog_limit) begin
@@ -607,12 +614,17 @@ package eam_tb_env_pkg;
 
       model.begin_cycle(now);
 
+      // Write taking effect, run bit first
+      write_now = write_open && vif.axil_bvalid === 1'b1;
+      if (write_now) begin
+        write_open   = 0;
+        write_effect = now;
+        model.write_run(write_address, write_data);
+      end
+
       // Loader
       if (vif.ld_tvalid && vif.ld_tready === 1'b1) begin
-        bit run = model.regs.run;
-        string problem;
-        if (ctrl_write_open && vif.axil_bvalid === 1'b1) run = ctrl_write_data[CTRL_RUN];
-        problem = model.loader_beat(vif.ld_tdata, run);
+        string problem = model.loader_beat(vif.ld_tdata);
         if (problem != "") fail(problem);
         loader_moved = 1;
       end
@@ -620,7 +632,8 @@ package eam_tb_env_pkg;
       // Output
       sample_output();
 
-      // Input: trailers and other beats, then the input deadline, then headers in layer order
+      // Input: trailers and other beats, the flush, the input deadline, then headers in layer
+      // order, and the written settings after them
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (vif.stub_tvalid[layer] && vif.stub_tready[layer]) begin
           stub_moved[layer] = 1;
@@ -630,13 +643,16 @@ package eam_tb_env_pkg;
           end
         end
       end
+      if (write_now) model.write_flush(write_address, write_data, now);
       model.deadlines(now);
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (stub_moved[layer] && vif.stub_tuser[layer] == BEAT_HEADER) begin
+          header_cycle[layer] = now;
           model.beat(now, layer, vif.stub_tuser[layer], vif.stub_tdata[layer],
                      vif.stub_tlast[layer]);
         end
       end
+      if (write_now) model.write_settings(write_address, write_data, now);
       while (model.rule_log.size() > 0) begin
         coverage.sample_rule(int'(model.rule_log.pop_front()), model.rule_layer_log.pop_front());
       end
@@ -779,12 +795,10 @@ package eam_tb_env_pkg;
       int aw_delay = $urandom % 3;
       int w_delay = $urandom % 3;
       int cycles = 0;
-      bit applied = 0;
       while (axil_busy) @(posedge vif.clk);
       axil_busy = 1;
       @(negedge vif.clk);
-      ctrl_write_open = address == REG_CTRL;
-      ctrl_write_data = data;
+      open_write(address, data);
       vif.axil_awaddr = address;
       vif.axil_awprot = 3'($urandom);
       vif.axil_wdata  = data;
@@ -808,11 +822,6 @@ package eam_tb_env_pkg;
       forever begin
         vif.axil_bready = ($urandom % 4) != 0;
         @(posedge vif.clk);
-        if (vif.axil_bvalid && !applied) begin
-          ctrl_write_open = 0;
-          model.reg_write(address, data, now);
-          applied = 1;
-        end
         if (vif.axil_bvalid && vif.axil_bready) begin
           if (vif.axil_bresp != 2'b00) fail($sformatf("write response %0d", vif.axil_bresp));
           break;
@@ -823,12 +832,26 @@ package eam_tb_env_pkg;
           break;
         end
       end
-      if (!applied) model.reg_write(address, data, now);
-      ctrl_write_open = 0;
       @(negedge vif.clk);
+      close_write();
       vif.axil_bready = 1'b0;
       axil_busy = 0;
     endtask
+
+    // The write is taken by sample_cycle in the cycle in which BVALID rises. The writer opens
+    // it before it presents AW and W, and closes it at the falling edge after its response.
+    function void open_write(logic [11:0] address, logic [31:0] data);
+      write_open = 1;
+      write_address = address;
+      write_data = data;
+    endfunction
+
+    // A write without a response is still taken, so that the model follows the registers
+    function void close_write();
+      if (!write_open) return;
+      write_open = 0;
+      model.reg_write(write_address, write_data, now);
+    endfunction
 
     task axil_read(logic [11:0] address, output logic [31:0] data);
       int delay = $urandom % 3;

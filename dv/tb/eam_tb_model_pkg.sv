@@ -387,13 +387,27 @@ package eam_tb_model_pkg;
     // ------------------------------------------------------------------------
     // REGISTERS AND LOADER
     // ------------------------------------------------------------------------
+    // A write is taken in three steps of the cycle in which it takes effect. The run bit
+    // changes before the cycle's loader beats and headers, the flush follows the trailers, and
+    // the other fields change after the headers, so that the header rules and the snapshot of
+    // an opening in that cycle keep the old values.
     function void reg_write(logic [11:0] address, logic [31:0] data, longint now);
+      write_run(address, data);
+      write_flush(address, data, now);
+      write_settings(address, data, now);
+    endfunction
+
+    function void write_run(logic [11:0] address, logic [31:0] data);
+      if (address == REG_CTRL) regs.run = data[CTRL_RUN];
+    endfunction
+
+    function void write_flush(logic [11:0] address, logic [31:0] data, longint now);
+      if (address == REG_CTRL && data[CTRL_FLUSH]) flush(now);
+    endfunction
+
+    function void write_settings(logic [11:0] address, logic [31:0] data, longint now);
       case (address)
-        REG_CTRL: begin
-          regs.run = data[CTRL_RUN];
-          if (data[CTRL_FLUSH]) flush(now);
-          if (data[CTRL_CLEAR]) clear_counters();
-        end
+        REG_CTRL: if (data[CTRL_CLEAR]) clear_counters();
         REG_MAJORITY: regs.majority = data[2:0];
         REG_DEAD_LAYERS: regs.dead = data[5:0];
         REG_BANK_ENABLE: regs.bank_enable = data[15:0] & 16'((32'd1 << banks) - 1);
@@ -439,10 +453,9 @@ package eam_tb_model_pkg;
       return busy.size() > 0;
     endfunction
 
-    // Returns a problem text when the beat should not have moved. The run bit is given by the
-    // caller, because a beat follows a CTRL write that takes effect in its own cycle.
-    function string loader_beat(logic [127:0] beat, bit run);
-      if (run) begin
+    // Returns a problem text when the beat should not have moved
+    function string loader_beat(logic [127:0] beat);
+      if (regs.run) begin
         event_counter[EC_LOADER_DISCARD]++;
         return "";
       end

@@ -1207,10 +1207,10 @@ package eam_tb_tests_pkg;
       bit ar_done;
       bit b_done = 0;
       bit r_done = 0;
-      bit applied = 0;
       int cycles = 0;
       env.axil_busy = 1;
       @(negedge env.vif.clk);
+      env.open_write(write_address, write_data);
       env.vif.axil_awaddr  = write_address;
       env.vif.axil_wdata   = write_data;
       env.vif.axil_wstrb   = 4'hF;
@@ -1241,11 +1241,7 @@ package eam_tb_tests_pkg;
         if (env.vif.axil_awvalid && env.vif.axil_awready) aw_done = 1;
         if (env.vif.axil_wvalid && env.vif.axil_wready) w_done = 1;
         if (env.vif.axil_arvalid && env.vif.axil_arready) ar_done = 1;
-        if (env.vif.axil_bvalid === 1'b1 && !b_done) begin
-          if (!applied) env.model.reg_write(write_address, write_data, env.now);
-          applied = 1;
-          b_done  = 1;
-        end
+        if (env.vif.axil_bvalid === 1'b1) b_done = 1;
         if (env.vif.axil_rvalid === 1'b1 && !r_done) begin
           read_data = env.vif.axil_rdata;
           r_done = 1;
@@ -1256,6 +1252,7 @@ package eam_tb_tests_pkg;
         end
       end
       @(negedge env.vif.clk);
+      env.close_write();
       env.vif.axil_bready = 1'b0;
       env.vif.axil_rready = 1'b0;
       env.axil_busy = 0;
@@ -2415,6 +2412,7 @@ package eam_tb_tests_pkg;
       while (env.axil_busy) @(posedge env.vif.clk);
       env.axil_busy = 1;
       @(negedge env.vif.clk);
+      env.open_write(address, data);
       env.vif.axil_awaddr  = address;
       env.vif.axil_wdata   = data;
       env.vif.axil_wstrb   = 4'hF;
@@ -2436,8 +2434,8 @@ package eam_tb_tests_pkg;
       end
       if (env.vif.axil_bresp != 2'b00)
         env.fail($sformatf("write response %0d", env.vif.axil_bresp));
-      env.model.reg_write(address, data, env.now);
       @(negedge env.vif.clk);
+      env.close_write();
       env.vif.axil_awvalid = 1'b0;
       env.vif.axil_wvalid = 1'b0;
       env.vif.axil_bready = 1'b0;
@@ -3809,11 +3807,8 @@ package eam_tb_tests_pkg;
     // ------------------------------------------------------------------------
     // REGISTER ACCESS
     // ------------------------------------------------------------------------
-    // The model takes the write at the negative edge after BVALID, so after the headers of
-    // that cycle, because an event that opens in the cycle a write takes effect keeps the old
-    // settings. Returns the cycle in which the write took effect.
-    task setting_write(logic [11:0] address, logic [31:0] data, output longint effect,
-                       input bit flush = 0);
+    // Returns the cycle in which the write took effect
+    task setting_write(logic [11:0] address, logic [31:0] data, output longint effect);
       bit aw_done = 0;
       bit w_done = 0;
       int cycles = 0;
@@ -3821,8 +3816,7 @@ package eam_tb_tests_pkg;
       while (env.axil_busy) @(posedge env.vif.clk);
       env.axil_busy = 1;
       @(negedge env.vif.clk);
-      env.ctrl_write_open  = address == REG_CTRL;
-      env.ctrl_write_data  = data;
+      env.open_write(address, data);
       env.vif.axil_awaddr  = address;
       env.vif.axil_awprot  = 3'($urandom);
       env.vif.axil_wdata   = data;
@@ -3846,21 +3840,17 @@ package eam_tb_tests_pkg;
       if (env.vif.axil_bresp != 2'b00)
         env.fail($sformatf("write response %0d", env.vif.axil_bresp));
       @(negedge env.vif.clk);
-      effect = env.now;
-      env.ctrl_write_open = 0;
-      env.model.reg_write(address, flush ? data & ~(32'd1 << CTRL_FLUSH) : data, env.now);
-      if (flush) env.model.flush(env.now, env.now);
+      env.close_write();
+      effect = env.write_effect;
       env.vif.axil_awvalid = 1'b0;
       env.vif.axil_wvalid = 1'b0;
       env.vif.axil_bready = 1'b0;
       env.axil_busy = 0;
     endtask
 
-    // A soft flush taken by the model after the trailers and output starts of its cycle, and
-    // sparing the event opened in it, as the order of requests that meet gives
     task soft_flush_write();
       longint effect;
-      setting_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH), effect, 1);
+      setting_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_FLUSH), effect);
       $display("%0d: soft flush", effect);
     endtask
 
