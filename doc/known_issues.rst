@@ -299,9 +299,6 @@ Weaknesses found by reasoning or in review
   use. The model's six-layer run has left-out combinations and is not run on the RTL. At 40
   noise stubs per layer every combination that the filter vetoes is also above the chi-square
   cut, so the physics runs cannot show that a veto removes a track.
-- The top-level model applies a write of the run bit after the headers of the same cycle, while
-  the specification lets those headers see the new run bit. No test sends a header in the cycle
-  of a run write, so the difference is not exercised.
 - The readback bound is checked through polls of READBACK_STATUS. The specification gives no
   cycle in which a register read samples its register, so a poll fails only when it is taken
   more than the bound after the write, which is one cycle lenient if a read samples in the

@@ -34,9 +34,20 @@ package eam_tb_edge_pkg;
     localparam int HOLD_BEATS = 600;
     localparam int HOLD_TAIL = 40;  // beats left in the queue when the readbacks stop
     localparam int HOLD_PRINT_LIMIT = 10;
+    localparam int WRITE_RUN_SET = 0;
+    localparam int WRITE_RUN_CLEAR = 1;
+    localparam int WRITE_DEAD = 2;
+    localparam int WRITE_SETTINGS = 3;
+    localparam int SWEEP_REACH = 3;  // header offsets from the write's effect, both ways
+    localparam int JOIN_LAG = 6;  // headers of the other layers after the swept one
+    localparam int SHORT_INPUT_DEADLINE = 4;
 
     int readbacks;
     int readback_worst;
+    int write_lead;  // write effect after the start of the write
+    int header_lead;  // header moved after its queued cycle
+    int loader_lead;  // loader beat moved after its push
+    int loader_road;  // unused road written by the sweep's loader beats
     int target_readbacks[TARGETS];
     longint target_low[TARGETS];  // longest readback per target, lower and upper bound
     longint target_high[TARGETS];
@@ -59,6 +70,10 @@ package eam_tb_edge_pkg;
         "top_edge_map_readback_bound": map_readback_bound();
         "top_edge_readback_hold": readback_hold();
         "top_edge_overlong_deadline": overlong_deadline();
+        "top_edge_write_run_set": write_sweep(WRITE_RUN_SET);
+        "top_edge_write_run_clear": write_sweep(WRITE_RUN_CLEAR);
+        "top_edge_write_dead": write_sweep(WRITE_DEAD);
+        "top_edge_write_settings": write_sweep(WRITE_SETTINGS);
         default: begin
           env.fail({"unknown test ", name});
           env.finish();
@@ -1500,6 +1515,218 @@ package eam_tb_edge_pkg;
       check_value("stimulus: readbacks of an entry written in the cycle before", earlier_hits > 0,
                   1);
       env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // HEADERS IN THE CYCLE OF A WRITE
+    // ------------------------------------------------------------------------
+    // Leads of a write, a header and a loader beat over the cycle each is started in, with the
+    // block idle, so that a trial can place them on the cycle it plans
+    task measure_leads(tb_track tracks[$]);
+      longint start;
+      longint effect;
+      longint taken = -1;
+      logic [127:0] beat = pattern_beat(loader_road, {8'($urandom), $urandom, $urandom}, 1'b0);
+      start = env.now + LEAD_IN;
+      env.send(tracks_event(tracks, 1, 0, 0), start);
+      env.drain();
+      header_lead = int'(env.header_cycle[0] - start);
+
+      start = env.now + LEAD_IN;
+      env.wait_until(start);
+      setting_write(REG_DUP_THRESHOLD, 32'd3, effect);
+      write_lead = int'(effect - start);
+
+      start = env.now + LEAD_IN;
+      env.wait_until(start);
+      env.loader_queue.push_back(beat);
+      for (int waited = 0; taken < 0 && waited < HANDSHAKE_LIMIT; waited++) begin
+        @(negedge env.vif.clk);
+        if (env.loader_moved) taken = env.now;
+      end
+      loader_lead = int'(taken - start);
+      $display("header %0d, write effect %0d and loader beat %0d cycles after their start",
+               header_lead, write_lead, loader_lead);
+      check_value("stimulus: loader beat taken while idle", taken >= 0, 1);
+    endtask
+
+    // The first event of the ID opened from serial first on, or null
+    function ref_event opened_event(logic [15:0] id, int first);
+      foreach (env.model.all_events[k]) begin
+        if (env.model.all_events[k].serial >= first && env.model.all_events[k].id == id)
+          return env.model.all_events[k];
+      end
+      return null;
+    endfunction
+
+    // A write takes effect at E, and the header of a new event arrives at E + offset, on one layer
+    // (the other layers at JOIN_LAG cycles after it) or on all six. A run write meets a loader
+    // beat in the header's cycle too. Each trial runs alone, and its trailer, the counters,
+    // STATUS and, after a run write, the loader beat's readback and LOADER_STATUS are checked.
+    task write_trial(int kind, int offset, bit all_layers, int variant, tb_track tracks[$]);
+      int layer = $urandom % LAYERS;
+      bit run_write = kind == WRITE_RUN_SET || kind == WRITE_RUN_CLEAR;
+      logic [11:0] address;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic [31:0] status;
+      logic [31:0] taken_value;
+      logic [127:0] beat = pattern_beat(loader_road, {8'($urandom), $urandom, $urandom}, 1'b0);
+      longint start;
+      longint planned;
+      longint header_at;
+      longint effect;
+      longint taken = -1;
+      longint expected_open;
+      int first = env.model.serial;
+      longint dead_before;
+      bit dead_header;
+      bit discard;
+      tb_event ev;
+      ref_event opened;
+      string where;
+      string what;
+
+      // Registers before the write, run set but for a write that sets it
+      case (kind)
+        WRITE_RUN_SET: begin
+          address   = REG_CTRL;
+          old_value = 32'd0;
+          new_value = 32'd1 << CTRL_RUN;
+        end
+        WRITE_RUN_CLEAR: begin
+          address   = REG_CTRL;
+          old_value = 32'd1 << CTRL_RUN;
+          new_value = 32'd0;
+        end
+        WRITE_DEAD: begin
+          address   = REG_DEAD_LAYERS;
+          old_value = variant == 0 ? 32'd0 : 32'd1 << layer;
+          new_value = variant == 0 ? 32'd1 << layer : 32'd0;
+        end
+        default: begin
+          address   = variant == 0 ? REG_MAJORITY : REG_INPUT_DEADLINE;
+          old_value = variant == 0 ? 32'd5 : 32'd256;
+          new_value = variant == 0 ? 32'd6 : 32'(SHORT_INPUT_DEADLINE);
+          if ($urandom % 2) begin
+            logic [31:0] swap = old_value;
+            old_value = new_value;
+            new_value = swap;
+          end
+        end
+      endcase
+      setting_write(REG_CTRL, kind == WRITE_RUN_SET ? 32'd0 : 32'd1 << CTRL_RUN, effect);
+      if (!run_write) setting_write(address, old_value, effect);
+      where = all_layers ? "all layers" : $sformatf("layer %0d", layer);
+      what = $sformatf(
+          "0x%03h from 0x%0h to 0x%0h, header on %s at %0d",
+          address,
+          old_value,
+          new_value,
+          where,
+          offset
+      );
+
+      // The event, with one empty layer for MAJORITY
+      ev = tracks_event(tracks, 2, 2, 0);
+      if (kind == WRITE_SETTINGS && variant == 0) ev.layer[$urandom%LAYERS].stubs.delete();
+      for (int l = 0; l < LAYERS; l++) ev.skew[l] = all_layers || l == layer ? 0 : JOIN_LAG;
+      dead_before = env.model.layer_counter[layer][LC_DEAD_HEADER];
+
+      start = env.now + LEAD_IN;
+      planned = start + write_lead;
+      header_at = planned + offset;
+      env.send(ev, header_at - header_lead);
+      fork
+        begin
+          env.wait_until(start);
+          setting_write(address, new_value, effect);
+        end
+        if (run_write) begin
+          env.wait_until(header_at - loader_lead);
+          env.loader_queue.push_back(beat);
+          for (int waited = 0; taken < 0 && waited < HANDSHAKE_LIMIT; waited++) begin
+            @(negedge env.vif.clk);
+            if (env.loader_moved) taken = env.now;
+          end
+        end
+      join
+      $display("%0d: %s, write effect at %0d", env.now, what, effect);
+      if (effect != planned) begin
+        env.fail($sformatf(
+                 "stimulus: %s: write took effect at %0d, planned %0d", what, effect, planned));
+      end
+      env.wait_inputs();
+      if (env.header_cycle[layer] != header_at) begin
+        env.fail($sformatf(
+                 "stimulus: %s: header moved at %0d, planned %0d",
+                 what,
+                 env.header_cycle[layer],
+                 header_at
+                 ));
+      end
+      if (run_write) check_value({what, ": cycle of the loader beat"}, taken, header_at);
+
+      // The model against the specification: headers and loader beats of the write's cycle
+      // see the new run bit, the dead-layer rule and the snapshot the old registers
+      dead_header = 0;
+      if (kind == WRITE_DEAD) dead_header = (offset > 0 ? new_value : old_value) >> layer & 1;
+      check_value({what, ": dead header in the model"},
+                  env.model.layer_counter[layer][LC_DEAD_HEADER] - dead_before, dead_header);
+      opened = opened_event(ev.id, first);
+      case (kind)
+        WRITE_RUN_SET: expected_open = offset >= 0 ? header_at : -1;
+        WRITE_RUN_CLEAR: expected_open = offset < 0 ? header_at : -1;
+        default: expected_open = dead_header && !all_layers ? header_at + JOIN_LAG : header_at;
+      endcase
+      check_value({what, ": opening in the model"}, opened == null ? -1 : opened.t_open,
+                  expected_open);
+      if (opened != null && !run_write) begin
+        case (kind)
+          WRITE_DEAD: taken_value = 32'(opened.snap.dead);
+          default:
+          taken_value = variant == 0 ? 32'(opened.snap.majority) : 32'(opened.snap.input_deadline);
+        endcase
+        check_value({what, ": snapshot in the model"}, taken_value,
+                    opened.t_open > planned ? new_value : old_value);
+      end
+
+      // The block against the model
+      env.drain();
+      env.check_counters();
+      status_check(what, status);
+      if (run_write) begin
+        discard = kind == WRITE_RUN_SET ? offset >= 0 : offset < 0;
+        readback_check(TARGET_PATTERN, loader_road);
+        env.expect_read(REG_LOADER_STATUS, {16'(env.tables.beats_written), 15'd0, discard}, {
+                        what, ": LOADER_STATUS"});
+        if (discard) setting_write(REG_LOADER_STATUS, 32'd1, effect);
+      end
+    endtask
+
+    // Every offset from -3 to 3 on one layer and on all six, for each direction of the dead
+    // layer and for MAJORITY and INPUT_DEADLINE, in random order
+    task write_sweep(int kind);
+      tb_track tracks[$];
+      int roads[$];
+      int plan[$];
+      int variants = kind == WRITE_DEAD || kind == WRITE_SETTINGS ? 2 : 1;
+      start(4, 0, 0);
+      random_tracks(4, tracks);
+      env.load_patterns(tracks, roads, 0);
+      do loader_road = env.random_road(); while (env.road_taken.exists(loader_road));
+      env.road_taken[loader_road] = 1;
+      measure_leads(tracks);
+      for (int offset = -SWEEP_REACH; offset <= SWEEP_REACH; offset++) begin
+        for (int all_layers = 0; all_layers < 2; all_layers++) begin
+          for (int variant = 0; variant < variants; variant++)
+          plan.push_back(((offset + SWEEP_REACH) * 2 + all_layers) * 2 + variant);
+        end
+      end
+      plan.shuffle();
+      foreach (plan[p]) begin
+        write_trial(kind, plan[p] / 4 - SWEEP_REACH, plan[p] / 2 % 2, plan[p] % 2, tracks);
+      end
     endtask
   endclass
 
