@@ -6,17 +6,7 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-======================================  ======================================================
-test                                    reason
-======================================  ======================================================
-``top_edge_reset_outputs``              In Verilator at seed 2, the second trial's event
-                                        presented no first record beat within 2,000 cycles of
-                                        its opening, after the first trial's reset of one
-                                        cycle, so the test could not hold a record at its
-                                        reset. The cause was not found: the test may place
-                                        its event wrongly after that reset, or the block may
-                                        lose the event. The simulator's runs and seed 1 pass.
-======================================  ======================================================
+No test of ``dv/tests.list`` is listed as known to fail.
 
 Missed targets
 --------------

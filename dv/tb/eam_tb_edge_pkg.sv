@@ -702,6 +702,10 @@ package eam_tb_edge_pkg;
         reset_watch = 0;
         check_value($sformatf("trial %0d: reset cycles sampled", trial), reset_cycles_seen,
                     lengths[trial]);
+
+        // Restore CHI2_CUT after the access check's write, so that every track of the next
+        // trial's event passes the cut and a record can be held
+        env.axil_write(REG_CHI2_CUT, 32'h3FFFF);
         env.ready_low_first.delete();
         env.ready_low_last.delete();
         env.load_patterns(tracks, roads, 0);
