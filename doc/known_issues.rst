@@ -16,6 +16,14 @@ test                                    reason
                                         reset. The cause was not found: the test may place
                                         its event wrongly after that reset, or the block may
                                         lose the event. The simulator's runs and seed 1 pass.
+``am_bank_reset_short``                 In the simulator at seed 9, none of the test's 24
+                                        resets falls in a cycle in which the scan takes its
+                                        flags, and the test requires one. The reset is drawn
+                                        1 to 4 cycles after the copy or up to 3 after the
+                                        end, so a take is met only by chance. Every other
+                                        check passes.
+``am_bank_reset_short_p256``            As ``am_bank_reset_short``, in the simulator at seed
+                                        8 and in Verilator at seeds 5, 10, 11 and 14.
 ======================================  ======================================================
 
 Missed targets
