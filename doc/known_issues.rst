@@ -24,6 +24,14 @@ test                                    reason
                                         check passes.
 ``am_bank_reset_short_p256``            As ``am_bank_reset_short``, in the simulator at seed
                                         8 and in Verilator at seeds 5, 10, 11 and 14.
+``top_reset_traffic``                   In the simulator at seed 9, comb's merge assertion
+                                        ``a_hwm_one_cycle`` fails at the second clock edge
+                                        after a reset of one edge, which came during a scan
+                                        with two events busy. Records, trailers, counters and
+                                        usage counts are exact, but the test reads no
+                                        high-water mark. Whether the assertion or the mark is
+                                        wrong was not found. Seeds 1 to 16 pass in Verilator,
+                                        and the simulator's other seeds pass.
 ======================================  ======================================================
 
 Missed targets
