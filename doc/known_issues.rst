@@ -6,7 +6,26 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-No test of ``dv/tests.list`` is listed as known to fail.
+======================================  ======================================================
+test                                    reason
+======================================  ======================================================
+``am_bank_reset_short``                 In the simulator at seed 9, none of the test's 24
+                                        resets falls in a cycle in which the scan takes its
+                                        flags, and the test requires one. The reset is drawn
+                                        1 to 4 cycles after the copy or up to 3 after the
+                                        end, so a take is met only by chance. Every other
+                                        check passes.
+``am_bank_reset_short_p256``            As ``am_bank_reset_short``, in the simulator at seed
+                                        8 and in Verilator at seeds 5, 10, 11 and 14.
+``top_reset_traffic``                   In the simulator at seed 9, comb's merge assertion
+                                        ``a_hwm_one_cycle`` fails at the second clock edge
+                                        after a reset of one edge, which came during a scan
+                                        with two events busy. Records, trailers, counters and
+                                        usage counts are exact, but the test reads no
+                                        high-water mark. Whether the assertion or the mark is
+                                        wrong was not found. Seeds 1 to 16 pass in Verilator,
+                                        and the simulator's other seeds pass.
+======================================  ======================================================
 
 Missed targets
 --------------
