@@ -617,10 +617,8 @@ package eam_tb_env_pkg;
         loader_moved = 1;
       end
 
-      // Output
-      sample_output();
-
-      // Input: trailers and other beats, then the input deadline, then headers in layer order
+      // Input trailers and other beats, then the output, whose trailer may close an input, then
+      // the input deadline, then headers in layer order
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (vif.stub_tvalid[layer] && vif.stub_tready[layer]) begin
           stub_moved[layer] = 1;
@@ -630,6 +628,7 @@ package eam_tb_env_pkg;
           end
         end
       end
+      sample_output();
       model.deadlines(now);
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (stub_moved[layer] && vif.stub_tuser[layer] == BEAT_HEADER) begin
@@ -977,7 +976,10 @@ package eam_tb_env_pkg;
         return;
       end
       ev = model.busy[0];
-      if (ev.input_open) fail({ev.name(), ": trailer while the event input is still open"});
+      if (ev.input_open) begin
+        $display("%0d: %s trailer closes its input", now, ev.name());
+        model.trailer_close(ev, now);
+      end
 
       // Trailer fields
       if (ev.flushed) begin

@@ -529,6 +529,25 @@ package eam_tb_model_pkg;
       end
     endfunction
 
+    // A trailer taken while the event's input is open closes the input with no count. A layer
+    // still inside counts its beats up to its next header as late beats.
+    function void trailer_close(ref_event ev, longint now);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (ev.snap.dead[layer]) continue;
+        if (ev.joined[layer] && !ev.left[layer]) begin
+          ev.left[layer] = 1;
+          mode[layer] = LAYER_ABORTED;
+          layer_event[layer] = null;
+        end else if (!ev.joined[layer]) begin
+          ev.closed[layer] = 1;
+        end
+      end
+      ev.input_open = 0;
+      closed_at(ev, now);
+      remove_open(ev);
+      compute(ev);
+    endfunction
+
     // The trailer of the oldest busy event was taken
     // The slot stays busy through the cycle in which the trailer is taken
     function void release_oldest();
