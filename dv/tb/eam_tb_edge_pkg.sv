@@ -34,6 +34,18 @@ package eam_tb_edge_pkg;
     localparam int HOLD_BEATS = 600;
     localparam int HOLD_TAIL = 40;  // beats left in the queue when the readbacks stop
     localparam int HOLD_PRINT_LIMIT = 10;
+    localparam int REOPEN_LATENCY = 120;  // output latency of the event whose slot reopens
+    localparam int REOPEN_ENC = 40;
+    localparam int REOPEN_BASE_SS = 100;
+    localparam int IDLE_BASE_SS = 900;  // superstrips of no pattern
+    localparam int JOIN_FIRST = -14;  // late header's cycle from the trailer's
+    localparam int JOIN_LAST = 2;
+    localparam int REOPEN_LAST = 20;  // opening in the slot, cycles after it is free
+    localparam int LATE_STUBS = 4;
+    localparam int FILLER_STUBS = 2;
+    localparam int HEAVY_LATENCY = 110;
+    localparam int HEAVY_ENC = 40;
+    localparam int HEAVY_SKEW_MAX = 6;  // per layer, cycles after the layer below
 
     int readbacks;
     int readback_worst;
@@ -59,6 +71,8 @@ package eam_tb_edge_pkg;
         "top_edge_map_readback_bound": map_readback_bound();
         "top_edge_readback_hold": readback_hold();
         "top_edge_overlong_deadline": overlong_deadline();
+        "top_edge_reopen_late_join": reopen_late_join();
+        "top_edge_reopen_heavy": reopen_heavy();
         default: begin
           env.fail({"unknown test ", name});
           env.finish();
@@ -1041,6 +1055,218 @@ package eam_tb_edge_pkg;
       end
       env.axil_write(REG_INPUT_DEADLINE, 32'd256);
       env.check_counters();
+    endtask
+
+    // ------------------------------------------------------------------------
+    // SLOT REOPENED AFTER A TRAILER THAT CLOSES THE INPUT
+    // ------------------------------------------------------------------------
+    function ref_event event_of(int serial);
+      foreach (env.model.all_events[i]) begin
+        if (env.model.all_events[i].serial == serial) return env.model.all_events[i];
+      end
+      return null;
+    endfunction
+
+    // Event E opens on layers 0 to 4, is cut at REOPEN_ENC and sends its trailer at
+    // REOPEN_LATENCY. Layer 5 sends E's header offset cycles from that trailer, with its stubs in
+    // the superstrip that the reopened event's pattern uses. Seven events without layer 5 take
+    // the other slots, and event R opens in E's slot distance cycles after the first cycle in
+    // which the slot is free, with the default registers.
+    task reopen_trial(int offset, int distance, output bit frame_open);
+      tb_event late;
+      tb_event reopened;
+      ref_event seen_late;
+      ref_event seen_reopened;
+      longint open;
+      longint effect;
+      longint late_crc;
+      int first_serial = env.model.serial;
+      int none[$];
+      string what = $sformatf("offset %0d, reopened %0d", offset, distance);
+
+      env.axil_write(REG_ENC_DEADLINE, 32'(REOPEN_ENC));
+      env.axil_write(REG_OUT_LATENCY, 32'(REOPEN_LATENCY));
+      open = env.now + LEAD_IN;
+      late = strip_event(IDLE_BASE_SS, none, 0);
+      late.layer[5].stubs.delete();
+      for (int z = 1; z <= LATE_STUBS; z++) begin
+        late.layer[5].stubs.push_back(stub_word(plan_module[5], REOPEN_BASE_SS + 5, z, 0));
+      end
+      late.skew[5] = REOPEN_LATENCY + offset;
+      late_crc = open + late.skew[5] + LATE_STUBS + 2;
+      env.send(late, open);
+      for (int i = 1; i < SLOTS; i++) begin
+        tb_event filler = new(next_id++);
+        int stubs = $urandom % (FILLER_STUBS + 1);
+        for (int layer = 0; layer < LAYERS - 1; layer++) begin
+          for (int k = 0; k < stubs; k++) begin
+            filler.layer[layer].stubs.push_back(
+                stub_word(plan_module[layer], REOPEN_BASE_SS + layer, 8 + $urandom % 24, 1 + k));
+          end
+        end
+        filler.layer[LAYERS-1] = null;
+        env.send(filler, open);
+      end
+      reopened = strip_event(REOPEN_BASE_SS, none, 0);
+      reopened.layer[5].stubs[0] = stub_word(plan_module[5], REOPEN_BASE_SS + 5, 0, 0);
+      env.send(reopened, open + REOPEN_LATENCY + 1 + distance);
+
+      env.wait_until(open + 2 * (LATE_STUBS + 3) + (SLOTS - 1) * (FILLER_STUBS + 3));
+      setting_write(REG_ENC_DEADLINE, 32'd384, effect);
+      setting_write(REG_OUT_LATENCY, 32'd576, effect);
+      check_value({what, ": stimulus, registers restored before the reopening"},
+                  effect < open + REOPEN_LATENCY, 1);
+      env.drain();
+
+      seen_late = event_of(first_serial);
+      seen_reopened = event_of(first_serial + SLOTS);
+      check_value({what, ": stimulus, events opened"}, env.model.serial - first_serial, SLOTS + 1);
+      if (seen_late == null || seen_reopened == null) return;
+      check_value({what, ": stimulus, E's trailer at its due cycle"}, seen_late.taken,
+                  seen_late.due());
+      check_value({what, ": stimulus, R in E's slot"}, seen_reopened.slot, seen_late.slot);
+      check_value({what, ": stimulus, R's opening after E's trailer"},
+                  seen_reopened.t_open - seen_late.taken - 1, distance);
+      frame_open = late_crc - open > REOPEN_LATENCY && offset < 0;
+
+      // E: cut at its encoder deadline, layer 5 valid only if its frame ended by the trailer's cycle
+      check_value({what, ": E's encoder deadline bit"}, seen_late.seen_trailer[48+ST_ENC_DEADLINE],
+                  1);
+      check_value({what, ": E's input deadline bit"}, seen_late.seen_trailer[48+ST_INPUT_DEADLINE],
+                  0);
+      check_value({what, ": E's roads"}, seen_late.seen_trailer[31:23], 0);
+      check_value({what, ": E's layer 5 invalid"}, seen_late.seen_trailer[42+5],
+                  late_crc - open > REOPEN_LATENCY);
+
+      // R: whole, one road of six layers, seven combinations, one track
+      check_value({what, ": R's roads"}, seen_reopened.seen_trailer[31:23], 1);
+      check_value({what, ": R's combinations"}, seen_reopened.seen_trailer[41:32], 7);
+      check_value({what, ": R's tracks"}, seen_reopened.seen_trailer[22:16], 1);
+      check_value({what, ": R's invalid layers"}, seen_reopened.seen_trailer[47:42], 0);
+      check_value({what, ": R's status"}, seen_reopened.seen_trailer[63:48], 0);
+    endtask
+
+    task reopen_late_join();
+      int road;
+      int open_frames = 0;
+      start(4, 0, 0);
+      load_plan_modules();
+      road = env.random_road();
+      env.road_taken[road] = 1;
+      env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
+      env.set_run(1);
+      env.loose_stages = 1;
+      env.timing_checks = 0;
+      env.watchdog_limit = env.now + (JOIN_LAST - JOIN_FIRST + 1) * (REOPEN_LAST + 1) * 1000
+          + 100_000;
+      for (int offset = JOIN_FIRST; offset <= JOIN_LAST; offset++) begin
+        for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
+          bit frame_open;
+          reopen_trial(offset, distance, frame_open);
+          open_frames += frame_open;
+        end
+        env.check_counters();
+      end
+      $display("%0d trials with layer 5 inside the event at its trailer", open_frames);
+      check_value("stimulus: trials with layer 5 inside at the trailer", open_frames > 0, 1);
+    endtask
+
+    // Event H sends 128 stubs on layers 0 to 4, skewed, and one on layer 5. It is cut at
+    // HEAVY_ENC and sends its trailer at HEAVY_LATENCY with every heavy layer still inside, so
+    // the broadcast still holds its stubs. Seven empty events on layer 5 take the other slots,
+    // and event R opens on layer 5 in H's slot distance cycles after the slot is free, with the
+    // default registers. R's other layers follow H's frames.
+    task heavy_trial(int distance, output int fifo_mark);
+      tb_event heavy;
+      tb_event reopened;
+      ref_event seen_heavy;
+      ref_event seen_reopened;
+      longint open;
+      longint effect;
+      logic [31:0] value;
+      int first_serial;
+      int none[$];
+      string what = $sformatf("heavy, reopened %0d", distance);
+
+      env.check_counters();
+      setting_write(REG_CTRL, (32'd1 << CTRL_RUN) | (32'd1 << CTRL_CLEAR), effect);
+      env.axil_write(REG_ENC_DEADLINE, 32'(HEAVY_ENC));
+      env.axil_write(REG_OUT_LATENCY, 32'(HEAVY_LATENCY));
+      first_serial = env.model.serial;
+      open = env.now + LEAD_IN;
+      heavy = new(next_id++);
+      for (int layer = 0; layer < LAYERS - 1; layer++) begin
+        for (int k = 0; k < FULL_FRAME_STUBS; k++) begin
+          int ss = k < 2 ? REOPEN_BASE_SS + layer : IDLE_BASE_SS + k % 120;
+          heavy.layer[layer].stubs.push_back(stub_word(
+                                             plan_module[layer], ss, 1 + k / 120 + k % 2, k % 32));
+        end
+        heavy.layer[layer].stubs.shuffle();
+        heavy.skew[layer] = layer == 0 ? 0 : heavy.skew[layer-1] + $urandom % (HEAVY_SKEW_MAX + 1);
+      end
+      heavy.layer[5].stubs.push_back(stub_word(plan_module[5], REOPEN_BASE_SS + 5, 3, 0));
+      env.send(heavy, open);
+      for (int i = 1; i < SLOTS; i++) begin
+        tb_event filler = new(next_id++);
+        for (int layer = 0; layer < LAYERS - 1; layer++) filler.layer[layer] = null;
+        env.send(filler, open);
+      end
+      reopened = strip_event(REOPEN_BASE_SS, none, 0);
+      reopened.layer[5].stubs[0] = stub_word(plan_module[5], REOPEN_BASE_SS + 5, 0, 0);
+      env.send(reopened, open + HEAVY_LATENCY + 1 + distance);
+
+      env.wait_until(open + 4 + 3 * SLOTS);
+      setting_write(REG_ENC_DEADLINE, 32'd384, effect);
+      setting_write(REG_OUT_LATENCY, 32'd576, effect);
+      check_value({what, ": stimulus, registers restored before the reopening"},
+                  effect < open + HEAVY_LATENCY, 1);
+      env.drain();
+      read_counter(REG_EVENT_COUNTERS + 12'(4 * HWM_FIFO), value);
+      fifo_mark = int'(value);
+
+      seen_heavy = event_of(first_serial);
+      seen_reopened = event_of(first_serial + SLOTS);
+      check_value({what, ": stimulus, events opened"}, env.model.serial - first_serial, SLOTS + 1);
+      if (seen_heavy == null || seen_reopened == null) return;
+      check_value({what, ": stimulus, H's trailer at its due cycle"}, seen_heavy.taken,
+                  seen_heavy.due());
+      check_value({what, ": stimulus, H's trailer closed its input"}, seen_heavy.t_close,
+                  seen_heavy.taken);
+      check_value({what, ": stimulus, R in H's slot"}, seen_reopened.slot, seen_heavy.slot);
+      check_value({what, ": stimulus, R's opening after H's trailer"},
+                  seen_reopened.t_open - seen_heavy.taken - 1, distance);
+
+      // H: cut, every heavy layer invalid; R: whole
+      check_value({what, ": H's encoder deadline bit"}, seen_heavy.seen_trailer[48+ST_ENC_DEADLINE],
+                  1);
+      check_value({what, ": H's input deadline bit"}, seen_heavy.seen_trailer[48+ST_INPUT_DEADLINE],
+                  0);
+      check_value({what, ": H's invalid layers"}, seen_heavy.seen_trailer[47:42], 6'b011111);
+      check_value({what, ": R's roads"}, seen_reopened.seen_trailer[31:23], 1);
+      check_value({what, ": R's combinations"}, seen_reopened.seen_trailer[41:32], 7);
+      check_value({what, ": R's tracks"}, seen_reopened.seen_trailer[22:16], 1);
+      check_value({what, ": R's invalid layers"}, seen_reopened.seen_trailer[47:42], 0);
+      check_value({what, ": R's status"}, seen_reopened.seen_trailer[63:48], 0);
+    endtask
+
+    task reopen_heavy();
+      int road;
+      int fifo_worst = 0;
+      start(4, 0, 0);
+      load_plan_modules();
+      road = env.random_road();
+      env.road_taken[road] = 1;
+      env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
+      env.set_run(1);
+      env.loose_stages  = 1;
+      env.timing_checks = 0;
+      for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
+        int fifo_mark;
+        heavy_trial(distance, fifo_mark);
+        if (fifo_mark > fifo_worst) fifo_worst = fifo_mark;
+      end
+      env.check_counters();
+      $display("broadcast FIFO high-water mark at most %0d entries in a round", fifo_worst);
     endtask
 
     // ------------------------------------------------------------------------
