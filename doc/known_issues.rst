@@ -16,6 +16,21 @@ test                                    reason
                                         reset. The cause was not found: the test may place
                                         its event wrongly after that reset, or the block may
                                         lose the event. The simulator's runs and seed 1 pass.
+``top_edge_reopen_late_join``           A layer that joins an event after its encoder
+                                        deadline (40) and ends its frame with a right count
+                                        and CRC 3, 2, 1 or 0 cycles before the event's trailer
+                                        is taken (output latency 120) is set in the trailer's
+                                        invalid-layer mask, though it left by its trailer and
+                                        is valid by the specification (Input close and
+                                        validity). With the frame ending 4 or more cycles
+                                        before the trailer the layer is valid, as expected.
+                                        In the same runs the broadcast's own assertions fail,
+                                        first with a slot restarted while entries of its
+                                        aborted event were left (join 9 cycles before the
+                                        trailer) and later with a layer 5 FIFO head that holds
+                                        an entry of a finished slot. Every reopened event,
+                                        every other event and every counter matched the
+                                        model.
 ======================================  ======================================================
 
 Missed targets
@@ -79,12 +94,13 @@ Weaknesses found by reasoning or in review
 ------------------------------------------
 
 - The data organizer's broadcast refuses the START of a slot that it has finished, up to the
-  next opening in that slot. If a slot's trailer is taken while its input is still open (an
-  output latency below the input's close) and the slot opens again within the ten or so cycles
-  from a layer's join to its START, that late START cannot be told from one of the new event.
-  If the broadcast finished a slot only after the slot had opened again, the new event's STARTs
-  would be refused, which needs the broadcast to fall a whole event behind the trailer. Neither
-  case is tested.
+  next opening in that slot. If the broadcast finished a slot only after the slot had opened
+  again, the new event's STARTs would be refused, which needs the broadcast to fall a whole
+  event behind the trailer. We could not bring it there from the ports. In
+  ``top_edge_reopen_heavy`` an event with 128 stubs on five layers, cut at an encoder deadline
+  of 40 and sent out at an output latency of 110 with every heavy layer still inside, has its
+  slot opened again 0 to 20 cycles after its trailer, and the broadcast FIFO's high-water mark
+  stays at 7 entries. The case is therefore still not tested.
 - Which events the banks skip is known at the ports only in a rated stream. The model marks an
   event as possibly skipped when the run of openings it belongs to broke the rated stream (an
   opening less than 144 cycles after the one before, or an input closed more than 137 cycles
