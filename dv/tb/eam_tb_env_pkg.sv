@@ -643,11 +643,9 @@ package eam_tb_env_pkg;
         loader_moved = 1;
       end
 
-      // Output
-      sample_output();
-
-      // Input: trailers and other beats, the flush, the input deadline, then headers in layer
-      // order, and the written settings after them
+      // Input: trailers and other beats, then the output, whose trailer may close an input, the
+      // flush, the input deadline, then headers in layer order, and the written settings after
+      // them
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (vif.stub_tvalid[layer] && vif.stub_tready[layer]) begin
           stub_moved[layer] = 1;
@@ -657,6 +655,7 @@ package eam_tb_env_pkg;
           end
         end
       end
+      sample_output();
       if (write_now) model.write_flush(write_address, write_data, now);
       model.deadlines(now);
       for (int layer = 0; layer < LAYERS; layer++) begin
@@ -1016,7 +1015,10 @@ package eam_tb_env_pkg;
         return;
       end
       ev = model.busy[0];
-      if (ev.input_open) fail({ev.name(), ": trailer while the event input is still open"});
+      if (ev.input_open) begin
+        $display("%0d: %s trailer closes its input", now, ev.name());
+        model.trailer_close(ev, now);
+      end
 
       // Trailer fields
       if (ev.flushed) begin
