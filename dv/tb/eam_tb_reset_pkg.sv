@@ -37,6 +37,9 @@ package eam_tb_reset_pkg;
     localparam int MARGIN = 3;  // reset starts swept past each side of its target
     localparam int POWER_EVENTS = 16;
     localparam int HEADER_RESETS = 6;
+    localparam int TARGETS = 5;
+    localparam int BEAT_LEAD_MAX = 2;  // loader beat taken this many cycles before the reset
+    localparam int MAP_IN_SECTOR = 47;
 
     tb_track reset_pool[$];
     int resets_done;
@@ -58,6 +61,7 @@ package eam_tb_reset_pkg;
         "top_reset_phase": phase_sweep();
         "top_reset_power_header": power_header();
         "top_reset_traffic_header": traffic_header();
+        "top_reset_loader_beat": loader_beat_resets();
         default: env.fail({"unknown test ", name});
       endcase
       foreach (env.model.scanned[i])
@@ -352,8 +356,8 @@ package eam_tb_reset_pkg;
         start = env.now + LEAD_IN;
         reset_at = start + (k % 2 ? 30 + $urandom % 200 : 6 + $urandom % 10);
         env.send(traffic_event(), start);
-        reset_from(reset_at, 1, $sformatf("dead layers 0x%02h, %0d cycles after an opening", dead,
-                                          reset_at - start));
+        reset_from(reset_at, 1, $sformatf(
+                   "dead layers 0x%02h, %0d cycles after an opening", dead, reset_at - start));
         restored = loaded_road();
         first_cycle_stimulus(pattern_beat(restored, env.tables.pattern[restored][71:0], 1'b1),
                              empty_event(0), 1);
@@ -575,6 +579,133 @@ package eam_tb_reset_pkg;
                      "wildcard of bank %0d after the sweep of resets", b));
       end
       check_all_usage("after the sweep of resets");
+    endtask
+
+    // ------------------------------------------------------------------------
+    // LOADER BEATS AHEAD OF A RESET
+    // ------------------------------------------------------------------------
+    // Takes the beat lead cycles before the first reset edge. It is queued at the rising edge
+    // two cycles ahead of its take, so the loader presents it at the next falling edge.
+    task beat_before_reset(logic [127:0] beat, int lead, int cycles, string what);
+      longint first_edge;
+      longint taken = -1;
+      @(negedge env.vif.clk);
+      if (env.loader_queue.size() > 0 || env.vif.ld_tvalid === 1'b1) begin
+        env.fail({"stimulus: ", what, ": the loader is busy ahead of the beat"});
+      end
+      first_edge = env.now + 4 + lead;
+      while (env.now < first_edge - lead - 2) @(negedge env.vif.clk);
+      @(posedge env.vif.clk);
+      env.loader_queue.push_back(beat);
+      fork
+        reset_from(first_edge, cycles, what);
+        repeat (2) begin
+          @(negedge env.vif.clk);
+          if (env.loader_moved && taken < 0) taken = env.now;
+        end
+      join
+      if (taken != first_edge - lead) begin
+        env.fail($sformatf(
+                 "stimulus: %s: beat taken at %0d, due at %0d", what, taken, first_edge - lead));
+      end
+    endtask
+
+    function logic [95:0] entry_image(int target, int address);
+      logic [95:0] image;
+      void'(env.tables.readback(target, address, image));
+      return image;
+    endfunction
+
+    function tb_event track_event(tb_track track);
+      tb_event ev = new(next_id++);
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        ev.layer[layer].stubs.push_back(track.stub(layer));
+      end
+      return ev;
+    endfunction
+
+    // One beat to the entry, taken lead cycles before a reset, then the entry read back. A map
+    // beat flips the sector bit of the track's module and a hot-mask beat the bit of the track's
+    // superstrip, and an event of the track after the reset must see the new entry.
+    task loader_beat_trial(int target, int address, int lead, int cycles, tb_track track);
+      int layer = (address >> 12) & 7;
+      string what = $sformatf("target %0d beat %0d cycles ahead", target, lead);
+      logic [95:0] old_image;
+      logic [95:0] new_image;
+      logic [127:0] beat;
+      longint ended;
+      case (target)
+        TARGET_MAP: begin
+          old_image = entry_image(target, address);
+          old_image[MAP_IN_SECTOR] = !old_image[MAP_IN_SECTOR];
+          beat = loader_beat(target, address, old_image);
+        end
+        TARGET_HOT: begin
+          old_image = entry_image(target, address);
+          old_image[track.ss[layer]%HOT_WORD_W] = !old_image[track.ss[layer]%HOT_WORD_W];
+          beat = loader_beat(target, address, old_image);
+        end
+        default: begin
+          logic [127:0] first_beat[$];
+          first_beat.push_back(loader_beat(target, address, {$urandom, $urandom, $urandom}));
+          env.load(first_beat);
+          beat = loader_beat(target, address, {$urandom, $urandom, $urandom});
+        end
+      endcase
+      old_image = entry_image(target, address);
+
+      beat_before_reset(beat, lead, cycles, what);
+      ended = env.now;
+      new_image = entry_image(target, address);
+      if (new_image === old_image) env.fail({"stimulus: ", what, ": the entry is unchanged"});
+      repeat (4) @(posedge env.vif.clk);
+      readback_check(target, address);
+      if (target != TARGET_MAP && target != TARGET_HOT) return;
+
+      env.wait_until(ended + RESET_SWEEP_WAIT);
+      restore_loaded();
+      env.set_run(1);
+      env.send(track_event(track), env.now + LEAD_IN);
+      env.drain();
+      check_value({what, ": events accepted"}, env.model.event_counter[EC_ACCEPTED], 1);
+      if (target == TARGET_MAP) begin
+        check_value({what, ": model's sector drops"}, env.model.layer_counter[layer][LC_SECTOR],
+                    !new_image[MAP_IN_SECTOR]);
+      end else begin
+        check_value({what, ": model's hot drops"}, env.model.layer_counter[layer][LC_HOT],
+                    new_image[track.ss[layer]%HOT_WORD_W]);
+      end
+      env.check_counters();
+      env.set_run(0);
+    endtask
+
+    // Every target, with the beat in the last cycle before resets of one to three cycles and
+    // in the cycle before that
+    task loader_beat_resets();
+      tb_track tracks[$];
+      int roads[$];
+      int address[TARGETS];
+      int map_layer = $urandom % LAYERS;
+      int hot_layer = (map_layer + 1 + $urandom % (LAYERS - 1)) % LAYERS;
+      int road;
+      start(8, 0, 0);
+      random_tracks(4, tracks);
+      env.load_patterns(tracks, roads, 0);
+      do road = env.random_road(); while (env.road_taken.exists(road));
+      env.road_taken[road] = 1;
+      address[TARGET_PATTERN] = road;
+      address[TARGET_MAP] = (map_layer << 12) | tracks[0].module_id[map_layer];
+      address[TARGET_HOT] = (hot_layer << 12) | (tracks[0].ss[hot_layer] / HOT_WORD_W);
+      address[TARGET_CONST] = (($urandom % FIT_SETS) << 6) | ((1 + $urandom % (FIT_ROWS - 1)) << 2)
+          | ($urandom % FIT_GROUPS);
+      address[TARGET_FILTER] = (($urandom % FIT_SETS) << 4) | ($urandom % FILTER_ENTRIES);
+      for (int lead = 1; lead <= BEAT_LEAD_MAX; lead++) begin
+        for (int cycles = 1; cycles <= SHORT_RESET_MAX; cycles++) begin
+          for (int target = 0; target < TARGETS; target++) begin
+            loader_beat_trial(target, address[target], lead, cycles, tracks[0]);
+          end
+        end
+      end
     endtask
   endclass
 
