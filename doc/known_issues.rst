@@ -320,12 +320,6 @@ Weaknesses found by reasoning or in review
   register without reset, the valid that qualifies it, but not read line by line.
   ``top_reset_power_header`` and ``top_reset_traffic_header`` check a header on every layer in
   that cycle.
-- A loader beat taken in the cycle before a reset of one edge is presented by cfg in the reset
-  cycle. The fit and filter constant stores and comb's pattern copies write it, while the
-  superstrip map and the bank register the write with a reset and drop it, so the module map and
-  hot-strip mask keep their old entry. A readback of that entry then returns the old value, where
-  the specification's rule for a readback after a beat to its entry asks for the beat's. No test
-  takes a beat in that cycle.
 
 Clock gates of the banks
 ------------------------

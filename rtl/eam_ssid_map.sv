@@ -54,23 +54,24 @@ module eam_ssid_map
   logic [HOT_WORD_W-1:0] write_data_r;  // also holds the map entry
   logic [MODULE_W-1:0] read_addr_r;
 
+  // The write registers have no reset. A write that cfg presents in the first cycle of a reset
+  // is a beat taken before it, and the tables keep it through the reset.
+  always_ff @(posedge i_clk) begin
+    map_write_r  <= map_write;
+    hot_write_r  <= hot_write;
+    write_addr_r <= i_table_write.addr[MODULE_W-1:0];
+    write_data_r <= i_table_write.data[HOT_WORD_W-1:0];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      map_write_r  <= '0;
-      hot_write_r  <= '0;
-      map_read_r   <= '0;
-      hot_read_r   <= '0;
-      write_addr_r <= '0;
-      write_data_r <= '0;
-      read_addr_r  <= '0;
+      map_read_r  <= '0;
+      hot_read_r  <= '0;
+      read_addr_r <= '0;
     end else begin
-      map_write_r  <= map_write;
-      hot_write_r  <= hot_write;
-      map_read_r   <= map_read;
-      hot_read_r   <= hot_read;
-      write_addr_r <= i_table_write.addr[MODULE_W-1:0];
-      write_data_r <= i_table_write.data[HOT_WORD_W-1:0];
-      read_addr_r  <= i_table_read.addr[MODULE_W-1:0];
+      map_read_r  <= map_read;
+      hot_read_r  <= hot_read;
+      read_addr_r <= i_table_read.addr[MODULE_W-1:0];
     end
   end
 
