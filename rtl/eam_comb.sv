@@ -373,22 +373,13 @@ module eam_comb
       $error("combination of slot %0d sent two cycles after its abort", o_comb[position].comb.slot);
   end
 
-  // Quiet outputs from the first cycle of reset through the first cycle after it
-  logic reset_before_r;
-  logic quiet;
+  // Quiet outputs from the first cycle of reset through the first cycle after it. The checks of
+  // the cycle after a reset edge use |=>, so that no history register is read at the first edge.
+  logic outputs_quiet;
   logic [LANES-1:0] comb_valid;
   logic [LANES-1:0] comb_last;
   logic [LAYERS-1:0][1:0] head_valid_out;
   logic [LAYERS-1:0][LANES-1:0] stub_valid_out;
-
-  // Start low, because at the first edge there is no cycle before it to have been in reset
-  initial reset_before_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    reset_before_r <= !i_rst_n;
-  end
-
-  assign quiet = !i_rst_n || reset_before_r;
 
   always_comb begin
     for (int position = 0; position < LANES; position++) begin
@@ -405,14 +396,20 @@ module eam_comb
     end
   end
 
+  assign outputs_quiet = comb_valid == '0 && comb_last == '0 && !o_report.valid
+      && o_event_strobe == '0 && !o_table_rdata.valid && head_valid_out == '0
+      && stub_valid_out == '0;
+
   a_outputs_quiet :
-  assert property (@(posedge i_clk) quiet |-> comb_valid == '0 && comb_last == '0
-      && !o_report.valid && o_event_strobe == '0 && !o_table_rdata.valid
-      && head_valid_out == '0 && stub_valid_out == '0)
-  else $error("comb output valid in reset or in the first cycle after it");
+  assert property (@(posedge i_clk) !i_rst_n |-> outputs_quiet)
+  else $error("comb output valid in reset");
+
+  a_outputs_quiet_after :
+  assert property (@(posedge i_clk) !i_rst_n |=> outputs_quiet)
+  else $error("comb output valid in the first cycle after reset");
 
   a_outputs_cleared :
-  assert property (@(posedge i_clk) reset_before_r |-> o_table_rdata.data == '0 && o_hwm_combs == '0)
+  assert property (@(posedge i_clk) !i_rst_n |=> o_table_rdata.data == '0 && o_hwm_combs == '0)
   else $error("comb readback data or high-water mark left over from before reset");
 `endif
 

@@ -455,7 +455,7 @@ module eam_comb_merge
   a_hwm_one_cycle :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) o_hwm_combs == ($past(
+  )) out_of_reset_r[0] |-> o_hwm_combs == ($past(
       o_report.valid
   ) ? 16'($past(
       o_report.count
