@@ -950,7 +950,11 @@ module tb_eam_am_bank;
     read_percent   = 20;
     gate_checks_on = 1'b1;
     load_bank(90);
-    for (int round = 0; round < rounds; round++) begin
+    // The reset meets a scan take only by chance, so rounds go on until one has, up to four
+    // times the count asked for
+    for (
+        int round = 0; round < rounds || (resets_with_takes == 0 && round < 4 * rounds); round++
+    ) begin
       for (int event_index = 0; event_index < 3; event_index++) begin
         end_event(random_event(event_index, 3, 10, 5, 0));
       end
