@@ -30,14 +30,14 @@ module eam_comb
 );
 
   localparam int INFLIGHT_W = 5;
-  localparam int INFLIGHT_MAX = 14;  // beats between the road port and the queue write
+  localparam int INFLIGHT_MAX = 15;  // beats between the road port and the queue write
 
   // ==========================================================================
   // RESET
   // ==========================================================================
   // The reset port has a long input delay, so comb's registers are reset from rst_n_r and leave
-  // reset a cycle after the block. The port reaches only these two flops, the road ready and the
-  // output gates.
+  // reset a cycle after the block. The port reaches only these two flops, the road ready, the
+  // road valid register and the output gates.
   logic rst_n_r;
   logic out_on_r;  // low from the cycle after reset to the second cycle after it
   logic out_on;
@@ -56,9 +56,10 @@ module eam_comb
   // ==========================================================================
   // ROAD INPUT
   // ==========================================================================
-  // A beat is taken only when the road queue can hold every beat still in the
-  // count pipeline plus this one, so nothing behind the pattern reads stalls. A pattern
-  // readback that has waited long enough holds the port for one cycle.
+  // The road port goes straight into registers, so that its hold buffers stay out of the pattern
+  // copies' address logic. A beat is taken only when the road queue can hold every beat still in
+  // flight plus this one, so nothing behind the pattern reads stalls. A pattern readback that
+  // has waited long enough holds the port for one cycle.
   logic road_room;
   logic road_hold;
   logic road_open;
@@ -66,16 +67,23 @@ module eam_comb
   logic beat_done;
   logic [INFLIGHT_W-1:0] inflight_r;
   logic [QUEUE_W-1:0] queue_free;
+  road_beat_t road_r;
+  logic road_valid_r;
 
   assign road_room = (QUEUE_W + 1)'(queue_free)
       >= (QUEUE_W + 1)'(ROADS_PER_CYCLE) * ((QUEUE_W + 1)'(inflight_r) + 1'b1);
 
-  // In comb's last reset cycle the ready is high, and the beat goes into the count stage's first
-  // register and the in-flight count, whose reset value takes it. The accept leaves out the reset
-  // port: a beat taken while the port is low is cleared at the count stage's second register.
+  // In comb's last reset cycle the ready is high, and the beat goes into the road register and
+  // the in-flight count, whose reset value takes it. The valid register takes the port's
+  // handshake, so a beat offered while the reset port is low never reaches the count stage.
   assign road_open = !rst_n_r || road_room && !road_hold;
   assign accept = i_road_valid && road_open;
   assign o_road_ready = i_rst_n && road_open;
+
+  always_ff @(posedge i_clk) begin
+    road_r <= i_road;
+    road_valid_r <= i_road_valid && o_road_ready;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n_r) begin
@@ -83,6 +91,20 @@ module eam_comb
     end else begin
       inflight_r <= inflight_r + INFLIGHT_W'(accept) - INFLIGHT_W'(beat_done);
     end
+  end
+
+  // ==========================================================================
+  // TABLE PORTS
+  // ==========================================================================
+  // The loader's writes and readback requests are registered together, so that they keep their
+  // order at the pattern copies and the ports' hold buffers stay out of the copies' address and
+  // write data.
+  table_write_t table_write_r;
+  table_read_t  table_read_r;
+
+  always_ff @(posedge i_clk) begin
+    table_write_r <= i_table_write;
+    table_read_r  <= i_table_read;
   end
 
   // ==========================================================================
@@ -113,14 +135,14 @@ module eam_comb
   ) u_count (
       .i_clk(i_clk),
       .i_rst_n(rst_n_r),
-      .i_road(i_road),
-      .i_accept(accept),
+      .i_road(road_r),
+      .i_accept(road_valid_r),
       .i_snapshot(i_snapshot),
       .i_slot_status(i_slot_status),
       .o_head_read(head_read),
       .i_head_row(i_head_row),
-      .i_table_write(i_table_write),
-      .i_table_read(i_table_read),
+      .i_table_write(table_write_r),
+      .i_table_read(table_read_r),
       .o_table_rdata(table_rdata),
       .o_road_hold(road_hold),
       .o_counted(counted)

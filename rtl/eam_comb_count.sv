@@ -91,15 +91,17 @@ module eam_comb_count
     assign road_read[k] = i_accept && i_road.valid[k];
   end
 
-  // A readback waits while copy 0 serves a road or a write to another word. After
-  // READBACK_WAIT cycles it holds the road port for a cycle, which it takes unless a write to
-  // another word comes then.
+  // A readback waits while copy 0 serves a road or a write to another word. The road beat
+  // reaches this stage a cycle after the port, so the readback holds the port in the last
+  // cycle of its READBACK_WAIT-cycle wait and takes the empty road cycle that follows, unless a
+  // write to another word comes then. Until served it holds the port every other cycle.
   assign read_serve = read_pending_r && !road_read[0]
       && (!pattern_write || write_addr == read_addr_r);
 
   assign read_wait_nxt = !read_pending_nxt || read_request ? '0
       : read_wait_r == READBACK_WAIT_W'(READBACK_WAIT) ? read_wait_r : read_wait_r + 1'b1;
-  assign read_hold_nxt = read_pending_nxt && read_wait_nxt == READBACK_WAIT_W'(READBACK_WAIT);
+  assign read_hold_nxt = read_pending_nxt && !read_hold_r
+      && read_wait_nxt >= READBACK_WAIT_W'(READBACK_WAIT - 1);
 
   always_comb begin
     read_pending_nxt = read_pending_r;
@@ -140,27 +142,28 @@ module eam_comb_count
     );
   end
 
-  // comb leaves reset a cycle after the block, so a readback asked for in its last reset cycle
-  // is taken as the reset value
+  // The table ports are registered ahead of this stage, so a request seen here in reset was
+  // made while the block was in reset, and it is dropped
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_pending_r <= read_request && read_in_range;
+      read_pending_r <= 1'b0;
       read_wait_r <= '0;
       read_hold_r <= 1'b0;
       read_served_r <= 1'b0;
       read_done_r <= 1'b0;
+      read_empty_r <= 1'b0;
     end else begin
       read_pending_r <= read_pending_nxt;
       read_wait_r <= read_wait_nxt;
       read_hold_r <= read_hold_nxt;
       read_served_r <= read_serve;
       read_done_r <= read_served_r;
+      read_empty_r <= read_request && !read_in_range;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    read_addr_r  <= read_addr_nxt;
-    read_empty_r <= read_request && !read_in_range;
+    read_addr_r <= read_addr_nxt;
   end
 
   // The data is zero unless valid, because the top ORs the readback of every table owner
@@ -200,17 +203,14 @@ module eam_comb_count
     end
   end
 
-  // No reset on the first register, so that it takes a road beat of comb's last reset cycle
-  always_ff @(posedge i_clk) begin
-    request_r <= fetch_nxt;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      request_r <= '0;
       fetch_r <= '0;
       head_meta_r <= '0;
       head_read_r <= '0;
     end else begin
+      request_r <= fetch_nxt;
       fetch_r <= request_r;
       head_meta_r[0] <= fetch_r;
       for (int d = 1; d <= HEAD_DELAY; d++) begin
@@ -472,19 +472,19 @@ module eam_comb_count
   else $error("pattern readback data not in the output register after the copy's latency");
 
   a_hold_no_road :
-  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_hold_r |-> !i_accept)
+  assert property (@(posedge i_clk) disable iff (!$sampled(i_rst_n)) read_hold_r |=> !i_accept)
   else $error("road taken in a cycle held for a readback");
 
   a_hold_served :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) read_hold_r && !(pattern_write && write_addr != read_addr_r) |-> read_serve)
-  else $error("readback not served in its held cycle");
+  )) read_hold_r ##1 read_pending_r && !(pattern_write && write_addr != read_addr_r) |-> read_serve)
+  else $error("readback not served in the road cycle freed by its hold");
 
   a_hold_after_wait :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) read_hold_r |-> read_pending_r && read_wait_r == READBACK_WAIT_W'(READBACK_WAIT))
+  )) read_hold_r |-> read_pending_r && read_wait_r >= READBACK_WAIT_W'(READBACK_WAIT - 1))
   else $error("road port held without a readback that waited");
 
   a_unfittable_no_combs :

@@ -2093,7 +2093,8 @@ module tb_eam_comb
   // ==========================================================================
   // Light events back to back keep a beat at the road port in every cycle with room in the
   // queue, so a road cycle is refused only for a readback.
-  localparam int READBACK_BOUND = eam_comb_pkg::READBACK_WAIT + eam_comb_pkg::READBACK_LATENCY + 1;
+  // comb's table port register and pending register come ahead of the wait
+  localparam int READBACK_BOUND = eam_comb_pkg::READBACK_WAIT + eam_comb_pkg::READBACK_LATENCY + 2;
   localparam int READBACK_EVENTS = 6;
   localparam int READBACK_ROADS = 240;  // roads of one combination per event
   localparam int READBACK_LEAST = 8;  // readbacks with a beat offered in every cycle of the wait
