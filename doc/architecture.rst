@@ -622,36 +622,45 @@ Combinations
 comb takes road beats and, per road, reads the six pattern words from one of
 its two pattern copies and the head rows of the superstrips, counts the usable
 stubs per layer and decides the road's combinations (see ``interface.rst``).
-The count stage takes two roads per cycle. The head rows are registered on
-entry to comb, a cycle more in the count stage, because the path from
-data_org's row read through the stub sums missed setup at the slow corner in
-comb's layout. comb takes a road beat only when its queue can hold every beat
-still in the count stage and the grant plus that one, and holds its road ready
-low in reset. Up to 14 beats are in flight between the road port and the queue
-write, and comb asserts that bound.
+The count stage takes two roads per cycle. The road beat, the loader's table
+writes and the readback requests are registered where they enter comb, and the
+count stage takes them a cycle later, so that the hold buffers of these input
+paths do not sit in series with the pattern copies' address and write logic.
+In that series the paths missed setup at the slow corner in comb's layout. The
+table ports share one register stage, so a write and a readback keep their
+order. The head rows are registered on entry to comb as well, a cycle more in
+the count stage, because the path from data_org's row read through the stub
+sums missed setup in the same layout. comb takes a road beat only when its
+queue can hold every beat still in the road register, the count stage and the
+grant plus that one, and holds its road ready low in reset. Up to 15 beats are
+in flight between the road port and the queue write, and comb asserts that
+bound.
 
 A pattern readback reads copy 0 in a cycle without a road beat. Once it has
 waited ``READBACK_WAIT`` (32) cycles, comb holds its road ready low for one
-cycle and serves it then, so comb's readback data come at most 36 cycles after
-the request, and a readback costs the road stream at most that one cycle. At
-most one readback is in flight, and the next can start only after the first
-has its data, so held cycles are at least 38 cycles apart, four in any 144
-cycles. An event of 256 roads takes 129 beats, which leaves 11 of the 140
-remaining cycles to spare.
+cycle and serves the readback in the next, when the road cycle that the hold
+left empty reaches the copies. comb's readback data therefore come at most 37
+cycles after the request at its port, and a readback costs the road stream at
+most that one cycle. At most one readback is in flight, and the next can start
+only after the first has its data, so held cycles are at least 39 cycles
+apart, four in any 144 cycles. An event of 256 roads takes 129 beats, which
+leaves 11 of the 140 remaining cycles to spare.
 
 comb's registers are reset from a register of the reset input (``rst_n_r``) and
 leave reset one cycle after the rest of the block, because the input's path
 through the reset's buffer tree missed setup at the slow corner in comb's
 layout. The input reaches only ``rst_n_r``, a second register (``out_on_r``),
-the road ready and the gates at comb's outputs. The gates hold every output
-valid low from the first cycle of reset through the second cycle after it,
-since comb's registers keep their values to the end of the first cycle after
-reset, and the readback data and the high-water mark read zero after reset. In
-the first cycle after reset the road ready is high, and a road beat, a readback
-request and the abort are taken by registers whose reset values take them, while
-a pattern write goes straight to the pattern copies. comb asserts that its
-outputs are quiet from the first cycle of reset through the first cycle after
-it.
+the road ready, the road valid register and the gates at comb's outputs. The
+gates hold every output valid low from the first cycle of reset through the
+second cycle after it, since comb's registers keep their values to the end of
+the first cycle after reset, and the readback data and the high-water mark read
+zero after reset. In the first cycle after reset the road ready is high, and a
+road beat, a table write or readback request and the abort are taken by comb's
+input registers, which have no reset, and reach the rest of comb once it has
+left reset. The road valid register takes the port's handshake and the count
+stage drops a readback request seen in its reset, so no road beat or readback
+offered while the block is in reset is taken. comb asserts that its outputs are
+quiet from the first cycle of reset through the first cycle after it.
 
 Grants against the event cap happen in road order. Combinations are numbered
 by a running index of ``INDEX_W`` (12) bits that runs on across events and
