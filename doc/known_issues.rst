@@ -45,9 +45,9 @@ Missed targets
   manager. No attempt was made at these paths, and the whole builds were not synthesized again
   on the RTL with this round's repairs. The event manager alone now has +6 ps by the estimate
   and +17 ps in its own timing (``make build/synth/eam_evt_mgr/summary.json``).
-- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,582
+- comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,905
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
-  synthesis meets 2,777 ps by the estimate (+17 ps) and in the netlist's own timing (+59 ps).
+  synthesis meets 2,777 ps by the estimate (+31 ps) and in the netlist's own timing (+71 ps).
 - comb takes its abort from a register, so its end marker after a deadline can come a cycle
   later than the times of the late-close budget in ``doc/architecture.rst`` (comb deadline to
   comb's end marker, 6 to 11 cycles). ``top_comb_late_close``, ``top_late_close_stream``,

@@ -504,10 +504,11 @@ counter, cfg's estimate is +79 ps in the last run (+189 ps before them), on the 
 reset input through its buffer tree to the write ready of the AXI port (3 levels), which the constraints'
 input and output delays leave 977 ps of the cycle.
 
-comb is +17 ps by the estimate (from a pattern copy's write enable to its staged write data,
-6 levels) and +59 ps in the netlist's own timing (inside its count stage, from ``pair_r`` to
-``others_r``, 38 levels), with its abort and its reset registered on entry. Its run took 37 s. It
-has 353,582 cells and 232 macros (32 ``fakeram7_2048x39``, 96
+comb is +31 ps by the estimate (from a lane's road input to its pending count per slot,
+``slot_pending_r``, 7 levels) and +71 ps in the netlist's own timing (inside its count stage, from
+``pair_r`` to ``others_r``, 37 levels), with its abort, its reset, its road port and its table
+ports registered on entry. Its run took 70 s. It
+has 353,905 cells and 232 macros (32 ``fakeram7_2048x39``, 96
 ``fakeregfile_128x64``, 80 ``fakeregfile_32x46`` and 24 ``fakeregfile_64x64``), against 771,860
 cells and 128 macros with its windows in flops and its pending counts summed over the road
 buffers, and 276,262 cells on the first rebuild. Three changes took it there. The windows moved
