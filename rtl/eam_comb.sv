@@ -403,10 +403,11 @@ module eam_comb
   logic [LAYERS-1:0][1:0] head_valid_out;
   logic [LAYERS-1:0][LANES-1:0] stub_valid_out;
 
-  // Start low, because at the first edge there is no cycle before it to have been in reset
+  // Start low, because at the first edge there is no cycle before it to have been in reset. A
+  // plain always block, since an always_ff may not share its register with the initial block.
   initial reset_before_r = 1'b0;
 
-  always_ff @(posedge i_clk) begin
+  always @(posedge i_clk) begin
     reset_before_r <= !i_rst_n;
   end
 
