@@ -21,18 +21,17 @@ test                                    reason
 Missed targets
 --------------
 
-- comb's layout misses setup at the slow corner at the restored 50 ps of hold uncertainty:
-  -172 ps worst and -1,243 ps in total, with hold met at both corners (+62 ps WC, +0.7 ps BC),
-  every net routed, no DRC violation and the routed netlist proved equal to its RTL
-  (``make build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``). The failing
-  paths run from the road input (``i_road``, with the constraints' 900 ps input delay) through
-  about 30 hold buffers to a pattern copy's staged write data. Hold repair closed 81,782
-  endpoints after the clock tree with 168,759 buffers, about twice as many as at 20 ps of hold
-  uncertainty, when the same paths had +121 ps. A second attempt, with hold repaired 10 ps
-  past zero instead of 30, was ended by the kernel for lack of memory during global routing and
-  gave no result. The mend that would remove the conflict is in the RTL, a register on comb's
-  road input so that the hold buffers of the input paths no longer sit in series with the
-  pattern copies' address logic. It was not made this round.
+- comb has no finished layout of the RTL that ships at the restored 50 ps of hold uncertainty.
+  With its road and table ports registered on entry, global routing stopped on congestion
+  (``GRT-0232``, up to 155% of the tracks) at the right edge of the die, from (626, 362) to
+  (671, 380) um, beside a register file of the road queue. 302 of the 528 ``i_head_row`` pins
+  and 8,115 hold buffers stand there, 2,680 of them on the paths from those pins to their input
+  register (``head_row_r``) and most of the others behind logic cells. After the clock tree, setup met at the slow corner with +1.2 ps on
+  the stub sums (``head_meta_r`` to ``sum_r``) and no path from the road port was worst. Hold
+  was repaired to +27 ps against a margin of 30 ps, after the flow's repair stopped at its cap
+  of 94,683 buffers. The layout of the RTL before the input registers missed setup at the slow
+  corner by 172 ps (-1,243 ps in total) on paths from ``i_road`` through about 30 hold buffers
+  to a pattern copy's staged write data (``doc/layout.rst``).
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +52 ps large and
   +50 ps small, both on paths from the reset input to a port's ready). The large build misses

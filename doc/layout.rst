@@ -182,8 +182,8 @@ lane's hold 30 ps past zero, as comb's, and the second attempt passes (+10 ps at
 corner). The first attempt had 50,552 cells, +496 ps of WC setup slack and a flow of 635 s
 under a load of about 100.
 
-comb was laid out on the RTL that ships, with its hold of the road port for a waiting pattern
-readback and its one-cycle mark, at 50 ps of hold uncertainty (``eam_comb, hold 50``, by ``make
+comb was laid out on the RTL before its road and table ports were registered, with its hold of
+the road port for a waiting pattern readback and its one-cycle mark, at 50 ps of hold uncertainty (``eam_comb, hold 50``, by ``make
 build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads, flow
 3,673 s, equivalence proved). It routed without DRC violations and met hold at both corners, but
 missed setup at the slow corner by 172 ps (-1,243 ps in total) on paths from the road input
@@ -193,6 +193,17 @@ fell short of the hold margin, and the flow's repair stopped at its cap with -42
 hook's second repair closed them with 168,759 buffers in all. A second attempt with hold
 repaired 10 ps past zero was ended by the kernel in global routing, when the machine ran out of
 memory, and has no result. The rows below it are of earlier RTL at 20 ps of hold uncertainty.
+
+comb's road beat, table writes and readback requests are now registered on entry. The layout of
+that RTL with the same config (``make build/pnr/eam_comb/layout.json
+build/pnr/eam_comb/equivalence.done`` on three threads) stopped in global routing after 41 minutes
+on congestion of up to 155% at the right edge of the die, from (626, 362) to (671, 380) um, where
+302 of the 528 ``i_head_row`` pins, their input register and 8,115 hold buffers stand beside a
+register file of the road queue. 2,680 of those buffers are on the paths from the pins to the
+register and most of the others behind logic cells. Up to then it met setup at the slow corner after the clock tree
+(+1.2 ps, from ``head_meta_r`` to ``sum_r``), and the hook repaired hold to +27 ps, short of its
+30 ps margin, after the flow's repair stopped at its cap of 94,683 buffers. It has no row in the
+table below.
 
 comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
