@@ -95,6 +95,13 @@ export PRE_GLOBAL_ROUTE_TCL = $(PNR_HOME)macro_pin_keepout.tcl
 export PLACE_DENSITY = 0.55
 endif
 
+# comb's 528 head-row inputs were placed together on one edge, and with the hold buffers of their
+# input paths they filled a spot of 18 by 45 um beyond its tracks in global routing. Its pins are
+# kept 8 tracks apart, so that each group spreads along its edge.
+ifeq ($(DESIGN_NICKNAME),eam_comb)
+export PLACE_PINS_ARGS = -min_distance 8 -min_distance_in_tracks
+endif
+
 # comb's clock tree is held to 5% skew. At the tree's default limit of 10% it reached the macros'
 # clock pins some 270 ps before the flops they feed, and hold repair ran out of buffers on the
 # paths from the windows' register files to the merge.
