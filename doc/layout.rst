@@ -103,11 +103,13 @@ The layouts below were made on the RTL that ships, each by its own target
 (``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``), with PNR_THREADS=2,
 two at a time, while other runs loaded the machine to between 15 and 100. All of them, comb's
 below included, were made with 50 ps of clock uncertainty for setup and for hold. The layouts
-of evt_mgr, cfg, road_enc_b2, link_rx, out and comb were made from the RTL with this round's
-repairs of those units, and the others from sources that differ from the shipped ones only in
-assertions, which synthesis does not read.
+of evt_mgr, cfg, road_enc_b2, link_rx, out, ssid_map and comb were made from the RTL with this
+round's repairs of those units, and the others from sources that differ from the shipped ones
+only in assertions, which synthesis does not read. ssid_map was laid out again once its write
+registers took the loader's write in a reset cycle (flow 177 s, one thread of the machine's
+load beside comb's layout).
 
-Each layout of this round passed on its first attempt but the data organizer's lane (below).
+Each layout of this round passed on its first attempt but the data organizer's lane and comb (below).
 The bank's first flow at 1,024 patterns was stopped during clock-tree synthesis, when the
 machine ran short of memory, and the run in the table was started again from its synthesis.
 The equivalence checks took 2 to 71 s, but 106 s for the bank and 349 s for dup. The largest
@@ -121,7 +123,7 @@ eam_cfg            34,797   0       90 x 90    441 / 0     77 / 0    701 / 0   9
 eam_road_enc_b2    28,758   0       87 x 87    1130 / 0    76 / 0    1504 / 0  9 / 0     0    0         212    equal
 eam_link_rx        2,792    0       31 x 31    883 / 0     48 / 0    906 / 0   9 / 0     0    0         41     equal
 eam_data_org_lane  51,594   84      316 x 309  524 / 0     63 / 0    1252 / 0  10 / 0    0    0         179    equal
-eam_ssid_map       225,930  24      416 x 416  133 / 0     27 / 0    1097 / 0  7 / 0     0    0         491    equal
+eam_ssid_map       218,600  24      416 x 416  158 / 0     48 / 0    1033 / 0  8 / 0     0    0         177    equal
 eam_fit            228,229  0       346 x 346  206 / 0     66 / 0    1059 / 0  6 / 0     0    0         612    equal
 eam_fit_const      162,340  0       281 x 281  272 / 0     69 / 0    1148 / 0  4 / 0     0    0         238    equal
 eam_filter         63,033   0       188 x 188  585 / 0     61 / 0    1257 / 0  4 / 0     0    0         378    equal
@@ -194,16 +196,27 @@ hook's second repair closed them with 168,759 buffers in all. A second attempt w
 repaired 10 ps past zero was ended by the kernel in global routing, when the machine ran out of
 memory, and has no result. The rows below it are of earlier RTL at 20 ps of hold uncertainty.
 
-comb's road beat, table writes and readback requests are now registered on entry. The layout of
-that RTL with the same config (``make build/pnr/eam_comb/layout.json
-build/pnr/eam_comb/equivalence.done`` on three threads) stopped in global routing after 41 minutes
-on congestion of up to 155% at the right edge of the die, from (626, 362) to (671, 380) um, where
-302 of the 528 ``i_head_row`` pins, their input register and 8,115 hold buffers stand beside a
-register file of the road queue. 2,680 of those buffers are on the paths from the pins to the
-register and most of the others behind logic cells. Up to then it met setup at the slow corner after the clock tree
-(+1.2 ps, from ``head_meta_r`` to ``sum_r``), and the hook repaired hold to +27 ps, short of its
-30 ps margin, after the flow's repair stopped at its cap of 94,683 buffers. It has no row in the
-table below.
+comb's road beat, table writes and readback requests are now registered on entry, so the hold
+buffers of those input paths end at a register. The first layout of that RTL, with the config
+above, stopped in global routing after 41 minutes on congestion of up to 155% at the right edge
+of the die, from (626, 362) to (671, 380) um. 302 of the 528 ``i_head_row`` pins stood there
+with their input register and 8,115 hold buffers beside a register file of the road queue. Up
+to then it met setup at the slow corner after the clock tree (+1.2 ps, from ``head_meta_r`` to
+``sum_r``). The config now keeps comb's pins 8 tracks apart, so that each group of pins spreads
+along its edge.
+
+The second layout of that RTL (``eam_comb, inputs on entry``, by ``make
+build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done`` on three threads, flow
+1,584 s) routed without DRC violations, met setup at both corners (+56 ps WC) and hold at the
+slow corner, and was proved equal to its RTL. It misses hold at the fast corner on two
+endpoints, by 5.2 ps and 0.02 ps (-5.17 ps in total), both a pattern copy's write data pin
+(``wd_in``) fed from its staged write data register through one inverter and about 51 ps of
+wire. There the macro's clock arrives 24 ps after the register's, and with the 50 ps hold time
+of the macro and the 50 ps of uncertainty routing took the whole 30 ps of margin that hold
+repair left on that path. The paths from ``i_road`` that failed setup in the layout before are
+gone from the worst paths. The RTL that ships is this RTL with assertion changes only, which
+synthesis does not read. This is the second attempt at this RTL, and no third was made. The
+miss is listed in ``doc/known_issues.rst``.
 
 comb was laid out whole with its abort registered, before that on the RTL without its abort
 register, and twice on its first rebuild (lanes that issued a road's combinations in order,
@@ -300,6 +313,7 @@ the reset input drives five cells. Two layouts were made of this RTL from the sa
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
 Layout                      Cells    Macros  Die um     WC setup    WC hold      BC setup  BC hold     DRC  Unrouted  Run s  Equivalence
 ==========================  =======  ======  =========  ==========  ===========  ========  ==========  ===  ========  =====  ===========
+eam_comb, inputs on entry   638,053  232     671 x 671  56 / 0      55 / 0       513 / 0   -5 / -5     0    0         1584   equal
 eam_comb, hold 50           631,832  232     671 x 671  -172 / -1243 62 / 0       420 / 0   1 / 0       0    0         3673   equal
 eam_comb                    516,579  232     671 x 671  121 / 0     61 / 0       553 / 0   11 / 0      0    0         1516   equal
 eam_comb, hold margin 10    477,076  232     671 x 671  231 / 0     37 / 0       604 / 0   -2 / -2     0    0         3319   no answer
@@ -455,11 +469,11 @@ eam_am_bank       383,308    90,604     +211      8       +917           86
 eam_top_small     1,833,229  390,553    +50       5       -135           151
 eam_top_large     1,800,581  324,724    +52       4       -368           372
 eam_road_enc      134,810    24,378     +133      1       +430           11
-eam_comb          353,523    77,476     +17       6       +77            30
+eam_comb          353,905    77,642     +31       7       +71            39
 eam_cfg           24,259     5,136      +49       8       +590           2
 eam_evt_mgr       24,675     3,329      +6        49      +17            5
 eam_data_org      118,600    25,000     +800      21      +633           18
-eam_ssid_map      143,301    34,449     +316      2       +951           19
+eam_ssid_map      143,247    34,449     +316      2       +951           6
 eam_fit           122,849    13,934     +174      45      +115           62
 eam_filter        35,686     5,983      +285      44      +191           11
 eam_fit_const     79,204     21,248     +626      16      +627           11
