@@ -106,8 +106,7 @@ below included, were made with 50 ps of clock uncertainty for setup and for hold
 of evt_mgr, cfg, road_enc_b2, link_rx, out, ssid_map and comb were made from the RTL with this
 round's repairs of those units, and the others from sources that differ from the shipped ones
 only in assertions, which synthesis does not read. ssid_map was laid out again once its write
-registers took the loader's write in a reset cycle (flow 177 s, one thread of the machine's
-load beside comb's layout).
+registers took the loader's write in a reset cycle (flow 177 s).
 
 Each layout of this round passed on its first attempt but the data organizer's lane and comb (below).
 The bank's first flow at 1,024 patterns was stopped during clock-tree synthesis, when the
