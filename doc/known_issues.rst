@@ -45,17 +45,14 @@ test                                    reason
 Missed targets
 --------------
 
-- comb has no finished layout of the RTL that ships at the restored 50 ps of hold uncertainty.
-  With its road and table ports registered on entry, global routing stopped on congestion
-  (``GRT-0232``, up to 155% of the tracks) at the right edge of the die, from (626, 362) to
-  (671, 380) um, beside a register file of the road queue. 302 of the 528 ``i_head_row`` pins
-  and 8,115 hold buffers stand there, 2,680 of them on the paths from those pins to their input
-  register (``head_row_r``) and most of the others behind logic cells. After the clock tree, setup met at the slow corner with +1.2 ps on
-  the stub sums (``head_meta_r`` to ``sum_r``) and no path from the road port was worst. Hold
-  was repaired to +27 ps against a margin of 30 ps, after the flow's repair stopped at its cap
-  of 94,683 buffers. The layout of the RTL before the input registers missed setup at the slow
-  corner by 172 ps (-1,243 ps in total) on paths from ``i_road`` through about 30 hold buffers
-  to a pattern copy's staged write data (``doc/layout.rst``).
+- comb's layout misses hold at the fast corner by 5.2 ps on two endpoints (-5.17 ps in total),
+  both a pattern copy's write data pin fed from its staged write data register through one
+  inverter and about 51 ps of wire, where routing took the whole 30 ps margin of hold repair.
+  Setup is met at both corners (+56 ps WC), hold at the slow corner, every net is routed, there
+  is no DRC violation and the routed netlist is proved equal to its RTL (``make
+  build/pnr/eam_comb/layout.json build/pnr/eam_comb/equivalence.done``, ``doc/layout.rst``).
+  This is the second attempt at comb's RTL with its road and table ports registered, and the
+  first stopped on congestion in global routing. No ECO or third attempt was made.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +52 ps large and
   +50 ps small, both on paths from the reset input to a port's ready). The large build misses
