@@ -213,12 +213,6 @@ package eam_tb_edge_pkg;
       end
     endtask
 
-    function logic [95:0] table_image(int target, int address);
-      logic [95:0] image;
-      void'(env.tables.readback(target, address, image));
-      return image;
-    endfunction
-
     // ------------------------------------------------------------------------
     // LATE LAYER AFTER AN ENCODER-DEADLINE CUT
     // ------------------------------------------------------------------------
@@ -340,7 +334,7 @@ package eam_tb_edge_pkg;
     task meet_trial(int target, int address, int lead, output int offset);
       int loader_delay = lead < 0 ? -lead : 0;
       int write_delay = lead > 0 ? lead : 0;
-      logic [95:0] old_value = table_image(target, address);
+      logic [95:0] old_value = env.tables.image(target, address);
       logic [95:0] new_value;
       logic [95:0] expected;
       logic [127:0] beat = entry_beat(target, address);
@@ -366,7 +360,7 @@ package eam_tb_edge_pkg;
           setting_write(REG_READBACK_ADDR, {4'd0, 4'(target), 24'(address)}, effect);
         end
       join
-      new_value = table_image(target, address);
+      new_value = env.tables.image(target, address);
       offset = int'(effect - taken);
       if (taken < 0) begin
         env.fail($sformatf("loader beat to target %0d not taken", target));
@@ -456,7 +450,7 @@ package eam_tb_edge_pkg;
         env.expect_read(REG_EVENT_COUNTERS + 12'(4 * EC_LOADER_DISCARD),
                         32'(env.model.event_counter[EC_LOADER_DISCARD]), $sformatf(
                         "discards after a beat to 0x%06h", high));
-        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road), $sformatf(
+        bounded_readback(TARGET_PATTERN, road, env.tables.image(TARGET_PATTERN, road), $sformatf(
                          "pattern after a beat to 0x%06h", high));
         bounded_readback(TARGET_PATTERN, high, zero, "address outside the build");
       end
@@ -764,7 +758,7 @@ package eam_tb_edge_pkg;
       end
       while (!env.inputs_idle() || env.model.busy.size() > 0) begin
         int road = heavy_roads[$urandom%heavy_roads.size()];
-        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road), $sformatf(
+        bounded_readback(TARGET_PATTERN, road, env.tables.image(TARGET_PATTERN, road), $sformatf(
                          "events %0d cycles apart", period));
       end
       env.drain();
@@ -813,13 +807,13 @@ package eam_tb_edge_pkg;
       foreach (beats[i]) env.loader_queue.push_back(beats[i]);
       while (env.loader_queue.size() > 0) begin
         int road = heavy_roads[$urandom%heavy_roads.size()];
-        bounded_readback(TARGET_PATTERN, road, table_image(TARGET_PATTERN, road),
+        bounded_readback(TARGET_PATTERN, road, env.tables.image(TARGET_PATTERN, road),
                          "during a loader stream");
       end
       repeat (8) @(posedge env.vif.clk);
       foreach (stream_roads[i]) begin
         if (i % 64 != 0) continue;
-        bounded_readback(TARGET_PATTERN, stream_roads[i], table_image(
+        bounded_readback(TARGET_PATTERN, stream_roads[i], env.tables.image(
                          TARGET_PATTERN, stream_roads[i]), "after the loader stream");
       end
     endtask
@@ -932,7 +926,7 @@ package eam_tb_edge_pkg;
         longint last_clear;
         longint first_set;
         logic [95:0] seen;
-        logic [95:0] expected = table_image(target, address);
+        logic [95:0] expected = env.tables.image(target, address);
         watched_readback(target, address, readback_limit(target), what, effect, last_clear,
                          first_set, seen);
         env.compared++;
@@ -1562,7 +1556,7 @@ package eam_tb_edge_pkg;
       $display("%0d: loader hold trial, %s", env.now, what);
       foreach (pool_target[i]) begin
         int key = entry_key(pool_target[i], 24'(pool_address[i]));
-        entry_value[key] = table_image(pool_target[i], pool_address[i]);
+        entry_value[key] = env.tables.image(pool_target[i], pool_address[i]);
       end
       setting_write(REG_CTRL, 32'(run), effect);
       setting_write(REG_LOADER_STATUS, 32'd1, effect);
@@ -1686,7 +1680,7 @@ package eam_tb_edge_pkg;
       // The pool against the model after the stream
       foreach (pool_target[i]) begin
         int key = entry_key(pool_target[i], 24'(pool_address[i]));
-        logic [95:0] model_value = table_image(pool_target[i], pool_address[i]);
+        logic [95:0] model_value = env.tables.image(pool_target[i], pool_address[i]);
         check_value($sformatf("%s: key 0x%07h, model against the beats taken", what, key),
                     model_value === value_before(key, last + 1), 1);
         readback_check(pool_target[i], pool_address[i]);

@@ -463,6 +463,13 @@ package eam_tb_pkg;
       return 1;
     endfunction
 
+    // Readback image of one entry, zero where it was never written
+    function logic [95:0] image(int target, int address);
+      logic [95:0] data;
+      void'(readback(target, address, data));
+      return data;
+    endfunction
+
     // Readback image of one entry, or 0 when the entry was never written
     function bit readback(int target, int address, output logic [95:0] data);
       int layer = (address >> 12) & 7;

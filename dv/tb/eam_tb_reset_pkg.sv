@@ -610,12 +610,6 @@ package eam_tb_reset_pkg;
       end
     endtask
 
-    function logic [95:0] entry_image(int target, int address);
-      logic [95:0] image;
-      void'(env.tables.readback(target, address, image));
-      return image;
-    endfunction
-
     function tb_event track_event(tb_track track);
       tb_event ev = new(next_id++);
       for (int layer = 0; layer < LAYERS; layer++) begin
@@ -636,12 +630,12 @@ package eam_tb_reset_pkg;
       longint ended;
       case (target)
         TARGET_MAP: begin
-          old_image = entry_image(target, address);
+          old_image = env.tables.image(target, address);
           old_image[MAP_IN_SECTOR] = !old_image[MAP_IN_SECTOR];
           beat = loader_beat(target, address, old_image);
         end
         TARGET_HOT: begin
-          old_image = entry_image(target, address);
+          old_image = env.tables.image(target, address);
           old_image[track.ss[layer]%HOT_WORD_W] = !old_image[track.ss[layer]%HOT_WORD_W];
           beat = loader_beat(target, address, old_image);
         end
@@ -652,11 +646,11 @@ package eam_tb_reset_pkg;
           beat = loader_beat(target, address, {$urandom, $urandom, $urandom});
         end
       endcase
-      old_image = entry_image(target, address);
+      old_image = env.tables.image(target, address);
 
       beat_before_reset(beat, lead, cycles, what);
       ended = env.now;
-      new_image = entry_image(target, address);
+      new_image = env.tables.image(target, address);
       if (new_image === old_image) env.fail({"stimulus: ", what, ": the entry is unchanged"});
       repeat (4) @(posedge env.vif.clk);
       readback_check(target, address);
