@@ -264,7 +264,7 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 ### Synthesis
 
 `make synth` at 2,777 ps at the slow corner, slack in ps. The rows of comb, cfg, evt_mgr,
-data_org, link_rx, out and road_enc are from their own targets (`make
+data_org, link_rx, out, road_enc and ssid_map are from their own targets (`make
 build/synth/<unit>/summary.json`) on the RTL that ships. The other rows are from `make synth` on
 the RTL before this round's repairs, which changed none of those units' logic but that of the
 whole builds, and the whole builds were not synthesized again. The estimate places the cells, adds the clock tree and buffers wide
@@ -277,7 +277,7 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 | whole small build | +50 | -135 |
 | am_bank (1,024 patterns) | +211 | +917 |
 | road_enc | +133 | +430 |
-| comb | +17 | +77 |
+| comb | +31 | +71 |
 | cfg | +49 | +590 |
 | evt_mgr | +6 | +17 |
 | data_org | +800 | +633 |
@@ -305,14 +305,14 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | road_enc, 2 banks | 28,758 | 87 x 87 | 1,130 | 76 | 1,504 | 9 | 0 | equal |
 | link_rx | 2,792 | 31 x 31 | 883 | 48 | 906 | 9 | 0 | equal |
 | data_org, one layer lane | 51,594 | 316 x 309 | 524 | 63 | 1,252 | 10 | 0 | equal |
-| ssid_map | 225,930 | 416 x 416 | 133 | 27 | 1,097 | 7 | 0 | equal |
+| ssid_map | 218,600 | 416 x 416 | 158 | 48 | 1,033 | 8 | 0 | equal |
 | out | 7,317 | 64 x 64 | 621 | 70 | 777 | 9 | 0 | equal |
 | fit | 228,229 | 346 x 346 | 206 | 66 | 1,059 | 6 | 0 | equal |
 | fit_const | 162,340 | 281 x 281 | 272 | 69 | 1,148 | 4 | 0 | equal |
 | filter | 63,033 | 188 x 188 | 585 | 61 | 1,257 | 4 | 0 | equal |
 | filter_const | 54,954 | 167 x 167 | 826 | 73 | 1,350 | 6 | 0 | equal |
 | dup | 365,356 | 295 x 295 | 685 | 28 | 1,336 | 1 | 0 | equal |
-| comb | 631,832 | 671 x 671 | -172 | 62 | 420 | 1 | 0 | equal |
+| comb | 638,053 | 671 x 671 | 56 | 55 | 513 | -5 | 0 | equal |
 | am_bank, 64 patterns | 39,754 | 100 x 100 | 1,254 | 71 | 1,561 | 9 | 0 | equal |
 | am_bank, 256 patterns | 152,496 | 192 x 192 | 1,012 | 61 | 1,472 | 6 | 0 | equal |
 | am_bank, 1,024 patterns | 531,579 | 354 x 354 | 510 | 61 | 1,234 | 7 | 0 | equal |
@@ -320,10 +320,12 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 Every layout takes 50 ps of clock uncertainty for setup and for hold. Where the flow's hold
 repair after the clock tree stops at its cap of buffers, a hook repairs hold again with a wider
 cap (`pnr/hold_repair.tcl`), which every layout but link_rx and dup needed. comb and data_org's
-lane are repaired 30 ps past zero, the others 10 ps. comb misses setup at the slow corner on
-paths from its road input through the hold buffers of the input paths to a pattern copy's
-staged write data, and a second attempt was ended by the kernel for lack of memory (known
-issue). The bank's gates were first laid out at 256 patterns:
+lane are repaired 30 ps past zero, the others 10 ps. comb registers its road and table
+ports on entry, so the hold buffers of those inputs no longer sit in series with the pattern
+copies' address and write logic, and its pins are kept 8 tracks apart. Its layout meets setup
+at both corners and misses hold at the fast corner by 5 ps on two pattern copies' write data
+pins, where routing took the whole margin. It is the second attempt at that RTL, after a first
+that stopped on congestion in global routing (known issue). The bank's gates were first laid out at 256 patterns:
 the layout flow kept every gate cell (17 before and after), gated and free registers met within
 29 ps of insertion delay at WC, and hold repair put 4,322 buffers on 954 endpoints after the
 clock tree and 1,576 more after global routing.
