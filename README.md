@@ -229,9 +229,9 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | output timing exact: each record's first beat, the records cut at D - 2 and each trailer's cycle, from out's hand-over of tracks from dup (specification, Output timing) | exact, no tolerance | exact in every top-level test, both builds, in the simulator; a short output latency whose trailers wait for dup's end (`top_latency_short`) in both simulators | `make test` |
 | comb's outputs quiet from the first cycle of reset to the first cycle after it, with resets of one cycle in mid-traffic, after a combination and in the cycle of an end marker, and an access in the first cycle after each | always | as required, both simulators, both lane counts | `make test` (`comb_reset_pulse`, `comb_reset_pulse_small`, `top_sweep_reset`, `top_comb_reset`) |
-| resets of one, two and three cycles at power-up and in traffic (events 60 to 200 cycles apart, track ready random), swept over an event's first stub beat, a bank's copy and a usage scan's take, with a header on every layer, a loader beat and an AXI4-Lite access in the first cycle after each | every port exact against the model, every output low in every reset cycle, no assertion fails | as required in both builds (simulator), and with resets of one to three cycles in the bank's and the event manager's unit tests in both simulators. In Verilator `top_edge_reset_outputs` seed 2 saw no record to hold in its second trial (known issue) | `make test` (`top_reset_*`, `top_edge_reset_outputs`, `am_bank_reset_short`, `evt_mgr_reset_short`) |
+| resets of one, two and three cycles at power-up and in traffic (events 60 to 200 cycles apart, track ready random), swept over an event's first stub beat, a bank's copy and a usage scan's take, with a header on every layer, a loader beat and an AXI4-Lite access in the first cycle after each | every port exact against the model, every output low in every reset cycle, no assertion fails | as required in both builds in the simulator and in the small build in Verilator, every output checked in every reset cycle but the first clock edge at power-up, and with resets of one to three cycles in the bank's and the event manager's unit tests in both simulators. A loader beat taken one or two cycles before a reset of one to three cycles is written into every table | `make test` (`top_reset_*`, `top_edge_reset_outputs`, `am_bank_reset_short`, `evt_mgr_reset_short`) |
 | a layer that joins after its event's encoder deadline has ended the match, followed by 13 events at the rated rate | the late event cut with its encoder deadline bit, every later event whole and bit-exact | as required for a late layer 5, each other layer and two late layers, both builds (simulator); the data organizer's unit test draws the case again | `make test` (`top_edge_enc_late_layer`, `data_org`) |
-| readback time from the write of READBACK_ADDR, every target, under events of 256 roads of 16 combinations 144, 100, 72 and 40 cycles apart, under back-to-back stubs on one and on six layers, and under a loader stream at full rate | at most 64 cycles, 160 for the module map (specification) | module map at most 128 to 135 cycles under back-to-back stubs, patterns and the hot-strip mask 3 to 10, the constant stores 1 to 5, all within the bound in every test, with the loader's ready low exactly while a readback is in flight (times bracketed by polls) | `make test` (`top_edge_map_readback_bound`, `top_edge_readback_bound`, `top_edge_readback_hold`, `comb_readback_stream`) |
+| readback time from the write of READBACK_ADDR, every target, under events of 256 roads of 16 combinations 144, 100, 72 and 40 cycles apart, under back-to-back stubs on one and on six layers, and under a loader stream at full rate | at most 64 cycles, 160 for the module map (specification) | module map at most 128 to 135 cycles under back-to-back stubs, patterns at most 32 under events of 256 roads, patterns and the hot-strip mask otherwise 3 to 10, the constant stores 1 to 5, all within the bound in every test, with the loader's ready low exactly while a readback is in flight (times bracketed by polls) | `make test` (`top_edge_map_readback_bound`, `top_edge_readback_bound`, `top_edge_readback_hold`, `comb_readback_stream`) |
 | clock gates at the top, both builds: BANK_ENABLE changed next to every opening with banks leaving and joining, masks 0 and all banks, an event's first beat at the previous event's copy, empty, one-layer and spaced single beats under changing masks, loads into every pattern group with readback, usage counts, clears and sweeps of left-out banks, a skipped clear passed to an event that leaves a bank out, reset with gates closed, one stream with test mode low, high and toggled | bit-exact, the gate monitor's floor met | bit-exact, and every gate within the floor of the specification, in both simulators on the small build and in the simulator on the large build (its Verilator runs, only with `TAGS=long`, also pass: `make test TAGS=long SIMS=verilator`, shares 92.7% and 96.3% there too) | `make test` (`top_gate_*`) |
 | clock gates in the bank: single beats one, two and three cycles apart under changing masks, every pattern group written, test mode toggling; every gated clock edge compared with the stimulus | as specified | as specified, both simulators | `make test` (`am_bank_gate`, `am_bank_gate_p64`, `am_bank_gate_test_mode`) |
 | bank clock gates: every gated register keeps its value while its gate's enable is low, and a valid bus copy holds what its input stage held in the cycle before | proved | proved unbounded (k-induction, depth 6) with every input free, on a bank of 16 patterns (one group) and of 128 patterns (two groups), with a gate model that passes every edge | `make formal` |
