@@ -31,13 +31,13 @@ test                                    reason
                                         is taken (output latency 120) is set in the trailer's
                                         invalid-layer mask, though it left by its trailer and
                                         is valid by the specification (Input close and
-                                        validity). With the frame ending 4 or more cycles
-                                        before the trailer the layer is valid, as expected.
-                                        In the same runs the broadcast's own assertions fail,
-                                        first with a slot restarted while entries of its
-                                        aborted event were left (join 9 cycles before the
-                                        trailer) and later with a layer 5 FIFO head that holds
-                                        an entry of a finished slot. Every reopened event,
+                                        validity). The verdict of a layer's CRC beat reaches
+                                        the event manager's slot status 3 cycles after the
+                                        beat, and out loads the trailer from it in the cycle
+                                        before it presents the trailer, so only a beat taken
+                                        at least 4 cycles before the trailer counts. With the
+                                        frame ending 4 or more cycles before the trailer the
+                                        layer is valid, as expected. Every reopened event,
                                         every other event and every counter matched the
                                         model.
 ======================================  ======================================================
@@ -102,14 +102,28 @@ Not built yet
 Weaknesses found by reasoning or in review
 ------------------------------------------
 
-- The data organizer's broadcast refuses the START of a slot that it has finished, up to the
-  next opening in that slot. If the broadcast finished a slot only after the slot had opened
-  again, the new event's STARTs would be refused, which needs the broadcast to fall a whole
+- The data organizer's broadcast tells a START of a slot's event from a late START of the
+  slot's previous event by the joins that the event manager shows. A join whose START has not
+  reached the broadcast when the slot's busy bit falls makes the layer's next START of that
+  slot stale, and a stale START and its entries are dropped. This relies on every join
+  reaching the broadcast as exactly one START, in the layer's order, some cycles after the join
+  is shown, which the broadcast asserts (``a_start_owed``). ``top_edge_reopen_stale_start``
+  covers joins from 5 cycles before the trailer to the trailer's cycle, with the slot opened
+  again 0 to 20 cycles after it.
+- The broadcast refuses the START of a slot that it has finished, up to the next opening in
+  that slot. If the broadcast finished a slot only after the slot had opened again, the new
+  event's STARTs would be refused and the slot would not be armed again, so by reading of the
+  RTL the broadcast would wait for that slot for good. This needs the broadcast to fall a whole
   event behind the trailer. We could not bring it there from the ports. In
   ``top_edge_reopen_heavy`` an event with 128 stubs on five layers, cut at an encoder deadline
   of 40 and sent out at an output latency of 110 with every heavy layer still inside, has its
   slot opened again 0 to 20 cycles after its trailer, and the broadcast FIFO's high-water mark
   stays at 7 entries. The case is therefore still not tested.
+- The stubs of a stale START are still stored and queued in the layer's broadcast FIFO, to be
+  dropped there. If one of them is stored while 504 stubs are queued, the layer reports a
+  broadcast overflow for the slot, and the event manager gives it to the event that has opened
+  in the slot since (FIFO overflow bit, layer invalid). This was found by reading the RTL and is
+  not tested.
 - Which events the banks skip is known at the ports only in a rated stream. The model marks an
   event as possibly skipped when the run of openings it belongs to broke the rated stream (an
   opening less than 144 cycles after the one before, or an input closed more than 137 cycles

@@ -47,6 +47,12 @@ module eam_data_org_bcast
   logic [LAYERS-1:0][SLOTS-1:0] discard_nxt;
   logic [SLOTS-1:0] finished_r;  // match end sent, the event takes no more STARTs
   logic [SLOTS-1:0] finished_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] started_r;  // START of the slot's event here
+  logic [LAYERS-1:0][SLOTS-1:0] started_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] owed_r;  // joined, START still on its way
+  logic [LAYERS-1:0][SLOTS-1:0] owed_nxt;
+  logic [LAYERS-1:0][SLOTS-1:0] stale_r;  // START of the slot's previous event on its way
+  logic [LAYERS-1:0][SLOTS-1:0] stale_nxt;
   logic [SLOTS-1:0] busy_r;
   logic [END_GAP_W-1:0] end_gap_r;
   logic [SLOTS-1:0] open_nxt;
@@ -71,6 +77,7 @@ module eam_data_org_bcast
   logic end_allowed;
   logic finish;
   logic [LAYERS-1:0] start;
+  logic [LAYERS-1:0] start_stale;
   logic [LAYERS-1:0] start_refused;
   logic first_start;
   logic [SLOT_W-1:0] first_slot;
@@ -125,17 +132,48 @@ module eam_data_org_bcast
   end
 
   // ==========================================================================
+  // STARTS IN FLIGHT
+  // ==========================================================================
+  // A START reaches the broadcast several cycles after the event manager shows
+  // the join, and a layer that joins just before the trailer sends it after
+  // the slot has been released and maybe opened again. The joins whose START
+  // has not arrived when the slot's busy bit falls are kept as stale, and the
+  // next START of that layer and slot is the old event's.
+  always_comb begin
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      start_stale[layer] = i_start[layer] && stale_r[layer][i_start_slot[layer]];
+    end
+
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic hit;
+        hit = i_start[layer] && i_start_slot[layer] == SLOT_W'(slot);
+        started_nxt[layer][slot] = i_slot_busy[slot]
+            && (started_r[layer][slot] || hit && !stale_r[layer][slot]);
+        owed_nxt[layer][slot] = i_joined[slot][layer] && !started_nxt[layer][slot];
+        if (stale_r[layer][slot]) begin
+          stale_nxt[layer][slot] = !hit;
+        end else begin
+          stale_nxt[layer][slot] = busy_r[slot] && !i_slot_busy[slot] && owed_r[layer][slot]
+              && !hit;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // SLOT SEQUENCE
   // ==========================================================================
   // An abort finishes a slot while its input is open, so a layer can still
   // join the event and send its START. A finished slot refuses every START up
-  // to the next opening in the slot, and the layer's entries of the event are
-  // dropped up to its END. Arming the slot again would clear the other layers'
-  // rows and leave the entries at the head of the layer's FIFO.
+  // to the next opening in the slot, and so does every slot for a stale START.
+  // The layer's entries of a refused START are dropped up to its END. Arming
+  // the slot with it would clear the other layers' rows and leave the entries
+  // at the head of the layer's FIFO, or take them for the next event's.
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      start_refused[layer] = i_start[layer] && (finished_r[i_start_slot[layer]]
-          || finish && i_start_slot[layer] == slot_r);
+      start_refused[layer] = i_start[layer] && (start_stale[layer]
+          || finished_r[i_start_slot[layer]] || finish && i_start_slot[layer] == slot_r);
       start[layer] = i_start[layer] && !start_refused[layer];
     end
 
@@ -213,6 +251,9 @@ module eam_data_org_bcast
       done_r <= '0;
       discard_r <= '0;
       finished_r <= '0;
+      started_r <= '0;
+      owed_r <= '0;
+      stale_r <= '0;
       busy_r <= '0;
       end_gap_r <= '0;
       o_bcast <= '0;
@@ -225,6 +266,9 @@ module eam_data_org_bcast
       done_r <= done_nxt;
       discard_r <= discard_nxt;
       finished_r <= finished_nxt;
+      started_r <= started_nxt;
+      owed_r <= owed_nxt;
+      stale_r <= stale_nxt;
       busy_r <= i_slot_busy;
       end_gap_r <= end_gap_nxt;
       o_bcast <= bcast_nxt;
@@ -261,18 +305,80 @@ module eam_data_org_bcast
   )) take_head != '0 |-> armed_r[slot_r])
   else $error("entry of slot %0d before its event started", slot_r);
 
-  logic [LAYERS-1:0] discard_current;
-  always_comb begin
-    for (int layer = 0; layer < LAYERS; layer++) begin
-      discard_current[layer] = discard_r[layer][slot_r];
+  // Every layer's frames in START order, each with the slot and whether its
+  // entries are to be dropped, so that every pop is checked against the frame
+  // it belongs to
+  localparam int FRAMES = 32;
+
+  logic [LAYERS-1:0][FRAMES-1:0][SLOT_W-1:0] frame_slot_r;
+  logic [LAYERS-1:0][FRAMES-1:0] frame_drop_r;
+  int frame_head_r[LAYERS];
+  int frame_count_r[LAYERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        frame_head_r[layer]  <= 0;
+        frame_count_r[layer] <= 0;
+      end
+    end else begin
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        automatic int head = frame_head_r[layer];
+        automatic int count = frame_count_r[layer];
+        if (o_pop[layer]) begin
+          a_frame_popped :
+          assert (count > 0 && i_head_slot[layer] == frame_slot_r[layer][head]
+              && drop_head[layer] == frame_drop_r[layer][head])
+          else
+            $error(
+                "layer %0d pops an entry of slot %0d (%s) in frame of slot %0d (%s)",
+                layer,
+                i_head_slot[layer],
+                drop_head[layer] ? "dropped" : "taken",
+                frame_slot_r[layer][head],
+                frame_drop_r[layer][head] ? "to drop" : "to take"
+            );
+          if (i_head_end[layer]) begin
+            head  = (head + 1) % FRAMES;
+            count = count - 1;
+          end
+        end
+        if (finish) begin
+          for (int frame = 0; frame < FRAMES; frame++) begin
+            if (frame_slot_r[layer][frame] == slot_r) begin
+              frame_drop_r[layer][frame] <= 1'b1;
+            end
+          end
+        end
+        if (i_start[layer]) begin
+          a_frame_room : assert (count < FRAMES);
+          frame_slot_r[layer][(head+count)%FRAMES] <= i_start_slot[layer];
+          frame_drop_r[layer][(head+count)%FRAMES] <= start_refused[layer];
+          count = count + 1;
+        end
+        frame_head_r[layer]  <= head;
+        frame_count_r[layer] <= count;
+      end
     end
   end
 
-  a_discard_current :
-  assert property (@(posedge i_clk) disable iff (!$sampled(
-      i_rst_n
-  )) armed_r[slot_r] |-> discard_current == '0)
-  else $error("slot %0d restarted with entries of its aborted event left", slot_r);
+  // A START is the slot's event's when a join is owed, or the previous event's
+  // when it is stale, and only one old START per layer and slot is in flight
+  for (genvar layer = 0; layer < LAYERS; layer++) begin : g_start_checks
+    a_start_owed :
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) i_start[layer] |-> owed_r[layer][i_start_slot[layer]] || start_stale[layer])
+    else $error("layer %0d START of slot %0d without a join", layer, i_start_slot[layer]);
+
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      a_one_stale :
+      assert property (@(posedge i_clk) disable iff (!$sampled(
+          i_rst_n
+      )) busy_r[slot] && !i_slot_busy[slot] && owed_r[layer][slot] |-> !stale_r[layer][slot])
+      else $error("layer %0d has two old STARTs of slot %0d in flight", layer, slot);
+    end
+  end
 
   // A finished slot is never armed again, and an entry of its event at a FIFO
   // head is dropped at once, never broadcast
@@ -294,35 +400,17 @@ module eam_data_org_bcast
       i_rst_n
   )) take_head != '0 |-> !finished_r[slot_r]);
 
-  // Layers whose START the slot took, for the check of a normal finish
-  logic [LAYERS-1:0][SLOTS-1:0] started_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      started_r <= '0;
-    end else begin
-      for (int layer = 0; layer < LAYERS; layer++) begin
-        if (start[layer]) begin
-          started_r[layer][i_start_slot[layer]] <= 1'b1;
-        end
-        if (finish) begin
-          started_r[layer][slot_r] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  logic [LAYERS-1:0] owed;
+  logic [LAYERS-1:0] missing;
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
-      owed[layer] = i_joined[slot_r][layer] && !started_r[layer][slot_r];
+      missing[layer] = i_joined[slot_r][layer] && !started_r[layer][slot_r];
     end
   end
 
   a_normal_finish_started :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) finish && !abort |-> owed == '0)
+  )) finish && !abort |-> missing == '0)
   else $error("slot %0d finished without an abort while a joined layer had not started", slot_r);
 
   a_start_unsynced :

@@ -47,6 +47,8 @@ package eam_tb_edge_pkg;
     localparam int IDLE_BASE_SS = 900;  // superstrips of no pattern
     localparam int JOIN_FIRST = -14;  // late header's cycle from the trailer's
     localparam int JOIN_LAST = 2;
+    localparam int STALE_FIRST = -5;  // first late header whose frame ends after the trailer
+    localparam int STALE_LAST = 0;  // last late header that joins the event
     localparam int REOPEN_LAST = 20;  // opening in the slot, cycles after it is free
     localparam int LATE_STUBS = 4;
     localparam int FILLER_STUBS = 2;
@@ -87,6 +89,7 @@ package eam_tb_edge_pkg;
         "top_edge_write_dead": write_sweep(WRITE_DEAD);
         "top_edge_write_settings": write_sweep(WRITE_SETTINGS);
         "top_edge_reopen_late_join": reopen_late_join();
+        "top_edge_reopen_stale_start": reopen_stale_start();
         "top_edge_reopen_heavy": reopen_heavy();
         default: begin
           env.fail({"unknown test ", name});
@@ -1086,10 +1089,10 @@ package eam_tb_edge_pkg;
 
     // Event E opens on layers 0 to 4, is cut at REOPEN_ENC and sends its trailer at
     // REOPEN_LATENCY. Layer 5 sends E's header offset cycles from that trailer, with its stubs in
-    // the superstrip that the reopened event's pattern uses. Seven events without layer 5 take
-    // the other slots, and event R opens in E's slot distance cycles after the first cycle in
-    // which the slot is free, with the default registers.
-    task reopen_trial(int offset, int distance, output bit frame_open);
+    // superstrip late_ss. Seven events without layer 5 take the other slots, and event R opens in
+    // E's slot distance cycles after the first cycle in which the slot is free, with the default
+    // registers.
+    task reopen_trial(int offset, int distance, int late_ss, output bit frame_open);
       tb_event late;
       tb_event reopened;
       ref_event seen_late;
@@ -1107,7 +1110,7 @@ package eam_tb_edge_pkg;
       late = strip_event(IDLE_BASE_SS, none, 0);
       late.layer[5].stubs.delete();
       for (int z = 1; z <= LATE_STUBS; z++) begin
-        late.layer[5].stubs.push_back(stub_word(plan_module[5], REOPEN_BASE_SS + 5, z, 0));
+        late.layer[5].stubs.push_back(stub_word(plan_module[5], late_ss, z, 0));
       end
       late.skew[5] = REOPEN_LATENCY + offset;
       late_crc = open + late.skew[5] + LATE_STUBS + 2;
@@ -1179,7 +1182,35 @@ package eam_tb_edge_pkg;
       for (int offset = JOIN_FIRST; offset <= JOIN_LAST; offset++) begin
         for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
           bit frame_open;
-          reopen_trial(offset, distance, frame_open);
+          reopen_trial(offset, distance, REOPEN_BASE_SS + 5, frame_open);
+          open_frames += frame_open;
+        end
+        env.check_counters();
+      end
+      $display("%0d trials with layer 5 inside the event at its trailer", open_frames);
+      check_value("stimulus: trials with layer 5 inside at the trailer", open_frames > 0, 1);
+    endtask
+
+    // Layer 5 joins E so close to its trailer that its START reaches the data organizer after the
+    // slot has been released, and in most trials after R has opened in it. E's stubs on layer 5
+    // lie in a superstrip of no pattern, so R's road needs R's own stub.
+    task reopen_stale_start();
+      int road;
+      int open_frames = 0;
+      start(4, 0, 0);
+      load_plan_modules();
+      road = env.random_road();
+      env.road_taken[road] = 1;
+      env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
+      env.set_run(1);
+      env.loose_stages = 1;
+      env.timing_checks = 0;
+      env.watchdog_limit = env.now + (STALE_LAST - STALE_FIRST + 1) * (REOPEN_LAST + 1) * 1000
+          + 100_000;
+      for (int offset = STALE_FIRST; offset <= STALE_LAST; offset++) begin
+        for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
+          bit frame_open;
+          reopen_trial(offset, distance, IDLE_BASE_SS + 5, frame_open);
           open_frames += frame_open;
         end
         env.check_counters();
