@@ -308,7 +308,11 @@ slot early: its remaining entries are discarded. The input of an aborted event
 can still be open, so a layer can join it after its match end. A slot whose
 match end has been sent takes no START until the event manager opens a new
 event in it (``i_slot_busy`` rises), and the entries of a layer whose START it
-refused are popped and discarded up to that layer's end. Every broadcast beat also
+refused are popped and discarded up to that layer's end. A layer can join an
+event in the last cycles before its trailer and send its START only after the slot
+has been released and opened again. data_org therefore keeps the joins of
+``i_joined`` whose START has not arrived when ``i_slot_busy`` falls, and refuses
+the layer's next START of that slot as the old event's, with its entries. Every broadcast beat also
 carries the bank enables of its event (``bcast_t.bank_enable``), taken from the
 snapshot of the slot being broadcast, as for the match end. A beat in the
 cycle of a match end already belongs to the next slot and carries its enables.
