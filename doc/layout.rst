@@ -447,7 +447,7 @@ eam_road_enc      134,810    24,378     +133      1       +430           11
 eam_comb          353,523    77,476     +17       6       +77            30
 eam_cfg           24,259     5,136      +49       8       +590           2
 eam_evt_mgr       24,675     3,329      +6        49      +17            5
-eam_data_org      118,600    25,000     +800      21      +633           18
+eam_data_org      118,778    25,144     +793      21      +628           15
 eam_ssid_map      143,301    34,449     +316      2       +951           19
 eam_fit           122,849    13,934     +174      45      +115           62
 eam_filter        35,686     5,983      +285      44      +191           11
@@ -460,7 +460,8 @@ eam_out           3,506      849        +579      6       +672           1
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
 whole builds by theirs (SYNTH_THREADS=2 or 3). The rows of comb, cfg, evt_mgr, data_org, link_rx,
-out and road_enc were made again on the RTL that ships (SYNTH_THREADS=1). The whole builds' rows
+out and road_enc were made again on the RTL that ships (SYNTH_THREADS=1, data_org's at the
+default of 2). The whole builds' rows
 are of the RTL before this round's repairs, and were not made again. The bank and the data
 organizer were synthesized again by their targets once the bank gated its clocks and the
 broadcast carried the bank enables. Both least slacks by the estimate now run from the reset
