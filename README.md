@@ -280,7 +280,7 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 | comb | +31 | +71 |
 | cfg | +49 | +590 |
 | evt_mgr | +6 | +17 |
-| data_org | +800 | +633 |
+| data_org | +793 | +628 |
 | ssid_map | +316 | +951 |
 | link_rx | +368 | +490 |
 | fit | +174 | +115 |
