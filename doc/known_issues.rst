@@ -9,22 +9,6 @@ between double backquotes, and covers every simulator and seed of that test.
 ======================================  ======================================================
 test                                    reason
 ======================================  ======================================================
-``am_bank_reset_short``                 In the simulator at seed 9, none of the test's 24
-                                        resets falls in a cycle in which the scan takes its
-                                        flags, and the test requires one. The reset is drawn
-                                        1 to 4 cycles after the copy or up to 3 after the
-                                        end, so a take is met only by chance. Every other
-                                        check passes.
-``am_bank_reset_short_p256``            As ``am_bank_reset_short``, in the simulator at seed
-                                        8 and in Verilator at seeds 5, 10, 11 and 14.
-``top_reset_traffic``                   In the simulator at seed 9, comb's merge assertion
-                                        ``a_hwm_one_cycle`` fails at the second clock edge
-                                        after a reset of one edge, which came during a scan
-                                        with two events busy. Records, trailers, counters and
-                                        usage counts are exact, but the test reads no
-                                        high-water mark. Whether the assertion or the mark is
-                                        wrong was not found. Seeds 1 to 16 pass in Verilator,
-                                        and the simulator's other seeds pass.
 ``top_edge_reopen_late_join``           A layer that joins an event after its encoder
                                         deadline (40) and ends its frame with a right count
                                         and CRC 3, 2, 1 or 0 cycles before the event's trailer
@@ -40,6 +24,7 @@ test                                    reason
                                         layer is valid, as expected. Every reopened event,
                                         every other event and every counter matched the
                                         model.
+``top_edge_reopen_late_join_large``     As ``top_edge_reopen_late_join``, in the large build.
 ======================================  ======================================================
 
 Missed targets
