@@ -88,8 +88,8 @@ package eam_tb_edge_pkg;
         "top_edge_write_run_clear": write_sweep(WRITE_RUN_CLEAR);
         "top_edge_write_dead": write_sweep(WRITE_DEAD);
         "top_edge_write_settings": write_sweep(WRITE_SETTINGS);
-        "top_edge_reopen_late_join": reopen_late_join();
-        "top_edge_reopen_stale_start": reopen_stale_start();
+        "top_edge_reopen_late_join": reopen_sweep(JOIN_FIRST, JOIN_LAST, REOPEN_BASE_SS + 5);
+        "top_edge_reopen_stale_start": reopen_sweep(STALE_FIRST, STALE_LAST, IDLE_BASE_SS + 5);
         "top_edge_reopen_heavy": reopen_heavy();
         default: begin
           env.fail({"unknown test ", name});
@@ -1152,59 +1152,44 @@ package eam_tb_edge_pkg;
       check_value({what, ": E's layer 5 invalid"}, seen_late.seen_trailer[42+5],
                   late_crc - open > REOPEN_LATENCY);
 
-      // R: whole, one road of six layers, seven combinations, one track
-      check_value({what, ": R's roads"}, seen_reopened.seen_trailer[31:23], 1);
-      check_value({what, ": R's combinations"}, seen_reopened.seen_trailer[41:32], 7);
-      check_value({what, ": R's tracks"}, seen_reopened.seen_trailer[22:16], 1);
-      check_value({what, ": R's invalid layers"}, seen_reopened.seen_trailer[47:42], 0);
-      check_value({what, ": R's status"}, seen_reopened.seen_trailer[63:48], 0);
+      reopened_whole(what, seen_reopened.seen_trailer);
     endtask
 
-    task reopen_late_join();
+    // R: whole, one road of six layers, seven combinations, one track
+    function void reopened_whole(string what, logic [63:0] trailer);
+      check_value({what, ": R's roads"}, trailer[31:23], 1);
+      check_value({what, ": R's combinations"}, trailer[41:32], 7);
+      check_value({what, ": R's tracks"}, trailer[22:16], 1);
+      check_value({what, ": R's invalid layers"}, trailer[47:42], 0);
+      check_value({what, ": R's status"}, trailer[63:48], 0);
+    endfunction
+
+    // One pattern on the reopened event's superstrips, run set, timing left to the trials
+    task reopen_start();
       int road;
-      int open_frames = 0;
       start(4, 0, 0);
       load_plan_modules();
       road = env.random_road();
       env.road_taken[road] = 1;
       env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
       env.set_run(1);
-      env.loose_stages = 1;
+      env.loose_stages  = 1;
       env.timing_checks = 0;
-      env.watchdog_limit = env.now + (JOIN_LAST - JOIN_FIRST + 1) * (REOPEN_LAST + 1) * 1000
-          + 100_000;
-      for (int offset = JOIN_FIRST; offset <= JOIN_LAST; offset++) begin
-        for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
-          bit frame_open;
-          reopen_trial(offset, distance, REOPEN_BASE_SS + 5, frame_open);
-          open_frames += frame_open;
-        end
-        env.check_counters();
-      end
-      $display("%0d trials with layer 5 inside the event at its trailer", open_frames);
-      check_value("stimulus: trials with layer 5 inside at the trailer", open_frames > 0, 1);
     endtask
 
-    // Layer 5 joins E so close to its trailer that its START reaches the data organizer after the
-    // slot has been released, and in most trials after R has opened in it. E's stubs on layer 5
-    // lie in a superstrip of no pattern, so R's road needs R's own stub.
-    task reopen_stale_start();
-      int road;
+    // Layer 5's join swept from first to last cycles around E's trailer, each against every
+    // reopening distance, with its stubs in late_ss. In the stale-START sweep the join is so
+    // close to the trailer that its START reaches the data organizer after the slot has been
+    // released, and in most trials after R has opened in it. Its stubs then lie in a superstrip
+    // of no pattern, so R's road needs R's own stub.
+    task reopen_sweep(int first, int last, int late_ss);
       int open_frames = 0;
-      start(4, 0, 0);
-      load_plan_modules();
-      road = env.random_road();
-      env.road_taken[road] = 1;
-      env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
-      env.set_run(1);
-      env.loose_stages = 1;
-      env.timing_checks = 0;
-      env.watchdog_limit = env.now + (STALE_LAST - STALE_FIRST + 1) * (REOPEN_LAST + 1) * 1000
-          + 100_000;
-      for (int offset = STALE_FIRST; offset <= STALE_LAST; offset++) begin
+      reopen_start();
+      env.watchdog_limit = env.now + (last - first + 1) * (REOPEN_LAST + 1) * 1000 + 100_000;
+      for (int offset = first; offset <= last; offset++) begin
         for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
           bit frame_open;
-          reopen_trial(offset, distance, IDLE_BASE_SS + 5, frame_open);
+          reopen_trial(offset, distance, late_ss, frame_open);
           open_frames += frame_open;
         end
         env.check_counters();
@@ -1278,30 +1263,18 @@ package eam_tb_edge_pkg;
       check_value({what, ": stimulus, R's opening after H's trailer"},
                   seen_reopened.t_open - seen_heavy.taken - 1, distance);
 
-      // H: cut, every heavy layer invalid; R: whole
+      // H: cut, every heavy layer invalid
       check_value({what, ": H's encoder deadline bit"}, seen_heavy.seen_trailer[48+ST_ENC_DEADLINE],
                   1);
       check_value({what, ": H's input deadline bit"}, seen_heavy.seen_trailer[48+ST_INPUT_DEADLINE],
                   0);
       check_value({what, ": H's invalid layers"}, seen_heavy.seen_trailer[47:42], 6'b011111);
-      check_value({what, ": R's roads"}, seen_reopened.seen_trailer[31:23], 1);
-      check_value({what, ": R's combinations"}, seen_reopened.seen_trailer[41:32], 7);
-      check_value({what, ": R's tracks"}, seen_reopened.seen_trailer[22:16], 1);
-      check_value({what, ": R's invalid layers"}, seen_reopened.seen_trailer[47:42], 0);
-      check_value({what, ": R's status"}, seen_reopened.seen_trailer[63:48], 0);
+      reopened_whole(what, seen_reopened.seen_trailer);
     endtask
 
     task reopen_heavy();
-      int road;
       int fifo_worst = 0;
-      start(4, 0, 0);
-      load_plan_modules();
-      road = env.random_road();
-      env.road_taken[road] = 1;
-      env.load('{pattern_beat(road, strip_words(REOPEN_BASE_SS), 1'b1)});
-      env.set_run(1);
-      env.loose_stages  = 1;
-      env.timing_checks = 0;
+      reopen_start();
       for (int distance = 0; distance <= REOPEN_LAST; distance++) begin
         int fifo_mark;
         heavy_trial(distance, fifo_mark);
