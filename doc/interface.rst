@@ -1299,7 +1299,8 @@ during reset. Reset frees every slot, clears status, counters and the ID state,
 sets every register to its reset value and clears the banks' loaded bits, so no
 pattern matches until it is loaded. It does not clear the other tables
 (pattern words, module maps, hot-strip masks, fit constants and their kind
-bits, filter constants), which keep their contents. The usage counts read zero after reset. Every port accepts a
+bits, filter constants), which keep their contents. A loader beat taken before a reset is
+written into its table, whatever the reset's length. The usage counts read zero after reset. Every port accepts a
 transfer in the first cycle after reset.
 
 Requests that meet
