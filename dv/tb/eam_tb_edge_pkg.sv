@@ -1729,6 +1729,11 @@ package eam_tb_edge_pkg;
       hold_trial(1, 40);
       hold_trial(2, 0);
       hold_trial(2, 40);
+
+      // A readback meets a write of its entry in its own cycle or the one before only by chance,
+      // so trials with run clear and toggled go on until both have, up to eight more
+      for (int extra = 0; (same_cycle_hits == 0 || earlier_hits == 0) && extra < 8; extra++)
+        hold_trial(extra % 2 == 0 ? 0 : 2, 0);
       env.loader_gap_percent = 0;
       $display(
           "%0d beats written and %0d discarded, %0d of them inside the build in the cycle of a run write, %0d readbacks of an entry written in their own cycle, %0d in the cycle before",
