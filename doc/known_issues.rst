@@ -39,17 +39,18 @@ Missed targets
   This is the second attempt at comb's RTL with its road and table ports registered, and the
   first stopped on congestion in global routing. No ECO or third attempt was made.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
-  two whole builds, whose synthesis estimates meet 2,777 ps (``make synth``, +52 ps large and
-  +50 ps small, both on paths from the reset input to a port's ready). The large build misses
-  by 368 ps inside the event manager, from a slot's age order (``older_r``) to the last refused
-  ID (46 levels), and the small build by 135 ps inside the event manager, from a slot's age
-  order to a layer's last ID (45 levels), where the event manager alone has +34 ps. Every unit
-  alone meets the clock in both timings. In the whole builds the area wire loads of the large
-  die make each long net slow, which the estimate's buffer trees repair. In the previous round
-  the large build missed by 244 ps inside dup and the small build by 427 ps inside the event
-  manager. No attempt was made at these paths, and the whole builds were not synthesized again
-  on the RTL with this round's repairs. The event manager alone now has +6 ps by the estimate
-  and +17 ps in its own timing (``make build/synth/eam_evt_mgr/summary.json``).
+  two whole builds, whose synthesis estimates meet 2,777 ps (``make
+  build/synth/eam_top_large/summary.json``, +72 ps, from dup's fill valid bits to the resolve
+  stage's count, and ``make build/synth/eam_top_small/summary.json``, +20 ps, from comb's abort
+  register to its queue's skid count). The large build misses by 329 ps inside the event
+  manager, from a slot's age order (``older_r``) to a layer's last ID (49 levels), and the small
+  build by 432 ps inside the event manager, from the oldest slot to the compare's last-ID hit
+  (46 levels). Every unit alone meets the clock in both timings, the event manager with +6 ps by
+  the estimate and +17 ps in its own timing (``make build/synth/eam_evt_mgr/summary.json``). In
+  the whole builds the area wire loads of the large die make each long net slow, which the
+  estimate's buffer trees repair. Before this round's repairs the large build missed by 368 ps
+  and the small build by 135 ps, both inside the event manager. No attempt was made at these
+  paths.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,905
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+31 ps) and in the netlist's own timing (+71 ps).

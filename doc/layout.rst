@@ -465,8 +465,8 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       383,308    90,604     +211      8       +917           86
-eam_top_small     1,833,229  390,553    +50       5       -135           151
-eam_top_large     1,800,581  324,724    +52       4       -368           372
+eam_top_small     1,851,274  392,453    +20       28      -432           330
+eam_top_large     1,809,032  324,982    +72       51      -329           456
 eam_road_enc      134,810    24,378     +133      1       +430           11
 eam_comb          353,905    77,642     +31       7       +71            39
 eam_cfg           24,259     5,136      +49       8       +590           2
@@ -484,35 +484,31 @@ eam_out           3,506      849        +579      6       +672           1
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
 whole builds by theirs (SYNTH_THREADS=2 or 3). The rows of comb, cfg, evt_mgr, data_org, link_rx,
-out and road_enc were made again on the RTL that ships (SYNTH_THREADS=1, data_org's at the
-default of 2). The whole builds' rows
-are of the RTL before this round's repairs, and were not made again. The bank and the data
-organizer were synthesized again by their targets once the bank gated its clocks and the
-broadcast carried the bank enables. Both least slacks by the estimate now run from the reset
-input, in the bank to a match latch behind a gate (``g_group[5].latch_r``). The bank's 65 gate
-cells are kept as written, and the least slack at their enable and test inputs is +1,263 ps
-(``gates.rpt``). The whole builds and cfg were synthesized again with the gates and the fine
-filter by ``make synth``, which gave the slacks and levels above. Their cells, registers and
-wall times are those of the run before, because that run's reports were not kept.
+out, road_enc, ssid_map and both whole builds were made again on the RTL that ships
+(SYNTH_THREADS=1 for the units, data_org's at the default of 2, and 2 and 3 for the whole builds,
+while other runs shared the machine). The bank and the data organizer were synthesized again by
+their targets once the bank gated its clocks and the broadcast carried the bank enables. The
+bank's least slack by the estimate runs from the reset input to a match latch behind a gate
+(``g_group[5].latch_r``). The bank's 65 gate cells are kept as written, and the least slack at
+their enable and test inputs is +1,263 ps (``gates.rpt``).
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +52 ps, from the reset input to a stub ready (4 levels), and the whole small
-build's +50 ps, from the reset input to the loader's ready (5 levels). Synthesis trades spare
-time for area, so a unit's estimate near zero (evt_mgr +11 ps, comb +17 ps, dup +17 ps) says that the unit met the clock,
-not how deep its logic is.
+estimate is +72 ps, from dup's fill valid bits to its resolve stage's count (51 levels), and the
+whole small build's +20 ps, from comb's abort register to its queue's skid count (28 levels).
+Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +6 ps, comb
++31 ps, dup +17 ps) says that the unit met the clock, not how deep its logic is.
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
 several square millimetres make every long net slow without the buffer trees that the estimate
-adds. The large build misses by 368 ps inside the event manager, from a slot's age order
-(``older_r``) to the last refused ID (46 levels), and the small build by 135 ps inside the event
-manager, from a slot's age order to a layer's last ID (45 levels), where the event manager alone
-has +34 ps. In the run before the gates the large build missed by 244 ps inside dup (57 levels)
-and the small build by 427 ps inside the event manager (48 levels). Before this round the large
-build missed by 592 ps inside the event manager's header rules and
-the small build by 910 ps inside comb, from the merge's group register to the lanes' window
-valid bits. The event manager's one-hot slots and comb's lane copies of the merge group took
-both paths out of the worst endpoints. The event manager alone now has +34 ps in its own
-timing, from a slot's busy bit to a layer's last ID (51 levels), and +11 ps by the estimate.
+adds. The large build misses by 329 ps inside the event manager, from a slot's age order
+(``older_r``) to a layer's last ID (49 levels), and the small build by 432 ps inside the event
+manager, from the oldest slot to the compare's last-ID hit (46 levels). The event manager alone
+has +17 ps in its own timing and +6 ps by the estimate. Before this round's repairs the large
+build missed by 368 ps and the small build by 135 ps, both inside the event manager, in the run
+before the gates the large build missed by 244 ps inside dup and the small build by 427 ps inside
+the event manager, and before the round of the gates by 592 ps inside the event manager's header
+rules and by 910 ps inside comb. The event manager's one-hot slots and comb's lane copies of the
+merge group took those last two paths out of the worst endpoints.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected

@@ -255,8 +255,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found on the RTL with five-parameter sets, the same conditions (500 events, 1,503 covered tracks), and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 98.3% (1,478 of 1,503), and 100% of 7,940 (largest 0.55 LSB), as the NumPy model; 19.2% found by the NumPy model with four-parameter sets (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
-`make gates` and `make physics` were not run again on the RTL with this round's repairs, so
-their rows are of the RTL before them. The RTL physics figures come from the first 500 events of
+`make gates` and `make physics` were run again on the RTL that ships, and gave the figures
+above. The RTL physics figures come from the first 500 events of
 the toy tracker's study, run through the large build in the simulator, and the study's 3,000 events on the NumPy model give the
 larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses are listed in
 `doc/known_issues.rst`.
@@ -265,16 +265,16 @@ larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses a
 
 `make synth` at 2,777 ps at the slow corner, slack in ps. The rows of comb, cfg, evt_mgr,
 data_org, link_rx, out, road_enc and ssid_map are from their own targets (`make
-build/synth/<unit>/summary.json`) on the RTL that ships. The other rows are from `make synth` on
-the RTL before this round's repairs, which changed none of those units' logic but that of the
-whole builds, and the whole builds were not synthesized again. The estimate places the cells, adds the clock tree and buffers wide
+build/synth/<unit>/summary.json`) and the whole builds from theirs, on the RTL that ships. The
+other rows are from `make synth` on the RTL before this round's repairs, which changed none of
+those units' logic. The estimate places the cells, adds the clock tree and buffers wide
 nets, and decides. The netlist's own timing takes an ideal clock and area wire loads.
 `doc/layout.rst` gives cells, levels and run times.
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +52 | -368 |
-| whole small build | +50 | -135 |
+| whole large build (bank's timing model for its 16 instances) | +72 | -329 |
+| whole small build | +20 | -432 |
 | am_bank (1,024 patterns) | +211 | +917 |
 | road_enc | +133 | +430 |
 | comb | +31 | +71 |
