@@ -504,11 +504,9 @@ adds. The large build misses by 329 ps inside the event manager, from a slot's a
 (``older_r``) to a layer's last ID (49 levels), and the small build by 432 ps inside the event
 manager, from the oldest slot to the compare's last-ID hit (46 levels). The event manager alone
 has +17 ps in its own timing and +6 ps by the estimate. Before this round's repairs the large
-build missed by 368 ps and the small build by 135 ps, both inside the event manager, in the run
-before the gates the large build missed by 244 ps inside dup and the small build by 427 ps inside
-the event manager, and before the round of the gates by 592 ps inside the event manager's header
-rules and by 910 ps inside comb. The event manager's one-hot slots and comb's lane copies of the
-merge group took those last two paths out of the worst endpoints.
+build missed by 368 ps and the small build by 135 ps, both inside the event manager. Earlier
+runs missed by 244 ps (inside dup) and 592 ps in the large build and by 427 ps and 910 ps (inside
+comb) in the small build.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected
