@@ -300,9 +300,9 @@ Weaknesses found by reasoning or in review
   because each takes its width from its own ``LANES`` parameter.
 - On two cores CI has not been run on this tree. It would likely take well over an hour there,
   and its 7,200 s limit is at risk.
-- CI on 8 cores takes about 25 minutes (README, CI time), close to the half hour it aims at,
-  so a machine much slower than this one may pass it. The test step is bound by the total work
-  of its runs, not by one build or run.
+- CI on 8 cores takes about 43 minutes (README, CI time), above the half hour it aims at. The
+  test step is bound by the total work of its runs, not by one build or run, and this round's
+  reset, edge and reopen tests added to it.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in ssid_map, because the draws did not land there. The fine filter's

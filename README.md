@@ -165,11 +165,10 @@ the other tests that `make mutants` uses.
 ### CI time
 
 On a clean clone with an empty HOME, `.ci/run` ran on all 8 cores of this machine on the RTL
-that ships, beside no other load but its own, and every step passed but two runs of `make test`
-(881 passed, 2 failed) and `make coverage`, which refuses a failed run. The two are the
-Verilator runs now listed in `doc/known_issues.rst`. Run again with that list, both count as
-known and `make coverage` passes. The test step took 1,499 s, and the large top-level
-testbench's Verilator build ended after 658 s. Verilator
+and testbench that ship, beside no other load but its own, and passed: `make test` 998 runs
+passed and 9 failed as listed in `doc/known_issues.rst`, the mutants 43 killed, 3 proved and 2
+waived of 48, and coverage 99.7% of lines, 99.0% of branches and 397 of 397 bins. The test step
+took 2,310 s, and the large top-level testbench's Verilator build ended after 673 s. Verilator
 builds comb's unit testbench without optimization (`dv/tests.list` gives the reason).
 
 On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
@@ -183,11 +182,11 @@ files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 50 | 60 |
-| `make test` | 1,499 | 2,797 |
-| `make elab` | 11 | 35 |
-| `make mutants`, with `make formal` beside it | 65 and 145 | 450 and 625 |
-| `make coverage` | 13 | 6 |
+| `make lint` | 40 | 60 |
+| `make test` | 2,310 | 2,797 |
+| `make elab` | 12 | 35 |
+| `make mutants`, with `make formal` beside it | 74 and 163 | 450 and 625 |
+| `make coverage` | 15 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
