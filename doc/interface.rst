@@ -836,7 +836,8 @@ read back as zero.
 
 A beat is written when the run bit is clear and no slot is busy. While the run
 bit is clear and a slot is busy, ``o_ld_tready`` is low, and it is high again
-by the second cycle after the last busy slot's trailer is taken. While the run bit is
+by the third cycle after the cycle in which the last busy slot's trailer is taken. While the
+run bit is
 set, beats are taken and discarded (apart from the readback hold below), the
 discard flag is set and the discard counter counts. A beat with an unknown target or an address outside the build
 (a road ID beyond the build's patterns, a layer above 5, a set above 6, a row
