@@ -183,11 +183,13 @@ module eam_evt_mgr_header
   logic restore_same;
   logic restore_behind;
   logic expected_now;
-  logic refused_now;
   logic jump_live;
   logic [SLOTS-1:0][LAYERS-1:0] closed;
   logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
   logic open_id_hit;
+  logic [LAYERS-1:0] first_dup;  // rules 1 and 2 without an earlier restore
+  logic [LAYERS-1:0] first_join;
+  logic [LAYERS-1:0] first_mismatch;
   logic [LAYERS-1:0] pre_dup;
   logic [LAYERS-1:0] pre_join;
   logic [LAYERS-1:0] pre_restore;
@@ -210,6 +212,9 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] taken_refuse;
   logic [LAYERS-1:0] taken_open;
   logic [LAYERS-1:0] taken_restore_new;
+  logic [LAYERS-1:0] restore_new_hot;  // restores of the jump slot opened in this cycle
+  logic [LAYERS-1:0] restored_new_in;  // such a restore by an earlier layer
+  logic [LAYER_W-1:0] open_layer;
 
   // Decisions after the opening
   logic [LAYERS-1:0] post_restored;
@@ -264,12 +269,10 @@ module eam_evt_mgr_header
   logic [LAYER_W-1:0] restore_old_opener;
   logic [LAYER_W-1:0] restore_new_opener;
   event_id_t oldest_await_id;
-  logic [LAYER_W-1:0] opener;
   logic leave;
   logic do_open;
   logic do_join;
   logic restore;
-  logic jump;
   logic mismatch;
 
   // ==========================================================================
@@ -337,9 +340,10 @@ module eam_evt_mgr_header
   // EARLIER LAYERS
   // ==========================================================================
   // Each layer is decided as if no event had opened yet, and only the facts of the earlier
-  // layers pass on: a restore, the last writer of the expected ID, the last refusal, the
-  // jump slot taken by an entry, and the slots closed. Each fact of an earlier layer enters a
-  // layer's decision as the last select, so the pass from one layer to the next stays short.
+  // layers pass on: a restore, the last writer of the expected ID, the jump slot taken by an
+  // entry, and the slots closed. Each fact of an earlier layer enters a layer's decision as the
+  // last select, so the pass from one layer to the next stays short. The last refusal is handed
+  // on only for the count of refused IDs.
   always_comb begin
     jump_live = jump_start;
     closed = '0;
@@ -356,15 +360,17 @@ module eam_evt_mgr_header
       restore_same = was_same[layer];
       restore_behind = was_behind[layer];
       expected_now = was_expected[layer];
-      refused_now = was_refused[layer];
 
-      // Rules 1 to 4
+      // Rules 1 to 4. A restore ends the provisional jump slot, so a layer after it cannot
+      // restore or end the slot again, and both are decided as if no layer had restored.
+      first_dup[layer] = dup_base[layer] || dup_in_jump[layer] && agreed_jump[layer];
+      first_join[layer] = live[layer] && !first_dup[layer] && any_match[layer];
+      pre_restore[layer] = live[layer] && !first_dup[layer] && !first_join[layer] && jump_live
+          && awaits_jump[layer] && i_jump_hit[layer];
       pre_dup[layer] = dup_base[layer]
           || dup_in_jump[layer] && (restored ? restore_same : agreed_jump[layer]);
       pre_join[layer] = live[layer] && !pre_dup[layer] && (restored
           ? match_other[layer] || awaits_jump[layer] && restore_same : any_match[layer]);
-      pre_restore[layer] = live[layer] && !pre_dup[layer] && !pre_join[layer] && jump_live
-          && awaits_jump[layer] && i_jump_hit[layer];
       pre_stale[layer] = (restored && opener_in_jump[layer] ? restore_same : i_last_id_hit[layer])
           || (restored ? restore_behind : i_behind_hit[layer]) && window;
       pre_reach[layer] = live[layer] && !pre_dup[layer] && !pre_join[layer] && !pre_restore[layer]
@@ -385,14 +391,19 @@ module eam_evt_mgr_header
       for (int slot = 0; slot < SLOTS; slot++) begin
         open_id_hit = open_id_hit || hit_now[slot] && |(live_open[slot] & ~closed[slot]);
       end
-      pre_repeat[layer] = refused_now && !open_id_hit;
+      // While the next slot is free, a refusal ahead of the opening repeats the last refused
+      // ID and leaves it as it was, so the rule compares with the ID at the start of the cycle
+      pre_repeat[layer] = i_refused_hit[layer] && !open_id_hit;
       pre_refuse[layer] = pre_do_open[layer] && (next_blocked || pre_repeat[layer]);
       pre_open[layer] = pre_do_open[layer] && !(next_blocked || pre_repeat[layer]);
       pre_write[layer] = pre_restore[layer] || pre_do_open[layer];
 
       // Facts for the later layers
-      pre_take_jump[layer] = pre_restore[layer] || pre_mismatch[layer] && await_jump[layer]
-          || pre_join[layer] && !restored && (any_match[layer] ? match_jump[layer] : jump_is_next);
+      first_mismatch[layer] = live[layer] && !first_dup[layer] && !first_join[layer]
+          && !pre_restore[layer] && !(i_last_id_hit[layer] || i_behind_hit[layer] && window)
+          && !pre_next[layer] && awaits[layer];
+      pre_take_jump[layer] = pre_restore[layer] || first_mismatch[layer] && await_jump[layer]
+          || first_join[layer] && match_jump[layer];
       pre_close[layer] = '0;
       if (i_req[layer].valid && i_in_event_hdr[layer] && (i_active_dead[layer] || !pre_dup[layer]))
       begin
@@ -452,6 +463,9 @@ module eam_evt_mgr_header
   // Every later layer awaits the new event and is past the guard, so rule 5 never applies.
   // Only the first entry into a new jump slot can restore it, and after that entry the slot
   // stays as it is for the rest of the cycle.
+  // These decisions count only where an earlier layer opened. The layer just ahead then either
+  // opened or came after the opening, so its restore or refusal is left out of them, which
+  // keeps its pass through the rules off the later layers.
   always_comb begin
     for (int layer = 0; layer < LAYERS; layer++) begin
       post_restored[layer] = 1'b0;
@@ -461,11 +475,11 @@ module eam_evt_mgr_header
       post_jump_new[layer] = 1'b0;
       post_jump_hit[layer] = i_expected_hit[layer];
       for (int earlier = 0; earlier < layer; earlier++) begin
-        if (taken_restore[earlier]) begin
+        if (taken_restore[earlier] && earlier < layer - 1) begin
           post_restored[layer] = 1'b1;
           post_same[layer] = i_pair_same[layer][earlier];
         end
-        if (taken_restore[earlier] || taken_refuse[earlier]) begin
+        if ((taken_restore[earlier] || taken_refuse[earlier]) && earlier < layer - 1) begin
           post_jump_hit[layer] = i_pair_next[layer][earlier];
         end
         if (taken_open[earlier]) begin
@@ -548,8 +562,8 @@ module eam_evt_mgr_header
         rule_next[layer] = pre_reach[layer] && pre_next[layer];
         rule_do_open[layer] = pre_do_open[layer];
         rule_refuse[layer] = pre_refuse[layer];
-        rule_restore_same[layer] = post_same[layer];
-        rule_restored[layer] = post_restored[layer];
+        rule_restore_same[layer] = was_same[layer];
+        rule_restored[layer] = was_restored[layer];
       end
     end
   end
@@ -564,6 +578,44 @@ module eam_evt_mgr_header
     for (int layer = 0; layer < LAYERS; layer++) begin
       refused_new[layer] = rule_refuse[layer] && !was_refused[layer];
     end
+  end
+
+  // ==========================================================================
+  // OPENING AND RESTORES
+  // ==========================================================================
+  // At most one layer opens and at most one restores each jump slot, so their IDs and layers
+  // are picked from the decisions at once rather than handed along the layers
+  always_comb begin
+    opened_any = |taken_open;
+    jump_new = |(taken_open & pre_jump);
+    open_from = taken_open;
+    restore_old_from = taken_restore;
+    open_id = '0;
+    restore_old_id = '0;
+    restore_new_id = '0;
+    open_layer = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      restore_new_hot[layer] = post_restore[layer] && open_before[layer];
+      restored_new_in[layer] = 1'b0;
+      for (int earlier = 0; earlier < layer; earlier++) begin
+        restored_new_in[layer] = restored_new_in[layer] || restore_new_hot[earlier];
+      end
+      if (taken_open[layer]) begin
+        open_id = open_id | i_req[layer].id;
+        open_layer = open_layer | LAYER_W'(layer);
+      end
+      if (taken_restore[layer]) begin
+        restore_old_id = restore_old_id | i_req[layer].id;
+      end
+      if (restore_new_hot[layer]) begin
+        restore_new_id = restore_new_id | i_req[layer].id;
+      end
+    end
+    restore_new_from = restore_new_hot;
+    restored_old = |taken_restore;
+    restored_new = |restore_new_hot;
+    restore_old_opener = jump_opener_r;
+    restore_new_opener = open_layer;
   end
 
   // ==========================================================================
@@ -607,22 +659,10 @@ module eam_evt_mgr_header
     layer_strobe = '0;
     event_strobe = '0;
 
-    // Effects of the earlier layers
-    opened_any = 1'b0;
-    jump_new = 1'b0;
-    restored_old = 1'b0;
-    restored_new = 1'b0;
-    open_id = '0;
-    restore_old_id = '0;
-    restore_new_id = '0;
-    restore_old_opener = '0;
-    restore_new_opener = '0;
+    // Values written in this cycle
     expected_from = '0;
     behind_from = '0;
     refused_from = '0;
-    open_from = '0;
-    restore_old_from = '0;
-    restore_new_from = '0;
     jump_expected_from = '0;
     last_id_from = '0;
     last_id_await = '0;
@@ -634,18 +674,16 @@ module eam_evt_mgr_header
       target_hot = '0;
       oldest_await_id = '0;
       skipped = '0;
-      opener = jump_opener_nxt;
       leave = 1'b0;
       do_open = 1'b0;
       do_join = 1'b0;
       restore = 1'b0;
-      jump = 1'b0;
       mismatch = 1'b0;
 
-      jump_hot = jump_new ? next_hot : old_jump_hot;
+      jump_hot = post_jump_new[layer] ? next_hot : old_jump_hot;
       join_old = rule_restored[layer] && awaits_jump[layer] && rule_restore_same[layer];
-      await_restored = restored_old && await_jump[layer];
-      if (restored_old) begin
+      await_restored = rule_restored[layer] && await_jump[layer];
+      if (rule_restored[layer]) begin
         join_hot = match_other[layer] ? i_oldest_match_other[layer]
             : join_old ? old_jump_hot : next_hot;
         join_skip = match_other[layer] ? i_skip_match_other[layer]
@@ -705,7 +743,6 @@ module eam_evt_mgr_header
               end
             end
           end
-          jump = !rule_next[layer];
           do_open = 1'b1;
         end else if (live[layer] && !rule_dup[layer]) begin
           layer_strobe[layer][CLS_STALE_HEADER] = 1'b1;
@@ -714,81 +751,56 @@ module eam_evt_mgr_header
 
         // Restore of the jump slot
         if (restore) begin
-          if (jump_new) begin
-            restore_new_id = i_req[layer].id;
-            restore_new_from = LAYERS'(1) << layer;
-            restore_new_opener = opener;
-          end else begin
-            restore_old_id = i_req[layer].id;
-            restore_old_from = LAYERS'(1) << layer;
-            restore_old_opener = opener;
-          end
-          for (int other = 0; other < LAYERS; other++) begin
-            if (LAYER_W'(other) == opener) begin
-              layer_strobe[other][CLS_ID_MISMATCH] = 1'b1;
-              if (|(layer_hot_nxt[other] & jump_hot)) begin
-                last_id_nxt[other]   = i_req[layer].id;
-                last_id_from[other]  = LAYERS'(1) << layer;
-                last_id_await[other] = 1'b0;
-              end
-            end
-          end
-          // A jump that opens after a restore can be restored too, so both flags stay set
-          restored_new = restored_new || jump_new;
-          restored_old = restored_old || !jump_new;
           expected_nxt = i_req[layer].id + 1'b1;
           expected_from = LAYERS'(1) << layer;
           last_open_id_nxt = i_req[layer].id;
           behind_from = LAYERS'(1) << layer;
         end
 
-        // Opening or refusal
-        if (do_open) begin
-          // A slot released in this cycle is still busy for an opening, so a slot
-          // is free for at least one cycle between two events
-          if (rule_refuse[layer]) begin
-            layer_strobe[layer][CLS_REFUSED_HEADER] = 1'b1;
-            rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
-            refused_id_nxt = i_req[layer].id;
-            refused_from = LAYERS'(1) << layer;
-            refused_valid_nxt = 1'b1;
-          end else begin
-            target_hot = next_hot;
-            for (int slot = 0; slot < SLOTS; slot++) begin
-              if (next_hot[slot]) begin
-                done_set[slot] = '0;
-                joined_set[slot] = '0;
-                marked_set[slot] = '0;
-                link_error_set[slot] = 1'b0;
-                mismatch_set[slot] = 1'b0;
-                opened[slot] = 1'b1;
-              end
+        // Opening or refusal. A slot released in this cycle is still busy for an opening, so a
+        // slot is free for at least one cycle between two events. The opening is taken from
+        // the decisions as they stand ahead of the rules of this layer.
+        if (do_open && rule_refuse[layer]) begin
+          layer_strobe[layer][CLS_REFUSED_HEADER] = 1'b1;
+          rsp_nxt[layer] = '{valid: 1'b1, action: HDR_DROP, slot: '0};
+          refused_id_nxt = i_req[layer].id;
+          refused_from = LAYERS'(1) << layer;
+          refused_valid_nxt = 1'b1;
+        end
+        if (taken_open[layer]) begin
+          target_hot = next_hot;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (next_hot[slot]) begin
+              done_set[slot] = '0;
+              joined_set[slot] = '0;
+              marked_set[slot] = '0;
+              link_error_set[slot] = 1'b0;
+              mismatch_set[slot] = 1'b0;
+              opened[slot] = 1'b1;
             end
-            open_jump = jump;
-            opened_any = 1'b1;
-            open_id = i_req[layer].id;
-            open_from = LAYERS'(1) << layer;
-
-            // A jump stays provisional until a second layer joins
-            jump_valid_nxt = jump;
-            if (jump) begin
-              jump_new = 1'b1;
-              jump_slot_nxt = next_slot_nxt;
-              jump_hot_nxt = next_hot_nxt;
-              jump_opener_nxt = LAYER_W'(layer);
-              jump_expected_nxt = expected_nxt;
-              jump_expected_from = expected_from;
-            end
-            next_slot_nxt = next_slot_nxt + 1'b1;
-            next_hot_nxt = {next_hot_nxt[SLOTS-2:0], next_hot_nxt[SLOTS-1]};
-
-            last_open_id_nxt = i_req[layer].id;
-            behind_from = LAYERS'(1) << layer;
-            since_open_nxt = SINCE_W'(1);
-            event_strobe[EV_ACCEPTED] = 1'b1;
-            event_strobe[EV_ID_JUMP] = jump;
-            do_join = 1'b1;
           end
+          open_jump = pre_jump[layer];
+
+          // A jump stays provisional until a second layer joins
+          jump_valid_nxt = pre_jump[layer];
+          if (pre_jump[layer]) begin
+            jump_slot_nxt = next_slot_nxt;
+            jump_hot_nxt = next_hot_nxt;
+            jump_opener_nxt = LAYER_W'(layer);
+            jump_expected_nxt = expected_nxt;
+            jump_expected_from = expected_from;
+          end
+          next_slot_nxt = next_slot_nxt + 1'b1;
+          next_hot_nxt = {next_hot_nxt[SLOTS-2:0], next_hot_nxt[SLOTS-1]};
+
+          last_open_id_nxt = i_req[layer].id;
+          behind_from = LAYERS'(1) << layer;
+          since_open_nxt = SINCE_W'(1);
+          event_strobe[EV_ACCEPTED] = 1'b1;
+          event_strobe[EV_ID_JUMP] = pre_jump[layer];
+          do_join = 1'b1;
+        end
+        if (do_open) begin
           expected_nxt = i_req[layer].id + 1'b1;
           expected_from = LAYERS'(1) << layer;
           expected_valid_nxt = 1'b1;
@@ -806,12 +818,12 @@ module eam_evt_mgr_header
           end else if (awaits[layer]) begin
             last_id_from[layer] = restore_old_from;
           end else begin
-            last_id_from[layer] = restored_new ? restore_new_from : open_from;
+            last_id_from[layer] = restored_new_in[layer] ? restore_new_from : open_from;
           end
           if (awaits[layer]) begin
             oldest_await_id = await_restored ? restore_old_id : i_await_id[layer];
           end else begin
-            oldest_await_id = restored_new ? restore_new_id : open_id;
+            oldest_await_id = restored_new_in[layer] ? restore_new_id : open_id;
           end
           entered[layer] = 1'b1;
           for (int slot = 0; slot < SLOTS; slot++) begin
@@ -838,6 +850,27 @@ module eam_evt_mgr_header
           end
           rsp_nxt[layer] = '{valid: 1'b1, action: HDR_ENTER, slot: target};
         end
+      end
+    end
+
+    // A restore writes the last ID of the layer that opened the jump slot, unless that layer
+    // entered another slot in this cycle. A layer that opens a jump enters it, and only a later
+    // layer can restore it. A layer that ends an older jump slot takes it, so no later layer
+    // restores that slot.
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (restored_old && LAYER_W'(layer) == restore_old_opener) begin
+        layer_strobe[layer][CLS_ID_MISMATCH] = 1'b1;
+        if (in_jump[layer] && !entered[layer]) begin
+          last_id_nxt[layer]   = restore_old_id;
+          last_id_from[layer]  = restore_old_from;
+          last_id_await[layer] = 1'b0;
+        end
+      end
+      if (restored_new && LAYER_W'(layer) == restore_new_opener) begin
+        layer_strobe[layer][CLS_ID_MISMATCH] = 1'b1;
+        last_id_nxt[layer] = restore_new_id;
+        last_id_from[layer] = restore_new_from;
+        last_id_await[layer] = 1'b0;
       end
     end
 

@@ -76,6 +76,20 @@ module eam_evt_mgr_layer
     return older;
   endfunction
 
+  // Slots older than the oldest set slot of vec. The age order is total, so these are the
+  // slots older than every set slot, which needs no pick of the oldest first.
+  function automatic logic [SLOTS-1:0] older_than_all(input logic [SLOTS-1:0] vec,
+                                                      input logic [SLOTS-1:0][SLOTS-1:0] order);
+    logic [SLOTS-1:0] older;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      older[slot] = |vec;
+      for (int other = 0; other < SLOTS; other++) begin
+        older[slot] = older[slot] && (!vec[other] || order[other][slot]);
+      end
+    end
+    return older;
+  endfunction
+
   // ==========================================================================
   // TRAILER FRAME
   // ==========================================================================
@@ -117,8 +131,8 @@ module eam_evt_mgr_layer
     oldest_match = oldest_of(o_match, i_older);
     oldest_match_other = oldest_of(o_match & ~i_old_jump_hot, i_older);
     oldest_await = oldest_of(i_await, i_older);
-    o_skip_match = i_await & older_than(oldest_match, i_older);
-    o_skip_match_other = i_await & older_than(oldest_match_other, i_older);
+    o_skip_match = i_await & older_than_all(o_match, i_older);
+    o_skip_match_other = i_await & older_than_all(o_match & ~i_old_jump_hot, i_older);
     o_skip_old_jump = i_await & older_than(i_old_jump_hot, i_older);
     o_skip_next = i_await & older_than(i_next_hot, i_older);
     await_id = '0;
