@@ -105,6 +105,7 @@ module eam_evt_mgr_header
   logic jump_valid_r, jump_valid_nxt;
   logic [SLOT_W-1:0] jump_slot_r, jump_slot_nxt;
   logic [SLOTS-1:0] jump_hot_r, jump_hot_nxt;
+  logic [SLOTS-1:0] pending_hot_r, pending_hot_nxt;  // jump slot while provisional, else zero
   logic [LAYER_W-1:0] jump_opener_r, jump_opener_nxt;
   event_id_t jump_expected_r, jump_expected_nxt;
   logic [SLOT_W-1:0] next_slot_r, next_slot_nxt;
@@ -155,6 +156,7 @@ module eam_evt_mgr_header
   logic next_blocked;
   logic [SLOTS-1:0] next_hot;
   logic [SLOTS-1:0] old_jump_hot;  // jump slot at the start of the cycle
+  logic [SLOTS-1:0] pending_hot;
   logic [SLOTS-1:0][LAYERS-1:0] live_open;  // layers that keep a slot open
   logic [LAYERS-1:0] live;
   logic [LAYERS-1:0] in_jump;
@@ -215,6 +217,8 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] restore_new_hot;  // restores of the jump slot opened in this cycle
   logic [LAYERS-1:0] restored_new_in;  // such a restore by an earlier layer
   logic [LAYER_W-1:0] open_layer;
+  logic [LAYERS-1:0] write_before;  // last earlier layer that wrote the expected ID
+  event_id_t jump_expected_open;
 
   // Decisions after the opening
   logic [LAYERS-1:0] post_restored;
@@ -296,6 +300,7 @@ module eam_evt_mgr_header
   always_comb begin
     next_hot = next_hot_r;
     old_jump_hot = jump_hot_r;
+    pending_hot = pending_hot_r;
     for (int layer = 0; layer < LAYERS; layer++) begin
       restart[layer] = rsp_nxt[layer].valid && rsp_nxt[layer].action != HDR_DUPLICATE;
     end
@@ -305,10 +310,13 @@ module eam_evt_mgr_header
   // LAYER TERMS
   // ==========================================================================
   // Everything here reads only the state at the start of the cycle, so all layers are
-  // classified at once.
+  // classified at once. The terms that count only while the jump slot is provisional read the
+  // copy of the jump slot that is zero otherwise, and so do the layer modules and the compare.
+  // That shares the jump slot's many loads between two registers, which synthesis keeps apart
+  // because they differ once the slot is no longer provisional.
   always_comb begin
-    jump_start = jump_valid_r && !(|(i_released & old_jump_hot));
-    jump_is_next = |(old_jump_hot & next_hot);
+    jump_start = jump_valid_r && !(|(i_released & pending_hot));
+    jump_is_next = |(pending_hot & next_hot);
     window = since_open_r < SINCE_W'(STALE_WINDOW);
     guard = since_open_r < SINCE_W'(NEXT_GUARD);
     next_blocked = |(next_hot & (i_busy | i_busy_pre)) || !i_run;
@@ -323,11 +331,11 @@ module eam_evt_mgr_header
       dup_in_jump[layer] = live[layer] && i_in_event_hdr[layer] && in_jump[layer];
       agreed_jump[layer] = |(i_agreed_hit[layer] & old_jump_hot);
       awaits[layer] = |i_await[layer];
-      awaits_jump[layer] = |(i_await[layer] & old_jump_hot);
+      awaits_jump[layer] = |(i_await[layer] & pending_hot);
       any_match[layer] = |i_match[layer];
-      match_other[layer] = |(i_match[layer] & ~old_jump_hot);
-      match_jump[layer] = |(i_oldest_match[layer] & old_jump_hot);
-      await_jump[layer] = |(i_oldest_await[layer] & old_jump_hot);
+      match_other[layer] = |(i_match[layer] & ~pending_hot);
+      match_jump[layer] = |(i_oldest_match[layer] & pending_hot);
+      await_jump[layer] = |(i_oldest_await[layer] & pending_hot);
       match_next[layer] = |(i_oldest_match[layer] & next_hot);
       match_other_next[layer] = |(i_oldest_match_other[layer] & next_hot);
       await_next[layer] = |(i_oldest_await[layer] & next_hot);
@@ -385,7 +393,7 @@ module eam_evt_mgr_header
       // Opening or refusal
       hit_now = i_agreed_hit[layer];
       if (restored) begin
-        hit_now = (hit_now & ~old_jump_hot) | (old_jump_hot & {SLOTS{restore_same}});
+        hit_now = (hit_now & ~pending_hot) | (pending_hot & {SLOTS{restore_same}});
       end
       open_id_hit = 1'b0;
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -613,6 +621,25 @@ module eam_evt_mgr_header
     end
     restore_new_from = restore_new_hot;
     restored_old = |taken_restore;
+
+    // A jump keeps the expected ID as the layers ahead of it left it, and those layers are
+    // decided before any opening
+    write_before = '0;
+    jump_expected_from = '0;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (taken_open[layer] && pre_jump[layer]) begin
+        jump_expected_from = write_before;
+      end
+      if (pre_write[layer]) begin
+        write_before = LAYERS'(1) << layer;
+      end
+    end
+    jump_expected_open = expected_r;
+    for (int layer = 0; layer < LAYERS; layer++) begin
+      if (jump_expected_from[layer]) begin
+        jump_expected_open = i_req[layer].id + 1'b1;
+      end
+    end
     restored_new = |restore_new_hot;
     restore_old_opener = jump_opener_r;
     restore_new_opener = open_layer;
@@ -663,7 +690,6 @@ module eam_evt_mgr_header
     expected_from = '0;
     behind_from = '0;
     refused_from = '0;
-    jump_expected_from = '0;
     last_id_from = '0;
     last_id_await = '0;
     entered = '0;
@@ -685,7 +711,7 @@ module eam_evt_mgr_header
       await_restored = rule_restored[layer] && await_jump[layer];
       if (rule_restored[layer]) begin
         join_hot = match_other[layer] ? i_oldest_match_other[layer]
-            : join_old ? old_jump_hot : next_hot;
+            : join_old ? pending_hot : next_hot;
         join_skip = match_other[layer] ? i_skip_match_other[layer]
             : join_old ? i_skip_old_jump[layer] : i_skip_next[layer];
       end else begin
@@ -787,8 +813,7 @@ module eam_evt_mgr_header
             jump_slot_nxt = next_slot_nxt;
             jump_hot_nxt = next_hot_nxt;
             jump_opener_nxt = LAYER_W'(layer);
-            jump_expected_nxt = expected_nxt;
-            jump_expected_from = expected_from;
+            jump_expected_nxt = jump_expected_open;
           end
           next_slot_nxt = next_slot_nxt + 1'b1;
           next_hot_nxt = {next_hot_nxt[SLOTS-2:0], next_hot_nxt[SLOTS-1]};
@@ -874,6 +899,8 @@ module eam_evt_mgr_header
       end
     end
 
+    pending_hot_nxt = jump_valid_nxt ? jump_hot_nxt : '0;
+
     // Restores and the opening write their agreed IDs after the chain
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (restored_old && old_jump_hot[slot]) begin
@@ -908,6 +935,7 @@ module eam_evt_mgr_header
       jump_valid_r <= 1'b0;
       jump_slot_r <= '0;
       jump_hot_r <= SLOTS'(1);
+      pending_hot_r <= '0;
       jump_opener_r <= '0;
       jump_expected_r <= '0;
       next_slot_r <= '0;
@@ -930,6 +958,7 @@ module eam_evt_mgr_header
       jump_valid_r <= jump_valid_nxt;
       jump_slot_r <= jump_slot_nxt;
       jump_hot_r <= jump_hot_nxt;
+      pending_hot_r <= pending_hot_nxt;
       jump_opener_r <= jump_opener_nxt;
       jump_expected_r <= jump_expected_nxt;
       next_slot_r <= next_slot_nxt;
@@ -987,7 +1016,7 @@ module eam_evt_mgr_header
   assign o_restored_new = restored_new;
   assign o_jump_new = jump_new;
   assign o_next_hot = next_hot;
-  assign o_old_jump_hot = old_jump_hot;
+  assign o_old_jump_hot = pending_hot;
 
   assign o_rsp = rsp_r;
   assign o_layer_strobe = layer_strobe;
@@ -1015,6 +1044,12 @@ module eam_evt_mgr_header
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
   )) jump_valid_r |-> i_busy[jump_slot_r]);
+
+  // The copy of the jump slot holds it exactly while it is provisional
+  a_pending_hot :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) pending_hot_r == (jump_valid_r ? jump_hot_r : '0));
 
   // The one-hot slots follow their indices
   a_hot_slots :
