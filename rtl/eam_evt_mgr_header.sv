@@ -105,7 +105,7 @@ module eam_evt_mgr_header
   logic jump_valid_r, jump_valid_nxt;
   logic [SLOT_W-1:0] jump_slot_r, jump_slot_nxt;
   logic [SLOTS-1:0] jump_hot_r, jump_hot_nxt;
-  logic [SLOTS-1:0] pending_hot_r, pending_hot_nxt;  // jump slot while provisional, else zero
+  logic [SLOTS-1:0] pending_hot_r, pending_hot_nxt;  // jump slot from its opening to its release
   logic [LAYER_W-1:0] jump_opener_r, jump_opener_nxt;
   event_id_t jump_expected_r, jump_expected_nxt;
   logic [SLOT_W-1:0] next_slot_r, next_slot_nxt;
@@ -160,9 +160,9 @@ module eam_evt_mgr_header
   logic [SLOTS-1:0][LAYERS-1:0] live_open;  // layers that keep a slot open
   logic [LAYERS-1:0] live;
   logic [LAYERS-1:0] in_jump;
+  logic [LAYERS-1:0] dup_plain;  // duplicate while no layer has restored
   logic [LAYERS-1:0] dup_base;
   logic [LAYERS-1:0] dup_in_jump;
-  logic [LAYERS-1:0] agreed_jump;
   logic [LAYERS-1:0] awaits;
   logic [LAYERS-1:0] awaits_jump;
   logic [LAYERS-1:0] any_match;
@@ -310,10 +310,10 @@ module eam_evt_mgr_header
   // LAYER TERMS
   // ==========================================================================
   // Everything here reads only the state at the start of the cycle, so all layers are
-  // classified at once. The terms that count only while the jump slot is provisional read the
-  // copy of the jump slot that is zero otherwise, and so do the layer modules and the compare.
-  // That shares the jump slot's many loads between two registers, which synthesis keeps apart
-  // because they differ once the slot is no longer provisional.
+  // classified at once. The layer modules, the compare and some of the terms that count only
+  // while the jump slot is provisional read a copy of the jump slot that is cleared when the
+  // slot is released. That shares the jump slot's many loads between two registers, which
+  // synthesis keeps apart because they differ once the slot is released.
   always_comb begin
     jump_start = jump_valid_r && !(|(i_released & pending_hot));
     jump_is_next = |(pending_hot & next_hot);
@@ -329,13 +329,16 @@ module eam_evt_mgr_header
       dup_base[layer] = live[layer] && i_in_event_hdr[layer] && (i_enter_hit[layer]
           || |(i_agreed_hit[layer] & layer_hot_r[layer] & ~old_jump_hot));
       dup_in_jump[layer] = live[layer] && i_in_event_hdr[layer] && in_jump[layer];
-      agreed_jump[layer] = |(i_agreed_hit[layer] & old_jump_hot);
+      // Only a restore changes the agreed ID of a slot, that of the jump slot, so without one a
+      // duplicate carries the agreed ID of the layer's slot or the ID that entered it
+      dup_plain[layer] = live[layer] && i_in_event_hdr[layer] && (i_enter_hit[layer]
+          || |(i_agreed_hit[layer] & layer_hot_r[layer]));
       awaits[layer] = |i_await[layer];
       awaits_jump[layer] = |(i_await[layer] & pending_hot);
       any_match[layer] = |i_match[layer];
-      match_other[layer] = |(i_match[layer] & ~pending_hot);
-      match_jump[layer] = |(i_oldest_match[layer] & pending_hot);
-      await_jump[layer] = |(i_oldest_await[layer] & pending_hot);
+      match_other[layer] = |(i_match[layer] & ~old_jump_hot);
+      match_jump[layer] = |(i_oldest_match[layer] & old_jump_hot);
+      await_jump[layer] = |(i_oldest_await[layer] & old_jump_hot);
       match_next[layer] = |(i_oldest_match[layer] & next_hot);
       match_other_next[layer] = |(i_oldest_match_other[layer] & next_hot);
       await_next[layer] = |(i_oldest_await[layer] & next_hot);
@@ -371,12 +374,12 @@ module eam_evt_mgr_header
 
       // Rules 1 to 4. A restore ends the provisional jump slot, so a layer after it cannot
       // restore or end the slot again, and both are decided as if no layer had restored.
-      first_dup[layer] = dup_base[layer] || dup_in_jump[layer] && agreed_jump[layer];
+      first_dup[layer] = dup_plain[layer];
       first_join[layer] = live[layer] && !first_dup[layer] && any_match[layer];
       pre_restore[layer] = live[layer] && !first_dup[layer] && !first_join[layer] && jump_live
           && awaits_jump[layer] && i_jump_hit[layer];
-      pre_dup[layer] = dup_base[layer]
-          || dup_in_jump[layer] && (restored ? restore_same : agreed_jump[layer]);
+      pre_dup[layer] = restored ? dup_base[layer] || dup_in_jump[layer] && restore_same
+          : dup_plain[layer];
       pre_join[layer] = live[layer] && !pre_dup[layer] && (restored
           ? match_other[layer] || awaits_jump[layer] && restore_same : any_match[layer]);
       pre_stale[layer] = (restored && opener_in_jump[layer] ? restore_same : i_last_id_hit[layer])
@@ -497,8 +500,8 @@ module eam_evt_mgr_header
         end
       end
 
-      post_dup[layer] = dup_base[layer]
-          || dup_in_jump[layer] && (post_restored[layer] ? post_same[layer] : agreed_jump[layer]);
+      post_dup[layer] = post_restored[layer]
+          ? dup_base[layer] || dup_in_jump[layer] && post_same[layer] : dup_plain[layer];
       post_join_old[layer] = post_restored[layer]
           ? match_other[layer] || awaits_jump[layer] && post_same[layer] : any_match[layer];
       post_last_hit[layer] = post_restored[layer] && opener_in_jump[layer]
@@ -899,7 +902,7 @@ module eam_evt_mgr_header
       end
     end
 
-    pending_hot_nxt = jump_valid_nxt ? jump_hot_nxt : '0;
+    pending_hot_nxt = jump_new ? next_hot : pending_hot & ~i_released;
 
     // Restores and the opening write their agreed IDs after the chain
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -1045,11 +1048,13 @@ module eam_evt_mgr_header
       i_rst_n
   )) jump_valid_r |-> i_busy[jump_slot_r]);
 
-  // The copy of the jump slot holds it exactly while it is provisional
+  // The copy of the jump slot holds it while it is provisional, and is otherwise the jump slot
+  // or zero
   a_pending_hot :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) pending_hot_r == (jump_valid_r ? jump_hot_r : '0));
+  )) (pending_hot_r == '0 || pending_hot_r == jump_hot_r) &&
+      (!jump_valid_r || pending_hot_r == jump_hot_r));
 
   // The one-hot slots follow their indices
   a_hot_slots :
