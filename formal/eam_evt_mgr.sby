@@ -1,4 +1,5 @@
-# The proof is unbounded, by k-induction of depth 3.
+# The proof is unbounded, by k-induction of depth 3. The cover of a reused slot takes 24 steps,
+# because a slot is released only once its input has settled.
 [tasks]
 proof
 cover
@@ -7,7 +8,7 @@ cover
 proof: mode prove
 proof: depth 3
 cover: mode cover
-cover: depth 16
+cover: depth 26
 timeout 600
 
 [engines]

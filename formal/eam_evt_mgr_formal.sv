@@ -10,7 +10,9 @@ module eam_evt_mgr_formal
     input hdr_req_t      [LAYERS-1:0] i_hdr_req,
     input layer_close_t  [LAYERS-1:0] i_close,
     input stage_report_t [LAYERS+2:0] i_report,
-    input logic                       i_release
+    input logic                       i_release,
+    input logic                       i_out_close,
+    input logic          [SLOT_W-1:0] i_out_close_slot
 );
 
   localparam int REPORTERS = LAYERS + 3;
@@ -47,6 +49,12 @@ module eam_evt_mgr_formal
   logic release_valid;
 
   logic [SLOTS-1:0] slot_busy;
+  logic [SLOTS-1:0] input_closed;
+  logic [SLOTS-1:0] input_settled;
+  logic [SLOTS-1:0] closed_last_r;
+  logic [SLOTS-1:0] settled_last_r;
+  logic [SLOTS-1:0] out_closed_r;  // out has closed the input of the event in the slot
+  logic out_close_valid;
   logic [EV_STROBES-1:0] event_strobe;
   hdr_rsp_t [LAYERS-1:0] hdr_rsp;
 
@@ -56,9 +64,26 @@ module eam_evt_mgr_formal
   assign live = ref_busy_r | opened;
   assign held = live | pending;
 
-  // Out releases the oldest event once its trailer has left
-  assign release_valid = i_release && live[ref_oldest_r];
+  // Out releases the oldest event once its trailer has left, which it presents only once the slot
+  // has settled. It closes an input at most once per event, only while the input showed open in
+  // the cycle of its decision.
+  assign release_valid = i_release && live[ref_oldest_r] && settled_last_r[ref_oldest_r];
   assign released = release_valid ? SLOTS'(1) << ref_oldest_r : '0;
+  assign out_close_valid = i_out_close && slot_busy[i_out_close_slot]
+      && !closed_last_r[i_out_close_slot] && !out_closed_r[i_out_close_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      closed_last_r  <= '0;
+      settled_last_r <= '0;
+      out_closed_r   <= '0;
+    end else begin
+      closed_last_r <= input_closed;
+      settled_last_r <= input_settled;
+      out_closed_r <= (out_closed_r & ~pending)
+          | (out_close_valid ? SLOTS'(1) << i_out_close_slot : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,10 +149,13 @@ module eam_evt_mgr_formal
       .i_release_slot   (ref_oldest_r),
       .i_out_start_valid(1'b0),
       .i_out_start_slot ('0),
+      .i_out_close_valid(out_close_valid),
+      .i_out_close_slot (i_out_close_slot),
       .o_snapshot       (),
       .o_slot_status    (),
       .o_slot_busy      (slot_busy),
-      .o_input_closed   (),
+      .o_input_closed   (input_closed),
+      .o_input_settled  (input_settled),
       .o_joined         (),
       .o_abort_enc      (),
       .o_abort_comb     (),
@@ -198,7 +226,8 @@ module eam_evt_mgr_formal
 
   p_closing_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_evt_mgr.closing_r == ({SLOTS{u_evt_mgr.flush_s2_r}} | u_evt_mgr.release_hot_r));
+      u_evt_mgr.closing_r == ({SLOTS{u_evt_mgr.flush_s2_r}} | u_evt_mgr.release_hot_r
+      | u_evt_mgr.out_close_hot_r));
 
   // ==========================================================================
   // COVER

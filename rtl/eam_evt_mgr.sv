@@ -21,11 +21,14 @@ module eam_evt_mgr
     input  logic           [    SLOT_W-1:0]             i_release_slot,
     input  logic                                        i_out_start_valid,
     input  logic           [    SLOT_W-1:0]             i_out_start_slot,
+    input  logic                                        i_out_close_valid,
+    input  logic           [    SLOT_W-1:0]             i_out_close_slot,
     // Slot table
     output snapshot_t      [     SLOTS-1:0]             o_snapshot,
     output slot_status_t   [     SLOTS-1:0]             o_slot_status,
     output logic           [     SLOTS-1:0]             o_slot_busy,
     output logic           [     SLOTS-1:0]             o_input_closed,
+    output logic           [     SLOTS-1:0]             o_input_settled,
     output logic           [     SLOTS-1:0][LAYERS-1:0] o_joined,
     output logic           [     SLOTS-1:0]             o_abort_enc,
     output logic           [     SLOTS-1:0]             o_abort_comb,
@@ -72,7 +75,8 @@ module eam_evt_mgr
   logic release_valid_r;
   logic [SLOT_W-1:0] release_slot_r;
   logic [SLOTS-1:0] release_hot_r;
-  logic [SLOTS-1:0] closing_r;  // released or flushed in s2, whether busy or not
+  logic [SLOTS-1:0] out_close_hot_r;
+  logic [SLOTS-1:0] closing_r;  // released, flushed or closed by out in s2, whether busy or not
 
   hdr_req_t [LAYERS-1:0] req_s2_r;
   layer_close_t [LAYERS-1:0] close_s2_r;
@@ -199,6 +203,7 @@ module eam_evt_mgr
       release_valid_r <= 1'b0;
       release_slot_r <= '0;
       release_hot_r <= '0;
+      out_close_hot_r <= '0;
       closing_r <= '0;
       req_s2_r <= '0;
       close_s2_r <= '0;
@@ -213,7 +218,9 @@ module eam_evt_mgr
       release_valid_r <= i_release_valid;
       release_slot_r <= i_release_slot;
       release_hot_r <= i_release_valid ? SLOTS'(1) << i_release_slot : '0;
-      closing_r <= {SLOTS{flush_s1_r}} | (i_release_valid ? SLOTS'(1) << i_release_slot : '0);
+      out_close_hot_r <= i_out_close_valid ? SLOTS'(1) << i_out_close_slot : '0;
+      closing_r <= {SLOTS{flush_s1_r}} | (i_release_valid ? SLOTS'(1) << i_release_slot : '0)
+          | (i_out_close_valid ? SLOTS'(1) << i_out_close_slot : '0);
       req_s2_r <= i_hdr_req;
       close_s2_r <= i_close;
       run_s2_r <= run_s1_r;
@@ -425,6 +432,7 @@ module eam_evt_mgr
       .i_flush           (flush_s2_r),
       .i_closing         (closing_r),
       .i_input_due       (input_due),
+      .i_out_close       (out_close_hot_r),
       .i_report          (report_r),
       .i_opened          (opened),
       .i_open_jump       (open_jump),
@@ -450,6 +458,7 @@ module eam_evt_mgr
       .o_snapshot        (snapshot),
       .o_slot_status     (o_slot_status),
       .o_input_closed    (o_input_closed),
+      .o_input_settled   (o_input_settled),
       .o_joined          (o_joined),
       .o_flushed         (flushed),
       .o_layer_strobe    (table_layer_strobe),
@@ -623,7 +632,39 @@ module eam_evt_mgr
   a_closing_copy :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) closing_r == ({SLOTS{flush_s2_r}} | release_hot_r));
+  )) closing_r == ({SLOTS{flush_s2_r}} | release_hot_r | out_close_hot_r));
+
+  // out closes an event's input at most once, and only while the input was open in the cycle of
+  // its decision. The close may still find the input closed by a beat of the cycles since. out
+  // presents a trailer a cycle after it sees the slot settled, and releases the slot a cycle
+  // after the trailer is taken.
+  logic [SLOTS-1:0] out_closed_r;
+  logic [SLOTS-1:0] closed_last_r;
+  logic [1:0][SLOTS-1:0] settled_last_r;  // one and two cycles back
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_closed_r   <= '0;
+      closed_last_r  <= '0;
+      settled_last_r <= '0;
+    end else begin
+      out_closed_r <= (out_closed_r & ~release_hot_r)
+          | (i_out_close_valid ? SLOTS'(1) << i_out_close_slot : '0);
+      closed_last_r <= o_input_closed;
+      settled_last_r <= {settled_last_r[0], o_input_settled};
+    end
+  end
+
+  a_out_close_open :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_out_close_valid |-> busy[i_out_close_slot] && !closed_last_r[i_out_close_slot] &&
+      !out_closed_r[i_out_close_slot]);
+
+  a_release_settled :
+  assert property (@(posedge i_clk) disable iff (!$sampled(
+      i_rst_n
+  )) i_release_valid |-> settled_last_r[1][i_release_slot]);
 
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!$sampled(

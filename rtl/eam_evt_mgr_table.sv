@@ -17,6 +17,7 @@ module eam_evt_mgr_table
     input  logic                                            i_flush,
     input  logic           [     SLOTS-1:0]                 i_closing,
     input  logic           [     SLOTS-1:0]                 i_input_due,
+    input  logic           [     SLOTS-1:0]                 i_out_close,
     input  stage_report_t  [    LAYERS+2:0]                 i_report,
     // Writes of the header rules
     input  logic           [     SLOTS-1:0]                 i_opened,
@@ -46,6 +47,7 @@ module eam_evt_mgr_table
     output snapshot_t      [     SLOTS-1:0]                 o_snapshot,
     output slot_status_t   [     SLOTS-1:0]                 o_slot_status,
     output logic           [     SLOTS-1:0]                 o_input_closed,
+    output logic           [     SLOTS-1:0]                 o_input_settled,
     output logic           [     SLOTS-1:0][    LAYERS-1:0] o_joined,
     output logic           [     SLOTS-1:0]                 o_flushed,
     // Counters
@@ -57,6 +59,12 @@ module eam_evt_mgr_table
   localparam int REP_ENC = LAYERS;
   localparam int REP_COMB = LAYERS + 1;
   localparam int REP_DUP = LAYERS + 2;
+
+  // A stub taken in the cycle of the close reaches the table through the data organizer 14 cycles
+  // after the table closed the input. The slot shows settled from the next cycle, whose status
+  // holds it, and out presents the trailer a cycle later.
+  localparam int SETTLE_LAST = INPUT_SETTLE - 4;
+  localparam int SETTLE_W = $clog2(SETTLE_LAST + 1);
 
   localparam logic [STATUS_W-1:0] DEADLINE_BITS = STATUS_W'((1 << ST_ENC_DEADLINE)
       | (1 << ST_COMB_DEADLINE) | (1 << ST_DUP_DEADLINE));
@@ -90,6 +98,9 @@ module eam_evt_mgr_table
 
   // Outputs
   logic [SLOTS-1:0] input_closed_r, input_closed_nxt;
+  logic [SLOTS-1:0][SETTLE_W-1:0]
+      settle_age_r, settle_age_nxt;  // cycles since the close, saturating
+  logic [SLOTS-1:0] settled_r;
   logic [SLOTS-1:0][LAYERS-1:0] joined_out_r, joined_out_nxt;
   logic [SLOTS-1:0][LAYERS-1:0] invalid_r, invalid_nxt;
 
@@ -198,6 +209,14 @@ module eam_evt_mgr_table
       end
     end
 
+    // Close by the trailer. It comes after the input deadline of its cycle, which then counts.
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (i_out_close[slot] && busy_pre[slot]) begin
+        done_pre[slot]   = '1;
+        closed_pre[slot] = '1;
+      end
+    end
+
     // Stage reports, gathered per slot
     for (int slot = 0; slot < SLOTS; slot++) begin
       report_status  = '0;
@@ -234,9 +253,9 @@ module eam_evt_mgr_table
 
   // The rules read each slot's done bits as one OR of this cycle's changes, so that the release,
   // output start and flush do not pass through the steps above on their way to the rules.
-  // Release and flush set every bit, and the deadline needs the flushed bit only of earlier
-  // flushes. The release and the flush reach the rules as one register per slot, set a cycle
-  // ahead, which keeps the flush's fan-out off the start of the rules.
+  // Release, flush and out's close set every bit, and the deadline needs the flushed bit only of
+  // earlier flushes. The three reach the rules as one register per slot, set a cycle ahead, which
+  // keeps the flush's fan-out off the start of the rules.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       rules_busy[slot] = busy_r[slot] && !i_released[slot];
@@ -321,6 +340,33 @@ module eam_evt_mgr_table
   end
 
   // ==========================================================================
+  // SETTLE
+  // ==========================================================================
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!input_closed_r[slot] || i_released[slot]) begin
+        settle_age_nxt[slot] = '0;
+      end else if (settle_age_r[slot] != SETTLE_W'(SETTLE_LAST)) begin
+        settle_age_nxt[slot] = settle_age_r[slot] + 1'b1;
+      end else begin
+        settle_age_nxt[slot] = settle_age_r[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_age_r <= '0;
+      settled_r <= '0;
+    end else begin
+      settle_age_r <= settle_age_nxt;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        settled_r[slot] <= settle_age_nxt[slot] == SETTLE_W'(SETTLE_LAST);
+      end
+    end
+  end
+
+  // ==========================================================================
   // STATE
   // ==========================================================================
   always_ff @(posedge i_clk) begin
@@ -392,6 +438,7 @@ module eam_evt_mgr_table
   assign o_joined_raw = joined_r;
   assign o_snapshot = snapshot_r;
   assign o_input_closed = input_closed_r;
+  assign o_input_settled = settled_r;
   assign o_joined = joined_out_r;
   assign o_flushed = flushed_r;
   assign o_layer_strobe = layer_strobe;
@@ -417,7 +464,7 @@ module eam_evt_mgr_table
   a_closing_exact :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) (i_closing & busy_r) == (i_released | ({SLOTS{i_flush}} & busy_r)));
+  )) (i_closing & busy_r) == (i_released | ({SLOTS{i_flush}} & busy_r) | (i_out_close & busy_r)));
 
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_checks
     // A layer inside an event is joined to a busy slot whose input it holds open
@@ -441,6 +488,36 @@ module eam_evt_mgr_table
         i_rst_n
     )) rules_busy[slot] == busy_pre[slot] && rules_done[slot] == done_pre[slot] &&
         rules_closed[slot] == closed_pre[slot]);
+  end
+
+  // No effect of an input beat reaches a slot after it has settled. An effect of this cycle shows
+  // in the status of the next, so the slot must not show settled in this one.
+  logic [SLOTS-1:0] input_effect;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      input_effect[slot] = |trailer_set[slot] || deadline_hit[slot] || (!i_opened[slot]
+          && |{i_done_set[slot], i_joined_set[slot], i_marked_set[slot], i_link_error_set[slot],
+               i_mismatch_set[slot], i_jump_clear[slot]});
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        input_effect[slot] = input_effect[slot] || i_overlong_reached[layer] && i_in_event[layer]
+            && i_layer_hot[layer][slot];
+        input_effect[slot] = input_effect[slot] || i_report[layer].valid
+            && i_report[layer].slot == SLOT_W'(slot) && busy_r[slot];
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_settle_checks
+    a_effect_before_settled :
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) input_effect[slot] |-> !settled_r[slot]);
+
+    a_settled_closed :
+    assert property (@(posedge i_clk) disable iff (!$sampled(
+        i_rst_n
+    )) settled_r[slot] |-> busy_r[slot] && input_closed_r[slot]);
   end
 
   // Reports name busy slots

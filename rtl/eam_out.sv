@@ -8,12 +8,16 @@ module eam_out
     output logic                          o_track_ready,
     input  slot_status_t [     SLOTS-1:0] i_slot_status,
     input  logic         [     SLOTS-1:0] i_due,
+    input  logic         [     SLOTS-1:0] i_input_closed,
+    input  logic         [     SLOTS-1:0] i_input_settled,
     input  logic                          i_flush,
     input  logic         [     SLOTS-1:0] i_flushed,
     output logic                          o_release_valid,
     output logic         [    SLOT_W-1:0] o_release_slot,
     output logic                          o_start_valid,
     output logic         [    SLOT_W-1:0] o_start_slot,
+    output logic                          o_close_valid,
+    output logic         [    SLOT_W-1:0] o_close_slot,
     output logic                          o_discard_valid,
     output logic         [    SLOT_W-1:0] o_discard_slot,
     output logic                          o_tvalid,
@@ -57,6 +61,7 @@ module eam_out
   logic [PTR_W-1:0] write_ptr_r;
   logic [USED_W-1:0] used_r;
   logic [USED_W-1:0] used_nxt;
+  logic [USED_W-1:0] used_left;  // records held once this cycle's reads and frees are out
   logic [TRACKS_W-1:0] in_count_r;
   logic record_write;
   logic event_push;
@@ -275,11 +280,7 @@ module eam_out
     read_nxt = read_r;
     sent_nxt = sent_r;
     read_ptr_nxt = read_ptr_r;
-    used_nxt = used_r;
-
-    if (record_write) begin
-      used_nxt = used_nxt + USED_W'(1);
-    end
+    used_left = used_r;
 
     case (state_r)
       SEQ_IDLE: begin
@@ -290,7 +291,7 @@ module eam_out
           // A flushed or overdue event frees its records at once and sends only its trailer
           if (discard) begin
             read_ptr_nxt = read_ptr_r + PTR_W'(event_head.count);
-            used_nxt = used_nxt - USED_W'(event_head.count);
+            used_left = used_left - USED_W'(event_head.count);
             state_nxt = SEQ_TRAILER;
           end else begin
             state_nxt = event_ready && event_head.count == '0 ? SEQ_TRAILER : SEQ_RECORDS;
@@ -304,7 +305,7 @@ module eam_out
         if (drop) begin
           read_nxt = written;
           read_ptr_nxt = read_ptr_r + PTR_W'(unread);
-          used_nxt = used_nxt - USED_W'(unread);
+          used_left = used_left - USED_W'(unread);
           if (ended) begin
             state_nxt = SEQ_TRAILER;
           end
@@ -312,7 +313,7 @@ module eam_out
         if (record_read) begin
           read_nxt = read_r + TRACKS_W'(1);
           read_ptr_nxt = read_ptr_r + PTR_W'(1);
-          used_nxt = used_nxt - USED_W'(1);
+          used_left = used_left - USED_W'(1);
         end
         if (record_done) begin
           sent_nxt = sent_r + TRACKS_W'(1);
@@ -327,12 +328,15 @@ module eam_out
           read_nxt = '0;
           sent_nxt = '0;
           read_ptr_nxt = read_ptr_r + PTR_W'(event_next.count);
-          used_nxt = used_nxt - USED_W'(event_next.count);
+          used_left = used_left - USED_W'(event_next.count);
         end else if (trailer_taken) begin
           state_nxt = SEQ_IDLE;
         end
       end
     endcase
+
+    // The record write comes late from dup, so it only selects the count
+    used_nxt = record_write ? used_left + USED_W'(1) : used_left;
   end
 
   always_ff @(posedge i_clk) begin
@@ -416,7 +420,9 @@ module eam_out
   logic trailer_r;
   logic late_r;
   logic out_free;
-  logic trailer_due;
+  logic trailer_due;  // loaded and due, so the trailer leaves once the slot has settled
+  logic trailer_valid;
+  logic [SLOTS-1:0] settled_r;  // the slot status of the last cycle holds every input effect
   logic cut_tracks;
   logic presented_r;
   logic [RECORD_W-1:0] stage_head;
@@ -435,8 +441,9 @@ module eam_out
   assign stage_pop = record_done;
   assign trailer_load = state_r == SEQ_TRAILER && !trailer_r && out_free;
   assign trailer_due = trailer_r && due_now[slot_r];
+  assign trailer_valid = trailer_due && settled_r[slot_r];
   assign cut_tracks = event_head.count != sent_r;
-  assign trailer_taken = trailer_due && i_tready;
+  assign trailer_taken = trailer_valid && i_tready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -491,10 +498,10 @@ module eam_out
   trailer_word_t next_word;
 
   // The trailer follows the slot status until it is first presented, so that
-  // status bits set while it waits for its due time are still sent. It is
-  // late when its due cycle had already come in the cycle it was loaded.
-  assign trailer_refresh = trailer_load || (trailer_r && !trailer_due);
-  assign late_nxt = trailer_load && due_now[slot_r];
+  // status bits set while it waits for its due time or the slot's settle are still sent. It is
+  // late when its due cycle had already come in the cycle it was last loaded.
+  assign trailer_refresh = trailer_load || (trailer_r && !trailer_valid);
+  assign late_nxt = due_now[slot_r];
   assign next_late = due_now[event_next.slot];
 
   always_ff @(posedge i_clk) begin
@@ -528,7 +535,7 @@ module eam_out
     end
   end
 
-  assign o_tvalid = i_rst_n && (beat_valid_r || trailer_due);
+  assign o_tvalid = i_rst_n && (beat_valid_r || trailer_valid);
   assign o_tdata  = trailer_r ? WORD_W'(trailer_data_r) : beat_data_r;
   assign o_tuser  = trailer_r ? OUT_TRAILER : beat_user_r;
   assign o_tlast  = trailer_r;
@@ -566,6 +573,36 @@ module eam_out
 
   assign o_start_valid = start_valid_r;
   assign o_start_slot  = start_slot_r;
+
+  // ==========================================================================
+  // INPUT CLOSE AND SETTLE
+  // ==========================================================================
+  // An event whose input is still open in the first cycle in which its trailer is due has its
+  // input closed there. A beat of the last cycles may have closed the input already, which
+  // evt_mgr allows. The trailer waits until the slot status it is loaded from has settled,
+  // INPUT_SETTLE cycles after the close.
+  logic due_seen_r;  // the trailer was due in an earlier cycle
+  logic close_valid_r;
+  logic [SLOT_W-1:0] close_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_valid_r <= 1'b0;
+    end else begin
+      close_valid_r <= trailer_due && !due_seen_r && !i_input_closed[slot_r];
+    end
+  end
+
+  // No reset: a trailer is loaded no sooner than in the second cycle after reset, when these
+  // hold values from cycles out of reset
+  always_ff @(posedge i_clk) begin
+    settled_r <= i_input_settled;
+    due_seen_r <= trailer_due && !trailer_taken;
+    close_slot_r <= slot_r;
+  end
+
+  assign o_close_valid = close_valid_r;
+  assign o_close_slot  = close_slot_r;
 
   // ==========================================================================
   // DISCARD
@@ -683,7 +720,7 @@ module eam_out
   a_due_held :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) trailer_due && !i_tready |=> trailer_due)
+  )) trailer_valid && !i_tready |=> trailer_valid)
   else $error("due level fell while the trailer was presented");
 
   a_one_beat_source :
@@ -811,7 +848,8 @@ module eam_out
   a_trailer_follows :
   assert property (@(posedge i_clk) disable iff (!$sampled(
       i_rst_n
-  )) follow_r && due_now[follow_slot_r] |-> o_tvalid && o_tlast && slot_r == follow_slot_r)
+  )) follow_r && due_now[follow_slot_r] &&
+      settled_r[follow_slot_r] |-> o_tvalid && o_tlast && slot_r == follow_slot_r)
   else $error("trailer of slot %0d not presented after the previous trailer", follow_slot_r);
 `endif
 

@@ -417,6 +417,12 @@ package eam_pkg;
   localparam int OUT_DUE_DELAY = 2;
   localparam int DUE_LEAD = 2 + OUT_DUE_DELAY;
 
+  // A trailer leaves this many cycles after its event's input closes at the earliest, counted at
+  // the ports. A stub beat taken in the cycle of the close reaches the slot status 17 cycles
+  // later, through link_rx, ssid_map and the data organizer's report, and out loads the trailer
+  // from that status for the next cycle.
+  localparam int INPUT_SETTLE = 18;
+
   // Cycles that the encoder and comb keep for the event opened after a late-closed one. The
   // late-closed event's work in a stage ends once the next event is this close to the earlier
   // event's deadline of that stage.

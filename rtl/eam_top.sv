@@ -81,6 +81,7 @@ module eam_top
   slot_status_t [SLOTS-1:0] slot_status;
   logic [SLOTS-1:0] slot_busy;
   logic [SLOTS-1:0] input_closed;
+  logic [SLOTS-1:0] input_settled;
   logic [SLOTS-1:0][LAYERS-1:0] joined;
   logic [SLOTS-1:0] abort_enc;
   logic [SLOTS-1:0] abort_comb;
@@ -92,6 +93,8 @@ module eam_top
   logic [SLOT_W-1:0] release_slot;
   logic out_start_valid;
   logic [SLOT_W-1:0] out_start_slot;
+  logic out_close_valid;
+  logic [SLOT_W-1:0] out_close_slot;
 
   bcast_t [LAYERS-1:0] bcast;
   match_end_t match_end;
@@ -226,10 +229,13 @@ module eam_top
       .i_release_slot(release_slot),
       .i_out_start_valid(out_start_valid),
       .i_out_start_slot(out_start_slot),
+      .i_out_close_valid(out_close_valid),
+      .i_out_close_slot(out_close_slot),
       .o_snapshot(snapshot),
       .o_slot_status(slot_status),
       .o_slot_busy(slot_busy),
       .o_input_closed(input_closed),
+      .o_input_settled(input_settled),
       .o_joined(joined),
       .o_abort_enc(abort_enc),
       .o_abort_comb(abort_comb),
@@ -476,12 +482,16 @@ module eam_top
       .o_track_ready(kept_ready),
       .i_slot_status(slot_status),
       .i_due(due),
+      .i_input_closed(input_closed),
+      .i_input_settled(input_settled),
       .i_flush(flush),
       .i_flushed(flushed),
       .o_release_valid(release_valid),
       .o_release_slot(release_slot),
       .o_start_valid(out_start_valid),
       .o_start_slot(out_start_slot),
+      .o_close_valid(out_close_valid),
+      .o_close_slot(out_close_slot),
       .o_discard_valid(discard_valid),
       .o_discard_slot(discard_slot),
       .o_tvalid(o_trk_tvalid),
