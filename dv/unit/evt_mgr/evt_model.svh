@@ -10,6 +10,9 @@ class evt_model;
   localparam int DECIDE_DELAY = HDR_LATENCY - 2;
   localparam int CONFIG_DELAY = 2;
   localparam int ACTIVE_DELAY = 3;
+  // A close decided in a step shows from the next one. Its port cycle is two cycles before the
+  // step, and the slot shows settled a cycle before out may present the trailer.
+  localparam int SETTLE_STEPS = INPUT_SETTLE - 3;
 
   typedef struct {
     hdr_req_t [LAYERS-1:0] req;
@@ -40,6 +43,7 @@ class evt_model;
   bit dup_done[SLOTS];
   bit flushed[SLOTS];
   bit started[SLOTS];  // output has started
+  int closed_steps[SLOTS];  // steps ended with the input closed
   bit provisional[SLOTS];
   int opener[SLOTS];
   int expected_before[SLOTS];
@@ -68,6 +72,8 @@ class evt_model;
   stage_report_t [LAYERS+2:0] report_delayed;
   bit release_delayed;
   int release_slot_delayed;
+  bit out_close_delayed;
+  int out_close_slot_delayed;
 
   // PREDICTED OUTPUTS
   hdr_rsp_t rsp[LAYERS];
@@ -98,6 +104,7 @@ class evt_model;
       flushed[s] = 0;
       started[s] = 0;
       provisional[s] = 0;
+      closed_steps[s] = 0;
     end
     order.delete();
     foreach (enc_reserve_back[k, s]) enc_reserve_back[k][s] = 0;
@@ -124,6 +131,8 @@ class evt_model;
     report_delayed = '0;
     release_delayed = 0;
     release_slot_delayed = 0;
+    out_close_delayed = 0;
+    out_close_slot_delayed = 0;
     clear_outputs();
   endfunction
 
@@ -350,8 +359,8 @@ class evt_model;
     if (c.overlong[frame]) status[s][ST_OVERLONG] = 1;
     if (!c.valid[frame]) return;
     in_event[l] = 0;
-    left[s][l] = 1;
-    good[s][l] = c.good[frame];
+    left[s][l]  = 1;
+    good[s][l]  = c.good[frame];
     if (!c.good[frame]) status[s][ST_LINK_ERROR] = 1;
   endfunction
 
@@ -400,6 +409,19 @@ class evt_model;
     end
   endfunction
 
+  // out closes an input that is still open when the trailer could leave: the layers that have
+  // not left are out of the event, with nothing counted and no status bit
+  function void out_close(int s);
+    if (!busy[s]) return;
+    for (int l = 0; l < LAYERS; l++) begin
+      if (live(s, l) && !left[s][l] && !skipped[s][l]) begin
+        if (joined[s][l]) left[s][l] = 1;
+        else skipped[s][l] = 1;
+      end
+    end
+    abort_layers(s);
+  endfunction
+
   function void report(int r, stage_report_t rep);
     int s = rep.slot;
     bit [STATUS_W-1:0] bits;
@@ -444,7 +466,7 @@ class evt_model;
   // after. Release, trailers, output start, flush, deadlines and reports come before the headers
   // of the same cycle.
   function void step(batch_t now_inputs, stage_report_t [LAYERS+2:0] rep, bit rel_valid,
-                     int rel_slot);
+                     int rel_slot, bit close_valid, int close_slot);
     batch_t b;
     batch_t c;
     b.req = '0;
@@ -474,6 +496,7 @@ class evt_model;
     if (b.start && busy[b.start_slot]) started[b.start_slot] = 1;
     if (b.flush) flush();
     foreach (busy[s]) input_deadline(s);
+    if (out_close_delayed) out_close(out_close_slot_delayed);
     for (int r = 0; r < LAYERS + 3; r++) begin
       if (report_delayed[r].valid) report(r, report_delayed[r]);
     end
@@ -485,6 +508,9 @@ class evt_model;
     report_delayed = rep;
     release_delayed = rel_valid;
     release_slot_delayed = rel_slot;
+    out_close_delayed = close_valid;
+    out_close_slot_delayed = close_slot;
+    foreach (busy[s]) closed_steps[s] = busy[s] && !input_open(s) ? closed_steps[s] + 1 : 0;
     now++;
     foreach (busy[s]) begin
       for (int k = 2; k > 0; k--) begin
@@ -501,6 +527,10 @@ class evt_model;
   // OUTPUT VIEWS, as they stand after the edge
   function bit due(int s);
     return busy[s] && (age(s) + eam_pkg::DUE_LEAD >= snap[s].out_latency);
+  endfunction
+
+  function bit settled(int s);
+    return busy[s] && !input_open(s) && closed_steps[s] >= SETTLE_STEPS;
   endfunction
 
   function bit stage_abort(int s, int deadline, bit done);

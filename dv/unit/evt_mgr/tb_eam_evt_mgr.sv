@@ -26,10 +26,13 @@ module tb_eam_evt_mgr;
   logic [SLOT_W-1:0] release_slot;
   logic out_start_valid;
   logic [SLOT_W-1:0] out_start_slot;
+  logic out_close_valid;
+  logic [SLOT_W-1:0] out_close_slot;
   snapshot_t [SLOTS-1:0] snapshot;
   slot_status_t [SLOTS-1:0] slot_status;
   logic [SLOTS-1:0] slot_busy;
   logic [SLOTS-1:0] input_closed;
+  logic [SLOTS-1:0] input_settled;
   logic [SLOTS-1:0][LAYERS-1:0] joined;
   logic [SLOTS-1:0] abort_enc;
   logic [SLOTS-1:0] abort_comb;
@@ -57,10 +60,13 @@ module tb_eam_evt_mgr;
       .i_release_slot(release_slot),
       .i_out_start_valid(out_start_valid),
       .i_out_start_slot(out_start_slot),
+      .i_out_close_valid(out_close_valid),
+      .i_out_close_slot(out_close_slot),
       .o_snapshot(snapshot),
       .o_slot_status(slot_status),
       .o_slot_busy(slot_busy),
       .o_input_closed(input_closed),
+      .o_input_settled(input_settled),
       .o_joined(joined),
       .o_abort_enc(abort_enc),
       .o_abort_comb(abort_comb),
@@ -133,7 +139,8 @@ module tb_eam_evt_mgr;
         if (open_seen.size() > 0) void'(open_seen.pop_front());
         released++;
       end
-      model.step(b, report, release_valid, int'(release_slot));
+      model.step(b, report, release_valid, int'(release_slot), out_close_valid,
+                 int'(out_close_slot));
     end
   end
 
@@ -174,6 +181,8 @@ module tb_eam_evt_mgr;
             "slot %0d flushed %0b", s, flushed[s]));
       check(input_closed[s] == (model.busy[s] && !model.input_open(s)), $sformatf(
             "slot %0d input closed %0b", s, input_closed[s]));
+      check(input_settled[s] == model.settled(s), $sformatf(
+            "slot %0d input settled %0b", s, input_settled[s]));
       check(due[s] == model.due(s), $sformatf("slot %0d due %0b", s, due[s]));
       if (model.busy[s]) begin
         check(abort_enc[s] == model.enc_abort(s), $sformatf(
@@ -240,6 +249,7 @@ module tb_eam_evt_mgr;
   int hold_release;  // per mille of cycles the output is held
   bit encoder_stall;  // the encoder reports only when its deadline aborts it
   int lane_report_rate;  // per mille
+  bit early_due;  // trailers due ahead of most inputs' close
 
   function automatic void idle_inputs();
     hdr_req = '0;
@@ -250,17 +260,42 @@ module tb_eam_evt_mgr;
     release_slot = '0;
     out_start_valid = 1'b0;
     out_start_slot = '0;
+    out_close_valid = 1'b0;
+    out_close_slot = '0;
   endfunction
+
+  // out decides its close in one cycle and sends it from a register in the next
+  bit close_next;
+  int close_next_slot;
+  int closed_age[SLOTS];  // cycles the input has shown closed, this one included
+  // out sees the settle a cycle late, may take the trailer then and releases the slot a cycle
+  // after that, so a release follows the settle by two cycles at least
+  logic [2:0][SLOTS-1:0] settled_history;  // this cycle and the two before
 
   task automatic tick(int n = 1);
     repeat (n) begin
       @(posedge clk);
       #1;
       idle_inputs();
+      if (close_next) begin
+        out_close_valid = 1'b1;
+        out_close_slot = SLOT_W'(close_next_slot);
+        close_next = 1'b0;
+      end
+      foreach (closed_age[s]) closed_age[s] = input_closed[s] ? closed_age[s] + 1 : 0;
+      settled_history = {settled_history[1:0], input_settled};
       apply_plan();
       if (auto_downstream) downstream();
     end
   endtask
+
+  // out closes the input of slot s if it shows open in this cycle
+  function automatic void close_input(int s);
+    if (slot_busy[s] && !input_closed[s]) begin
+      close_next = 1'b1;
+      close_next_slot = s;
+    end
+  endfunction
 
   function automatic void hdr(int layer, int id);
     hdr_req[layer] = '{valid: 1'b1, id: 16'(id)};
@@ -320,6 +355,7 @@ module tb_eam_evt_mgr;
   logic [SLOTS-1:0] busy_prev;
   logic [SLOTS-1:0] release_pending;  // released, busy not yet dropped
   logic [SLOTS-1:0] start_sent;  // output start pulsed for the event in the slot
+  logic [SLOTS-1:0] close_sent;  // out closed the input of the event in the slot
 
   function automatic void downstream();
     logic [SLOTS-1:0] stage_abort[3];
@@ -332,6 +368,7 @@ module tb_eam_evt_mgr;
     busy_prev = slot_busy;
     release_pending &= slot_busy;
     start_sent &= slot_busy | release_pending;
+    close_sent &= slot_busy | release_pending;
 
     for (int st = 2; st >= 0; st--) begin
       if (stage_queue[st].size() > 0) begin
@@ -352,11 +389,17 @@ module tb_eam_evt_mgr;
       end
     end
 
-    // Data organizer lanes now and then mark a layer invalid
+    // Data organizer lanes now and then mark a layer invalid. A lane reports a stub taken up to
+    // the input's close, which reaches the table at most 14 cycles after the close, so the
+    // report leaves the lane up to 13 cycles after the input shows closed. The last of these
+    // cycles is taken more often.
     if ($urandom_range(999) < lane_report_rate && slot_busy != '0) begin
       int s = $urandom_range(SLOTS - 1);
       int l = $urandom_range(LAYERS - 1);
-      if (slot_busy[s] && !release_pending[s]) begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (closed_age[k] == INPUT_SETTLE - 5 && $urandom_range(99) < 50) s = k;
+      end
+      if (slot_busy[s] && !release_pending[s] && closed_age[s] <= INPUT_SETTLE - 5) begin
         report[l].valid = 1'b1;
         report[l].slot = SLOT_W'(s);
         report[l].status[ST_FIFO_OVERFLOW] = $urandom_range(1);
@@ -382,8 +425,17 @@ module tb_eam_evt_mgr;
         out_start_slot  = SLOT_W'(s);
         start_sent[s]   = 1'b1;
       end
-      if (dup_reported && started_before && due[s] && slot_busy[s] && report[LAYERS+2].valid == 1'b0
+      // The close comes in the first cycle of the trailer or a few cycles into it. The unit does
+      // not depend on the stages here, so the close does not wait for their reports.
+      if (due[s] && slot_busy[s] && !release_pending[s] && !close_sent[s] && !input_closed[s]
           && $urandom_range(
+              99
+          ) < 40) begin
+        close_input(s);
+        close_sent[s] = 1'b1;
+      end
+      if (dup_reported && started_before && due[s] && settled_history[2][s] && slot_busy[s] &&
+          report[LAYERS+2].valid == 1'b0 && $urandom_range(
               999
           ) >= hold_release) begin
         release_valid = 1'b1;
@@ -410,6 +462,8 @@ module tb_eam_evt_mgr;
     busy_prev = '0;
     release_pending = '0;
     start_sent = '0;
+    close_sent = '0;
+    close_next = 1'b0;
     for (int l = 0; l < LAYERS; l++) plan[l].delete();
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
@@ -430,6 +484,8 @@ module tb_eam_evt_mgr;
     busy_prev = '0;
     release_pending = '0;
     start_sent = '0;
+    close_sent = '0;
+    close_next = 1'b0;
     for (int l = 0; l < LAYERS; l++) plan[l].delete();
     tick(3);
     rst_n = 1'b1;
@@ -437,12 +493,16 @@ module tb_eam_evt_mgr;
     tick();
   endtask
 
-  // Release every busy slot in order, reporting all stages first
+  // Release every busy slot in order, reporting all stages first. out closes an open input and
+  // releases the slot once it has settled.
   task automatic drain();
     auto_downstream = 1'b0;
     for (int st = 0; st < 3; st++) stage_queue[st].delete();
     while (open_seen.size() > 0) begin
       int s = open_seen[0];
+      close_input(s);
+      tick();
+      while (!input_settled[s]) tick();
       tick();
       report[LAYERS].valid = 1'b1;
       report[LAYERS].slot = SLOT_W'(s);
@@ -492,7 +552,11 @@ module tb_eam_evt_mgr;
   int strobe_seen[LAYERS][CLS_COUNT_USED];
   int event_seen[EV_STROBES];
   int refused_peak;  // most refused IDs in one cycle
+  int out_closes;  // closes from out that found the input open
   always @(negedge clk) begin
+    if (out_close_valid && model.input_open(out_close_slot)) begin
+      out_closes++;
+    end
     for (int l = 0; l < LAYERS; l++) begin
       for (int c = 0; c < CLS_COUNT_USED; c++) strobe_seen[l][c] += layer_strobe[l][c];
     end
@@ -505,6 +569,7 @@ module tb_eam_evt_mgr;
     foreach (strobe_seen[l, c]) strobe_seen[l][c] = 0;
     foreach (event_seen[e]) event_seen[e] = 0;
     refused_peak = 0;
+    out_closes   = 0;
   endfunction
 
   // ==========================================================================
@@ -1229,6 +1294,85 @@ module tb_eam_evt_mgr;
           "flushed events counted %0d, expected 2", event_seen[EV_FLUSHED]));
   endtask
 
+  // out closes an input that is still open when the trailer could leave. The layers that have
+  // not left are invalid and nothing is counted. A trailer of the close's cycle still counts, a
+  // header of that cycle finds its layer out of the event, and an input deadline of that cycle
+  // closes the input first.
+  task automatic test_out_close();
+    int s;
+    do_reset();
+    clear_seen();
+    all_hdr(900, 6'b001111);
+    tick(6);
+    all_trailer(6'b000011);
+    tick(4);
+    s = slot_of(900);
+    close_input(s);
+    tick();
+    trailer(2);
+    hdr(3, 901);
+    tick(6);
+    check(s != NO_EVENT && input_closed[s] && !input_settled[s], "closed by out, not settled");
+    expect_status(900, ST_INPUT_DEADLINE, 0, "closed by out");
+    check(slot_status[s].invalid_layers == 6'b111000, $sformatf(
+          "closed by out: invalid %b, expected 111000", slot_status[s].invalid_layers));
+    check(
+        strobe_seen[3][CLS_MISSING_TRAILER] == 0 && strobe_seen[4][CLS_SKIPPED] == 0 &&
+              strobe_seen[5][CLS_SKIPPED] == 0,
+        "closed by out: nothing counted");
+    expect_event(901, 6'b001000, "header in the cycle of the close");
+
+    // A lane report in the last cycle it may come, then the slot settles
+    while (closed_age[s] < INPUT_SETTLE - 5) tick();
+    report[4] = '{
+        valid: 1'b1,
+        slot: SLOT_W'(s),
+        status: 16'(1 << ST_FIFO_OVERFLOW),
+        invalid: 6'b010000,
+        count: '0
+    };
+    tick();
+    check(!input_settled[s], "not settled while a lane may still report");
+    while (!input_settled[s]) tick();
+    expect_status(900, ST_FIFO_OVERFLOW, 1, "lane report before the settle");
+    drain();
+
+    // The input deadline and out's close in one cycle
+    active.input_deadline = 10'd40;
+    tick(2);
+    clear_seen();
+    all_hdr(910, 6'b000011);
+    tick(6);
+    trailer(0);
+    tick(40 - 7);
+    s = slot_of(910);
+    close_input(s);
+    tick();
+    tick(6);
+    expect_status(910, ST_INPUT_DEADLINE, 1, "deadline with out's close");
+    check(strobe_seen[1][CLS_MISSING_TRAILER] == 1 && strobe_seen[2][CLS_SKIPPED] == 1,
+          "deadline with out's close: the deadline counts");
+    drain();
+    check(event_seen[EV_INPUT_DEADLINE] == 1, "deadline with out's close counted at the release");
+    active = reset_active();
+
+    // The last layer's trailer closes the input while out's close is on its way
+    active.dead_layers = 6'b111110;
+    tick(4);
+    clear_seen();
+    hdr(0, 920);
+    tick(6);
+    s = slot_of(920);
+    close_input(s);
+    trailer(0);
+    tick();
+    tick(6);
+    check(s != NO_EVENT && input_closed[s] && slot_status[s].invalid_layers == '0,
+          "trailer ahead of out's close: layer valid");
+    active = reset_active();
+    drain();
+  endtask
+
   // ==========================================================================
   // RANDOM TRAFFIC
   // ==========================================================================
@@ -1298,7 +1442,10 @@ module tb_eam_evt_mgr;
       if ($urandom_range(9999) < 10)
         active.dead_layers = $urandom_range(99) < 50 ? '0 : 6'(1 << $urandom_range(LAYERS - 1));
       if ($urandom_range(9999) < 10) active.input_deadline = 10'($urandom_range(400, 100));
-      if ($urandom_range(9999) < 10) active.out_latency = 10'($urandom_range(700, 200));
+      if ($urandom_range(9999) < 10) begin
+        active.out_latency = early_due ? 10'($urandom_range(150, 60)) :
+            10'($urandom_range(700, 200));
+      end
       if ($urandom_range(9999) < 10) active.enc_deadline = 10'($urandom_range(600, 150));
       if ($urandom_range(9999) < 20) hold_release = $urandom_range(99) < 30 ? 995 : 0;
       if ($urandom_range(9999) < 20) encoder_stall = $urandom_range(99) < 15;
@@ -1365,6 +1512,8 @@ module tb_eam_evt_mgr;
                event_seen[events[k]]);
       check(event_seen[events[k]] > 0, $sformatf("event counter %0d never seen", events[k]));
     end
+    $display("random traffic: %0d inputs closed by out", out_closes);
+    check(out_closes > 0, "no input closed by out");
   endfunction
 
   // ==========================================================================
@@ -1389,12 +1538,19 @@ module tb_eam_evt_mgr;
     test_flush();
     test_overlong_leave();
     test_flush_started();
+    test_out_close();
 
     do_reset();
     clear_seen();
     auto_downstream = 1'b1;
     random_phase(300, 0);
     random_phase(150, 1);
+    // Trailers due ahead of the input deadline, so that out closes open inputs
+    active.out_latency = 10'd100;
+    active.input_deadline = 10'd400;
+    early_due = 1'b1;
+    random_phase(100, 1);
+    early_due = 1'b0;
     report_traffic();
 
     // Reset in mid-traffic, then a header from the first beat out of reset

@@ -6,7 +6,7 @@ module tb_eam_out;
 
   localparam int EVENTS_MAX = 256;
   localparam int RANDOM_EVENTS = 160;
-  localparam int RANDOM_BASE = 1000;
+  localparam int RANDOM_BASE = 1300;
   localparam int STALL_FROM = 2500;  // random backpressure on the track stream
   localparam int STALL_TO = 4500;
   localparam int STALL_PERCENT = 12;
@@ -14,6 +14,13 @@ module tb_eam_out;
   localparam int AMPLE = 16;  // spare cycles beyond two a record in which every record must leave
   localparam int FEED_LEAD = 4;  // a directed event has ended this many cycles before it is due
   localparam int WATCHDOG_CYCLES = 20_000;
+  localparam int NEVER = 1 << 30;
+  // evt_mgr shows the close of a port cycle C from C + 3 and the slot settled from C + 17, so
+  // that the trailer leaves at C + 18 at the earliest. out's close leaves it a cycle after the
+  // trailer's first due cycle P and acts as the close of P.
+  localparam int SETTLE_AFTER_CLOSED = INPUT_SETTLE - 4;
+  localparam int TRAILER_AFTER_CLOSED = INPUT_SETTLE - 3;
+  localparam int OUT_CLOSE_SHOWN = 3;
 
   // ==========================================================================
   // DUT
@@ -24,12 +31,16 @@ module tb_eam_out;
   logic track_ready;
   slot_status_t [SLOTS-1:0] slot_status;
   logic [SLOTS-1:0] due;
+  logic [SLOTS-1:0] input_closed;
+  logic [SLOTS-1:0] input_settled;
   logic flush;
   logic [SLOTS-1:0] flushed;
   logic release_valid;
   logic [SLOT_W-1:0] release_slot;
   logic start_valid;
   logic [SLOT_W-1:0] start_slot;
+  logic close_valid;
+  logic [SLOT_W-1:0] close_slot;
   logic discard_valid;
   logic [SLOT_W-1:0] discard_slot;
   logic tvalid;
@@ -48,12 +59,16 @@ module tb_eam_out;
       .o_track_ready(track_ready),
       .i_slot_status(slot_status),
       .i_due(due),
+      .i_input_closed(input_closed),
+      .i_input_settled(input_settled),
       .i_flush(flush),
       .i_flushed(flushed),
       .o_release_valid(release_valid),
       .o_release_slot(release_slot),
       .o_start_valid(start_valid),
       .o_start_slot(start_slot),
+      .o_close_valid(close_valid),
+      .o_close_slot(close_slot),
       .o_discard_valid(discard_valid),
       .o_discard_slot(discard_slot),
       .o_tvalid(tvalid),
@@ -87,6 +102,8 @@ module tb_eam_out;
     int sent;  // first beats taken
     int beats;
     bit on_time_owed;  // the rules leave it no reason to be late
+    int closes;  // cycle from which the input shows closed from upstream, NEVER if it stays open
+    int close_asked;  // P of out's close, -1 without one
   } event_t;
 
   typedef struct {
@@ -131,9 +148,11 @@ module tb_eam_out;
   int hit_cut = 0;
   int hit_every_record = 0;
   int hit_discard = 0;
+  int hit_closed_by_out = 0;  // out closed the input and the trailer followed the settle
+  int hit_settle_late = 0;  // an upstream close held the trailer past its due cycle
 
   function automatic void add_event(int due_cycle, int records, int open_at = 0,
-                                    bit directed = 1'b1);
+                                    bit directed = 1'b1, int closes = -2);
     event_t ev;
     ev = '{default: 0};
     ev.due = due_cycle;
@@ -152,6 +171,8 @@ module tb_eam_out;
     ev.first_shown = -1;
     ev.presented = -1;
     ev.taken = -1;
+    ev.closes = closes == -2 ? due_cycle - 24 : closes;
+    ev.close_asked = -1;
     events[event_count] = ev;
     event_count++;
   endfunction
@@ -183,6 +204,35 @@ module tb_eam_out;
     track_t rec = record_of(number, index);
     if (!second) return {10'd0, rec.param[2], rec.param[1], rec.param[0]};
     return {7'd0, rec.set, rec.index, rec.road, rec.chi2, rec.param[3]};
+  endfunction
+
+  // Cycles from which the event's input shows closed and settled at out's inputs
+  function automatic int closed_at(int number);
+    event_t ev = events[number];
+    int closed = ev.closes;
+    if (closed != NEVER && closed <= ev.opened) closed = ev.opened + 1;
+    if (ev.close_asked >= 0 && ev.close_asked + OUT_CLOSE_SHOWN < closed) begin
+      closed = ev.close_asked + OUT_CLOSE_SHOWN;
+    end
+    return closed;
+  endfunction
+
+  function automatic int settled_at(int number);
+    int closed = closed_at(number);
+    return closed == NEVER ? NEVER : closed + SETTLE_AFTER_CLOSED;
+  endfunction
+
+  // Presentation of a trailer whose other rules allow it from cycle first, and whether out must
+  // close the input there
+  function automatic int presented_after(int number, int first, output bit asks);
+    event_t ev = events[number];
+    int closed = ev.closes;
+    int settle;
+    if (closed != NEVER && closed <= ev.opened) closed = ev.opened + 1;
+    asks = closed > first;
+    if (asks && first + OUT_CLOSE_SHOWN < closed) closed = first + OUT_CLOSE_SHOWN;
+    settle = closed + TRAILER_AFTER_CLOSED;
+    return settle > first ? settle : first;
   endfunction
 
   function automatic int stalled_between(int from, int to);
@@ -237,6 +287,22 @@ module tb_eam_out;
     add_event(802, 0);
     add_event(803, 2);
     add_event(900, 4, 780);
+
+    // Inputs that close late or not at all. out closes an open input at the first due cycle and
+    // the trailer follows INPUT_SETTLE cycles later, the next one behind it.
+    add_event(940, 0, 0, 1'b1, NEVER);
+    add_event(941, 0, 0, 1'b1, NEVER);
+    add_event(1000, 2, 0, 1'b1, 990);
+    add_event(1020, 0, 0, 1'b1, 1020 - TRAILER_AFTER_CLOSED);
+    add_event(1040, 0, 0, 1'b1, 1041 - TRAILER_AFTER_CLOSED);
+    add_event(1080, 0, 0, 1'b1, 1081);
+    add_event(1100, 3, 0, 1'b1, NEVER);
+    add_event(1101, 2, 0, 1'b1, 1101);
+
+    // A flush closes the open input of every busy event
+    flush_at.push_back(1140);
+    add_event(1150, 2, 0, 1'b1, NEVER);
+    add_event(1151, 0, 0, 1'b1, 1300);
   endtask
 
   task automatic build_random();
@@ -255,7 +321,11 @@ module tb_eam_out;
         due_cycle = events[event_count-SLOTS].due + REUSE_GAP;
       end
       records = ($urandom % 100 < 40) ? 0 : 1 + $urandom % 8;
-      add_event(due_cycle, records, 0, 1'b0);
+      pick = $urandom % 100;
+      if (pick < 80) add_event(due_cycle, records, 0, 1'b0);
+      else if (pick < 88) add_event(due_cycle, records, 0, 1'b0, due_cycle - 20 + $urandom % 24);
+      else if (pick < 94) add_event(due_cycle, records, 0, 1'b0, due_cycle + 1 + $urandom % 30);
+      else add_event(due_cycle, records, 0, 1'b0, NEVER);
     end
   endtask
 
@@ -293,6 +363,24 @@ module tb_eam_out;
             ev.due
             ));
     end
+    if (ev.presented <= settled_at(number)) begin
+      error($sformatf(
+            "event %0d: trailer presented at %0d, before its input settled at %0d",
+            number,
+            ev.presented,
+            settled_at(
+                number
+            )
+            ));
+    end
+    if (ev.close_asked >= 0 && ev.close_asked < ev.due) begin
+      error($sformatf(
+            "event %0d: input closed by out at %0d, before its due cycle %0d",
+            number,
+            ev.close_asked,
+            ev.due
+            ));
+    end
     if (ev.flushed) begin
       if (!word.status[ST_FLUSHED] || word.status[ST_ENC_DEADLINE] || word.status[ST_COMB_DEADLINE]
           || word.status[ST_DUP_DEADLINE] || ev.beats != 0) begin
@@ -311,6 +399,23 @@ module tb_eam_out;
       if (ev.sent > ev.records) error($sformatf("event %0d: %0d records sent", number, ev.sent));
     end
   endtask
+
+  // out closes the input in the first cycle in which the trailer could leave, if it is open then
+  function automatic void check_close(int number, int first, bit asks);
+    int asked = events[number].close_asked;
+    checks++;
+    if (asks && asked != first) begin
+      error($sformatf("event %0d: input closed by out at %0d, expected at %0d", number, asked, first
+            ));
+    end else if (!asks && asked >= 0) begin
+      error($sformatf(
+            "event %0d: input closed by out at %0d, closed upstream at %0d",
+            number,
+            asked,
+            events[number].closes
+            ));
+    end
+  endfunction
 
   // Timing rules, once the trailer has been taken
   task automatic check_timing(int number);
@@ -331,16 +436,25 @@ module tb_eam_out;
       stream_free = stream_free && stalled_between(earlier.first_shown, ev.presented - 1) == 0 &&
           (earlier.on_time_owed || earlier.taken <= ev.due - 2);
     end
-    events[number].on_time_owed = stream_free;
     if (stream_free) begin
+      bit asks;
+      int expected = presented_after(number, ev.due, asks);
       checks++;
-      if (ev.presented != ev.due) begin
+      events[number].on_time_owed = expected == ev.due;
+      check_close(number, ev.due, asks);
+      if (ev.presented != expected) begin
         error($sformatf(
-              "event %0d: trailer presented at %0d, due at %0d, with the stream free",
+              "event %0d: trailer presented at %0d, due at %0d, settled at %0d, with the stream free",
               number,
               ev.presented,
-              ev.due
+              ev.due,
+              settled_at(
+                  number
+              )
               ));
+      end else if (expected > ev.due) begin
+        if (asks) hit_closed_by_out++;
+        else hit_settle_late++;
       end else if (number > 0 && ev.due == events[number-1].due + 1) begin
         hit_next_on_time++;
       end
@@ -364,9 +478,13 @@ module tb_eam_out;
     nothing_left = ev.records == 0 || (ev.flushed && ev.flush_cycle <= previous_taken)
         || previous_taken >= ev.due - 2;
     if (number > 0 && ev.ended >= 0 && ev.ended < previous_taken && nothing_left) begin
-      int expected = ev.due > previous_taken + 1 ? ev.due : previous_taken + 1;
+      bit asks;
+      int first = ev.due > previous_taken + 1 ? ev.due : previous_taken + 1;
+      int expected = presented_after(number, first, asks);
       checks++;
       hit_follow++;
+      check_close(number, first, asks);
+      if (expected > first && asks) hit_closed_by_out++;
       if (ev.presented != expected) begin
         error($sformatf(
               "event %0d: trailer presented at %0d, previous taken at %0d, due at %0d",
@@ -480,6 +598,19 @@ module tb_eam_out;
       slot_owner[rel.slot] = -1;
       void'(expect_release.pop_front());
     end
+    if (close_valid) begin
+      int owner = slot_owner[close_slot];
+      checks++;
+      if (owner < 0) begin
+        error($sformatf("close of free slot %0d", close_slot));
+      end else if (events[owner].close_asked >= 0) begin
+        error($sformatf("event %0d: input closed by out a second time", owner));
+      end else if (closed_at(owner) <= cycle - 1) begin
+        error($sformatf("event %0d: out closed an input closed at %0d", owner, closed_at(owner)));
+      end else begin
+        events[owner].close_asked = cycle - 1;
+      end
+    end
     if (discard_valid) begin
       int owner = slot_owner[discard_slot];
       hit_discard++;
@@ -536,6 +667,9 @@ module tb_eam_out;
           events[owner].flushed = 1'b1;
           events[owner].flush_cycle = cycle;
         end
+        if (owner >= 0 && closed_at(owner) > cycle + OUT_CLOSE_SHOWN) begin
+          events[owner].closes = cycle + OUT_CLOSE_SHOWN;
+        end
       end
     end
     flush <= flush_at.size() > 0 && flush_at[0] == next;
@@ -545,6 +679,8 @@ module tb_eam_out;
       int owner = slot_owner[slot];
       due[slot] <= owner >= 0 && next >= events[owner].due - 2;
       flushed[slot] <= owner >= 0 && events[owner].flushed && next >= events[owner].flush_cycle + 3;
+      input_closed[slot] <= owner >= 0 && next >= closed_at(owner);
+      input_settled[slot] <= owner >= 0 && next >= settled_at(owner);
     end
 
     foreach (stall_from[i]) begin
@@ -611,14 +747,18 @@ module tb_eam_out;
     rst_n <= 1'b0;
     slot_status <= '0;
     due <= '0;
+    input_closed <= '0;
+    input_settled <= '0;
     track <= '0;
     tready <= 1'b1;
     repeat (2) step();
     rst_n <= 1'b1;
     step();
 
-    // Event in slot 0 with its first beat held
+    // Event in slot 0 with its first beat held, its input settled
     tready <= 1'b0;
+    input_closed[0] <= 1'b1;
+    input_settled[0] <= 1'b1;
     slot_status[0] <= '{
         event_id: EVENT_ID_W'(16'h6000 + old_number),
         status: '0,
@@ -649,19 +789,17 @@ module tb_eam_out;
     step();
     slot_status <= '0;
     due <= '0;
+    input_closed <= '0;
+    input_settled <= '0;
     track <= '0;
     repeat (length - 1) step();
     rst_n <= 1'b1;
     step();
 
-    // New event in slot 0
-    slot_status[0] <= '{
-        event_id: new_id,
-        status: '0,
-        invalid_layers: '0,
-        roads: '0,
-        combs: '0
-    };
+    // New event in slot 0, its input settled
+    input_closed[0]  <= 1'b1;
+    input_settled[0] <= 1'b1;
+    slot_status[0]   <= '{event_id: new_id, status: '0, invalid_layers: '0, roads: '0, combs: '0};
     step();
     feed(new_number, 2);
     while (taken.size() < 4 && cycle < WATCHDOG_CYCLES) step();
@@ -669,6 +807,8 @@ module tb_eam_out;
     while (taken.size() < 5 && cycle < WATCHDOG_CYCLES) step();
     taking = 1'b0;
     due[0] <= 1'b0;
+    input_closed[0] <= 1'b0;
+    input_settled[0] <= 1'b0;
     slot_status[0] <= '0;
     repeat (3) step();
 
@@ -718,6 +858,8 @@ module tb_eam_out;
     track = '0;
     slot_status = '0;
     due = '0;
+    input_closed = '0;
+    input_settled = '0;
     flush = 1'b0;
     flushed = '0;
     tready = 1'b1;
@@ -748,15 +890,15 @@ module tb_eam_out;
     $display("checks %0d, errors %0d, events %0d of %0d in %0d cycles", checks, errors, out_event,
              event_count, cycle);
     $display(
-        "next on time %0d, follow %0d, follow late %0d, flushed follow %0d, cut %0d, every record %0d, discards %0d",
+        "next on time %0d, follow %0d, follow late %0d, flushed follow %0d, cut %0d, every record %0d, discards %0d, closed by out %0d, settle late %0d",
         hit_next_on_time, hit_follow, hit_follow_late, hit_flushed_follow, hit_cut,
-        hit_every_record, hit_discard);
+        hit_every_record, hit_discard, hit_closed_by_out, hit_settle_late);
     if (out_event != event_count) begin
       errors++;
       $error("%0d trailers left after %0d cycles", event_count - out_event, cycle);
     end
     if (hit_next_on_time < 20 || hit_follow_late < 3 || hit_flushed_follow < 3 || hit_cut < 5
-        || hit_every_record < 5) begin
+        || hit_every_record < 5 || hit_closed_by_out < 5 || hit_settle_late < 3) begin
       errors++;
       $error("a required case was never reached");
     end
