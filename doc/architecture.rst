@@ -91,7 +91,7 @@ road, combination and track. A slot is released when its trailer has left.
 
 evt_mgr publishes per slot the configuration snapshot (``o_snapshot``), the
 status gathered so far (``o_slot_status``), whether it is busy, whether its
-input has closed, which layers joined it, the stage abort levels, the flush
+input has closed and settled, which layers joined it, the stage abort levels, the flush
 mark and the due level of its trailer. Units index these arrays with the slot
 they are working on.
 
@@ -163,6 +163,29 @@ Input close, validity and snapshot
 An event's input closes when every layer that is live in its snapshot has left
 it or was skipped by the input deadline. At the deadline evt_mgr aborts every
 layer still in the event and marks the layers that never joined as skipped.
+out closes an input that is still open when the event's trailer could first
+leave (``o_close_valid`` with the slot, from a register a cycle after that
+cycle P). evt_mgr takes it like the release, two cycles after P as it takes
+the beats of P, and applies it after the input deadline of its cycle: every
+layer that has not left is done and its layer is aborted, with no status bit
+and no count. The close finds the input already closed when a beat of the
+last three cycles closed it, and then does nothing.
+
+The effects of a close's beats reach the slot status late. Trailers, leaves,
+skips, overlong flags and the deadline are in the table two cycles after the
+beat, but the data organizer reports a stub's superstrip cap and FIFO overflow
+from its lane's write stage, and they reach the table 16 cycles after the stub
+beat (link_rx 5, ssid_map 6, the lane 4 with its report register, evt_mgr's
+input register 1). evt_mgr therefore raises
+``o_input_settled`` of a slot 15 cycles after the table closed its input, the
+first cycle whose ``o_slot_status`` holds the report of a stub taken in the
+cycle of the close. A counter per slot counts those cycles from
+``o_input_closed`` and clears at the release. out registers the level and
+presents the trailer a cycle later, which is ``INPUT_SETTLE`` (18) cycles after
+the close at the ports for every kind of close. Assertions check that no
+trailer, leave, deadline or lane report names a settled slot, that out
+releases only settled slots, and that out closes an input once, while it
+showed open.
 A layer is valid for an event when it joined, left by a good trailer, and no
 later stage marked it invalid (broadcast FIFO overflow). The snapshot holds
 the active registers as they stood in the cycle before the opening, so a write
@@ -173,8 +196,8 @@ Event manager structure
 
 Headers, closes and the output start reach ``eam_evt_mgr`` from registers in
 their senders, which serve as its first input stage (s1). It registers them
-once more (s2). The run bit, the flush pulse and the release pass two stages
-of its own, and the stage reports one. The active settings pass three, one more
+once more (s2). The run bit and the flush pulse pass two stages of its own,
+and the release, out's close and the stage reports one. The active settings pass three, one more
 than the header, so that an opening and the dead-layer rule see them as they
 stood in the cycle before the header beat. Reset fills this line from cfg. It also holds the registers of
 the counter strobes and of the busy-slot count, which lags the slots by a
@@ -197,20 +220,22 @@ cycle. The work is done by five modules below it.
      - ID state, agreed IDs, layer state, responses
      - the header rules in layer order
    * - eam_evt_mgr_table
-     - slot table (busy, snapshot, layers, status, counts, stage progress)
-     - release, trailers, output start, flush, input deadline, stage reports,
-       writes of the header rules
+     - slot table (busy, snapshot, layers, status, counts, stage progress),
+       settle counters
+     - release, trailers, output start, flush, input deadline, out's close,
+       stage reports, writes of the header rules
    * - eam_evt_mgr_release
      - oldest slot, age order of the slots, ages, due and abort levels,
        latency mark
      - release, ages, due level, stage deadlines
 
 Within a cycle the slot table first applies the release, trailers, output
-start, flush, input deadline and stage reports. Each of these is worked out
+start, flush, input deadline, out's close and stage reports. Each of these is worked out
 per slot, with no pass over the reporters or layers. The header rules then run
 on that table in layer order. The rules do not wait for these steps. They read
 the busy, done and closed bits of each slot as the registered bits with this
-cycle's release, flush, trailers and input deadline ORed in per bit, which
+cycle's release, flush, out's close, trailers and input deadline ORed in per
+bit, which
 equals the table after the steps (an assertion compares the two). The output
 start reaches the rules only through the flushed bit, and so only in the next
 cycle. Everything a layer's rules need that no other
@@ -1208,7 +1233,11 @@ before the slot's age reaches the output latency, which is ``OUT_DUE_DELAY``
 (2) cycles ahead of the due cycle. out stops loading first beats from the rise
 and keeps a two-cycle history of each slot's level. It presents the trailer
 once the level has been high for two more cycles, so the trailer reaches the
-port exactly at the opening plus the latency. A trailer that could not be
+port exactly at the opening plus the latency, and once the slot has settled.
+In the first cycle in which the trailer waits only for the settle, out closes
+the event's input if ``o_input_closed`` shows it open. Until the trailer is
+first presented, out loads it from the slot status in every cycle, with the
+late bit set when the due cycle has already come. A trailer that could not be
 presented in its due cycle is late. When the trailer has been taken, out
 pulses the release.
 
@@ -1220,8 +1249,8 @@ trailer is taken in cycle T, out goes on in one of two ways:
   (no kept track, flushed, or due level already high, so that no record could
   start by D - 2), out loads that event's trailer into the output register in
   cycle T, from the slot status of the queue's next entry, and frees its
-  records. The trailer is presented in T + 1, or at D when that is later, and
-  carries the late bit when D had already come in cycle T.
+  records. The trailer is presented in T + 1, or at D or the settle when
+  later, and carries the late bit when it is presented after D.
 - Otherwise out is idle in T + 1, reads the event's first record in T + 2 and
   presents its first beat in T + 5. An event can therefore send a record only
   when the previous trailer is taken by D - 7. An event that has nothing to
@@ -1232,8 +1261,8 @@ Trailers due in consecutive cycles thus leave in consecutive cycles on a free
 stream, and the release, start and strobes can pulse in consecutive cycles,
 each from its register. The event manager takes a release in every cycle, and
 the slot freed by one can be taken from the next cycle on. An assertion checks
-that a trailer with nothing left to send is presented, once due, at the latest
-in the cycle after the previous trailer was taken.
+that a trailer with nothing left to send is presented, once due and settled, at
+the latest in the cycle after the previous trailer was taken.
 
 Five-parameter sets
 ~~~~~~~~~~~~~~~~~~~

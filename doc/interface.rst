@@ -280,7 +280,8 @@ A layer leaves an event by its trailer, by a later header, or by an abort. At
 ``T_open`` plus the input deadline, every layer still in the event is closed
 (missing trailer, invalid, input-deadline status bit), and every live layer
 that never joined is skipped (invalid). An input deadline of 0 acts as 1. The
-event's input closes when every live layer has left or been skipped.
+event's input closes when every live layer has left or been skipped, or else
+with a soft flush or with its trailer (see Output timing).
 
 A layer is valid for an event when it joined, left by a trailer with a right
 count and CRC and no bad beat, and the broadcast of its stubs did not overflow.
@@ -630,10 +631,12 @@ The trailer is presented in cycle ``D`` once the records sent have left, or
 later when it has to wait (see below), and then it carries the late bit.
 
 So a trailer is late only when the track stream held a record or the trailer,
-or held the previous trailer past ``D - 2``. Lateness does not build up from
-event to event, whatever the input rate. Backpressure on the track stream holds
-records and trailers in the block. Events whose trailers cannot leave keep
-their slots, and once all eight are busy new events are refused.
+held the previous trailer past ``D - 2``, or its event's input closed after
+``D - 18``. With an output latency of at least the input deadline plus 18, every
+input closes in time, and lateness does not build up from event to event,
+whatever the input rate. Backpressure on the track stream holds records and
+trailers in the block. Events whose trailers cannot leave keep their slots, and
+once all eight are busy new events are refused.
 
 The start of a record is counted from the cycle in which out takes the
 record's track from dup. The first record of an event starts 5 cycles after
@@ -652,7 +655,8 @@ A trailer is presented in the latest of these cycles:
 - the cycle after the last record beat of the event is taken,
 - the cycle after the previous trailer is taken,
 - 3 cycles after out takes dup's end marker of the event, if out takes it in or
-  after the cycle in which the previous trailer is taken.
+  after the cycle in which the previous trailer is taken,
+- 18 cycles after the cycle ``C`` in which the event's input closes.
 
 An output latency below the stage deadlines can bring ``D`` before the event
 has left duplicate removal. The rule above still holds for its records, so a
@@ -660,10 +664,22 @@ record that is not started by ``D - 2`` is dropped. The trailer then waits
 for dup's end marker as given above, and carries the late bit if it is
 presented after ``D``.
 
-A trailer that leaves while its event's input is open closes the input with it.
-The layers that have not left are invalid, bit 4 stays clear, no missing
-trailer or skipped event is counted, and a layer still inside counts its beats
-up to its next header as late beats.
+The last rule lets every effect of the beats taken up to the close reach the
+trailer: the layers' verdicts, overlong flags, leaves and skips, the input
+deadline, and the superstrip cap, FIFO overflow and invalid layers of the
+stubs. ``C`` is the cycle of the beat with which the last live layer leaves or
+is skipped, ``T_open`` plus the input deadline, the cycle in which a soft flush
+takes effect, or the cycle ``P`` below, whichever comes first.
+
+An event whose input is still open in the cycle ``P`` in which the other rules
+would present its trailer has its input closed by the trailer in ``P``. The
+layers that have not left are invalid, bit 4 stays clear, and no missing
+trailer or skipped event is counted. The trailer follows at ``P + 18`` with the
+late bit. Beats of cycle ``P`` other than headers still belong to the event, so
+a CRC beat in ``P`` closes its layer with its verdict. A header in ``P`` comes
+after the close and finds its layer outside the event. A layer still inside
+counts its beats from ``P + 1`` up to its next header as late beats. An input
+deadline in ``P`` closes the input first, as usual.
 
 With the default registers and one event every 144 cycles, every trailer
 leaves exactly at ``T_open + 576`` with every kept record, which is within 600
@@ -771,9 +787,10 @@ Soft flush
 ~~~~~~~~~~
 
 A write of 1 to the flush bit ends the work on every busy event whose output
-has not started. Each such event sends its trailer when due, with its event
-ID, the flushed bit, no records, a track count of zero and no deadline bits.
-Its other counts, invalid-layer mask and status bits show how far the event
+has not started. Each such event sends its trailer by the rules of Output
+timing (the flush closes an input that is still open), with its event ID, the
+flushed bit, no records, a track count of zero and no deadline bits. Its other
+counts, invalid-layer mask and status bits show how far the event
 had come and are not specified. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
 leave it, and their beats up to the next header are late beats. A flush
@@ -1329,8 +1346,8 @@ Requests that meet
      - the trailer counts, as trailers are applied first
    * - a header on several layers in one cycle
      - handled in layer order, 0 first
-   * - a trailer, the input deadline, a flush and headers in one cycle
-     - applied in this order: trailers, flush, input deadline, then headers
+   * - a trailer, the input deadline, a flush, the close by an event's trailer and headers in one cycle
+     - applied in this order: trailers, flush, input deadline, the close by the trailer, then headers
    * - a soft flush and an opening in one cycle
      - the new event is not flushed
    * - a soft flush and the first output beat of an event in one cycle (the cycle BVALID rises)
