@@ -239,11 +239,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, comb +17 ps, dup +17 ps) and in the netlist's own timing (least: evt_mgr +17 ps, 49 levels; comb +77 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, dup +17 ps, comb +31 ps) and in the netlist's own timing (least: evt_mgr +17 ps, 49 levels; comb +71 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
 | clock at the slow corner, whole small build | 2,777 ps | +20 ps by the synthesis estimate (from comb's abort register to its queue's skid count, 28 levels); the netlist's own timing -432 ps (inside the event manager, from the oldest slot to the compare's last-ID hit, 46 levels, known issue) | `make build/synth/eam_top_small/summary.json` |
 | clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +72 ps by the synthesis estimate (from dup's fill valid bits to its resolve stage's count, 51 levels; inside the bank +211 ps); the netlist's own timing -329 ps (inside the event manager, from a slot's age order to a layer's last ID, 49 levels, known issue) | `make build/synth/eam_top_large/summary.json` |
-| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass at 50 ps of clock uncertainty for setup and hold: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing. comb misses WC setup by 172 ps on its road input's hold-buffered paths (known issue) | `make pnr` |
+| layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass at 50 ps of clock uncertainty for setup and hold: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing. comb meets setup at both corners and misses hold at the fast corner by 5 ps on two pattern copies' write data pins (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from (comb's too), the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
 | tracks covered by the bank found on the RTL, 40 noise stubs per layer, one layer dropped, 5/6 (500 events, 1,542 covered tracks) | 95% | 97.9% (1,510 of 1,542), as the NumPy model | `make physics` |
