@@ -218,6 +218,14 @@ module eam_evt_mgr_formal
       u_evt_mgr.u_header.next_hot_r == SLOTS'(1) << u_evt_mgr.u_header.next_slot_r
       && u_evt_mgr.u_header.jump_hot_r == SLOTS'(1) << u_evt_mgr.u_header.jump_slot_r);
 
+  // The header's copy of the jump slot holds it while it is provisional, else it or zero
+  p_pending_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_evt_mgr.u_header.pending_hot_r == '0
+      || u_evt_mgr.u_header.pending_hot_r == u_evt_mgr.u_header.jump_hot_r)
+      && (!u_evt_mgr.u_header.jump_valid_r
+      || u_evt_mgr.u_header.pending_hot_r == u_evt_mgr.u_header.jump_hot_r));
+
   for (genvar layer = 0; layer < LAYERS; layer++) begin : g_layer_slot
     p_hot_layer_slot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
