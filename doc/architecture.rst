@@ -258,9 +258,15 @@ select:
 
 * a restore of the jump slot and whether the header carries the restored ID;
 * the last layer that wrote the expected ID (a restore, refusal or opening);
-* the last refusal;
 * an entry that ends the provisional jump slot;
 * the slots that the earlier layers left or skipped, for a repeated refusal.
+
+While the next slot is free, a refusal ahead of the opening repeats the last
+refused ID and leaves it as it was, so the repeat rule compares the header with
+the refused ID at the start of the cycle. The last refusal passes from layer to
+layer only for the count of refused IDs. A restore ends the provisional jump
+slot, so a restore and the end of the slot are decided as if no earlier layer
+had restored, and only the other rules wait for an earlier restore.
 
 The first layer that would open does open, which a priority over the six
 layers finds. The decisions up to it stand. The layers after it await the new
@@ -270,10 +276,12 @@ new jump slot can restore it, which a second priority finds. One cycle can hold
 two restores. A layer restores the jump slot of an earlier cycle, its opener
 then leaves it and jumps, and a later layer restores the new jump slot with the
 restored ID plus one. The rules keep a flag for each of the two restores, and
-both slots take their restored IDs. The writes of the rules are made from these
-decisions in layer order. The rules write back only by setting bits (done,
-joined, marked, link error and ID mismatch) and by clearing the ID jump bit on
-a restore, so the table merges them with a few gates per bit. An opening
+both slots take their restored IDs. At most one layer opens and at most one
+restores each jump slot, so the opening, the restores and the IDs and layers
+they write are picked from the decisions at once. The other writes of the rules
+are made from the decisions in layer order. The rules write back only by
+setting bits (done, joined, marked, link error and ID mismatch) and by clearing
+the ID jump bit on a restore, so the table merges them with a few gates per bit. An opening
 replaces the whole entry of the next slot, and the header rules drop their
 own earlier writes to that slot. Ages, due and abort levels are worked out for
 both outcomes of an opening and selected at the end, to keep the deadline
@@ -281,6 +289,12 @@ compares off the rules. The input-closed flags, joined layers and invalid
 layers that other units read are registered from the table's next state, so
 they keep the timing they would have behind the table registers and add a few
 gates after the rules' last writes.
+
+The rules hold the jump slot twice: one-hot, and as a copy that takes the next
+slot when a jump opens and is cleared when the slot is released. The two agree
+while the slot is provisional, which is when the layer modules, the compare and
+some of the rules read the copy. So the slot's loads, some 80 on one register
+before, are shared between two registers that synthesis keeps apart.
 
 Every compare of a header ID with a register is made a cycle early, in s1,
 against the registered state, so the rules pass single bits from layer to

@@ -216,9 +216,11 @@ module eam_evt_mgr_header
   logic [LAYERS-1:0] taken_restore_new;
   logic [LAYERS-1:0] restore_new_hot;  // restores of the jump slot opened in this cycle
   logic [LAYERS-1:0] restored_new_in;  // such a restore by an earlier layer
+  logic restored_new_later;  // such a restore by a later layer
   logic [LAYER_W-1:0] open_layer;
   logic [LAYERS-1:0] write_before;  // last earlier layer that wrote the expected ID
   event_id_t jump_expected_open;
+  event_id_t agreed_open;  // agreed ID of the slot opened in this cycle
 
   // Decisions after the opening
   logic [LAYERS-1:0] post_restored;
@@ -884,8 +886,13 @@ module eam_evt_mgr_header
     // A restore writes the last ID of the layer that opened the jump slot, unless that layer
     // entered another slot in this cycle. A layer that opens a jump enters it, and only a later
     // layer can restore it. A layer that ends an older jump slot takes it, so no later layer
-    // restores that slot.
+    // restores that slot. The restores of a new slot are taken from the later layers alone, to
+    // keep the restore flag's fan-out to the agreed IDs off the last IDs.
     for (int layer = 0; layer < LAYERS; layer++) begin
+      restored_new_later = 1'b0;
+      for (int later = layer + 1; later < LAYERS; later++) begin
+        restored_new_later = restored_new_later || restore_new_hot[later];
+      end
       if (restored_old && LAYER_W'(layer) == restore_old_opener) begin
         layer_strobe[layer][CLS_ID_MISMATCH] = 1'b1;
         if (in_jump[layer] && !entered[layer]) begin
@@ -894,7 +901,7 @@ module eam_evt_mgr_header
           last_id_await[layer] = 1'b0;
         end
       end
-      if (restored_new && LAYER_W'(layer) == restore_new_opener) begin
+      if (taken_open[layer] && restored_new_later) begin
         layer_strobe[layer][CLS_ID_MISMATCH] = 1'b1;
         last_id_nxt[layer] = restore_new_id;
         last_id_from[layer] = restore_new_from;
@@ -904,7 +911,9 @@ module eam_evt_mgr_header
 
     pending_hot_nxt = jump_new ? next_hot : pending_hot & ~i_released;
 
-    // Restores and the opening write their agreed IDs after the chain
+    // Restores and the opening write their agreed IDs after the chain. A restore of the new slot
+    // picks its ID once, ahead of the select of the slot.
+    agreed_open = restored_new ? restore_new_id : open_id;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (restored_old && old_jump_hot[slot]) begin
         agreed_nxt[slot] = restore_old_id;
@@ -913,10 +922,9 @@ module eam_evt_mgr_header
         marked_set[slot][restore_old_opener] = 1'b1;
       end
       if (opened_any && next_hot[slot]) begin
-        agreed_nxt[slot] = open_id;
+        agreed_nxt[slot] = agreed_open;
       end
       if (restored_new && next_hot[slot]) begin
-        agreed_nxt[slot] = restore_new_id;
         mismatch_set[slot] = 1'b1;
         jump_clear[slot] = 1'b1;
         marked_set[slot][restore_new_opener] = 1'b1;
