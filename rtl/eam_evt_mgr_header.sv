@@ -154,6 +154,7 @@ module eam_evt_mgr_header
   logic window;
   logic guard;
   logic next_blocked;
+  logic next_busy;
   logic [SLOTS-1:0] next_hot;
   logic [SLOTS-1:0] old_jump_hot;  // jump slot at the start of the cycle
   logic [SLOTS-1:0] pending_hot;
@@ -321,7 +322,8 @@ module eam_evt_mgr_header
     jump_is_next = |(pending_hot & next_hot);
     window = since_open_r < SINCE_W'(STALE_WINDOW);
     guard = since_open_r < SINCE_W'(NEXT_GUARD);
-    next_blocked = |(next_hot & (i_busy | i_busy_pre)) || !i_run;
+    next_busy = |(next_hot & (i_busy | i_busy_pre));
+    next_blocked = next_busy || !i_run;
     for (int slot = 0; slot < SLOTS; slot++) begin
       live_open[slot] = ~i_dead[slot] & ~i_done_pre[slot] & {LAYERS{i_busy_pre[slot]}};
     end
@@ -912,7 +914,9 @@ module eam_evt_mgr_header
     pending_hot_nxt = jump_new ? next_hot : pending_hot & ~i_released;
 
     // Restores and the opening write their agreed IDs after the chain. A restore of the new slot
-    // picks its ID once, ahead of the select of the slot.
+    // picks its ID once, ahead of the select of the slot. The next slot takes that ID whenever it
+    // is free, opened or not, because no rule reads the agreed ID of a free slot, and so the
+    // opening does not select the ID bits.
     agreed_open = restored_new ? restore_new_id : open_id;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (restored_old && old_jump_hot[slot]) begin
@@ -921,7 +925,7 @@ module eam_evt_mgr_header
         jump_clear[slot] = 1'b1;
         marked_set[slot][restore_old_opener] = 1'b1;
       end
-      if (opened_any && next_hot[slot]) begin
+      if (next_hot[slot] && !next_busy) begin
         agreed_nxt[slot] = agreed_open;
       end
       if (restored_new && next_hot[slot]) begin
