@@ -187,6 +187,7 @@ module eam_evt_mgr_header
   logic restore_behind;
   logic expected_now;
   logic jump_live;
+  logic jump_live_end;  // jump slot still provisional after every layer, if none opened
   logic [SLOTS-1:0][LAYERS-1:0] closed;
   logic [SLOTS-1:0] hit_now;  // agreed ID compares with an earlier restore applied
   logic open_id_hit;
@@ -453,6 +454,7 @@ module eam_evt_mgr_header
         closed[slot][layer] = pre_close[layer][slot];
       end
     end
+    jump_live_end = jump_live;
   end
 
   // ==========================================================================
@@ -664,7 +666,6 @@ module eam_evt_mgr_header
     since_open_nxt = (&since_open_r) ? since_open_r : since_open_r + 1'b1;
     refused_id_nxt = refused_id_r;
     refused_valid_nxt = refused_valid_r;
-    jump_valid_nxt = jump_start;
     jump_slot_nxt = jump_slot_r;
     jump_hot_nxt = jump_hot_r;
     jump_opener_nxt = jump_opener_r;
@@ -813,9 +814,6 @@ module eam_evt_mgr_header
             end
           end
           open_jump = pre_jump[layer];
-
-          // A jump stays provisional until a second layer joins
-          jump_valid_nxt = pre_jump[layer];
           if (pre_jump[layer]) begin
             jump_slot_nxt = next_slot_nxt;
             jump_hot_nxt = next_hot_nxt;
@@ -874,9 +872,6 @@ module eam_evt_mgr_header
           // Every entry but a corrupted one carries the agreed ID of the slot it enters
           last_id_nxt[layer] = mismatch ? oldest_await_id : i_req[layer].id;
           last_id_valid_nxt[layer] = 1'b1;
-          if (!do_open && |(jump_hot & target_hot)) begin
-            jump_valid_nxt = 1'b0;
-          end
           if (mismatch) begin
             layer_strobe[layer][CLS_ID_MISMATCH] = 1'b1;
           end
@@ -911,6 +906,10 @@ module eam_evt_mgr_header
       end
     end
 
+    // A jump stays provisional until a second layer joins. The first entry into a new jump slot
+    // is found with the decisions after the opening, and the end of an older one with those
+    // ahead of it.
+    jump_valid_nxt = opened_any ? jump_new && !(|post_enter_new) : jump_live_end;
     pending_hot_nxt = jump_new ? next_hot : pending_hot & ~i_released;
 
     // Restores and the opening write their agreed IDs after the chain. A restore of the new slot
