@@ -40,17 +40,18 @@ Missed targets
   first stopped on congestion in global routing. No ECO or third attempt was made.
 - The netlist's own timing (ideal clock, area wire loads, no buffer trees) is negative in the
   two whole builds, whose synthesis estimates meet 2,777 ps (``make
-  build/synth/eam_top_large/summary.json``, +72 ps, from dup's fill valid bits to the resolve
-  stage's count, and ``make build/synth/eam_top_small/summary.json``, +20 ps, from comb's abort
-  register to its queue's skid count). The large build misses by 329 ps inside the event
-  manager, from a slot's age order (``older_r``) to a layer's last ID (49 levels), and the small
-  build by 432 ps inside the event manager, from the oldest slot to the compare's last-ID hit
-  (46 levels). Every unit alone meets the clock in both timings, the event manager with +6 ps by
-  the estimate and +17 ps in its own timing (``make build/synth/eam_evt_mgr/summary.json``). In
-  the whole builds the area wire loads of the large die make each long net slow, which the
-  estimate's buffer trees repair. Before this round's repairs the large build missed by 368 ps
-  and the small build by 135 ps, both inside the event manager. No attempt was made at these
-  paths.
+  build/synth/eam_top_large/summary.json``, +74 ps, from dup's fill valid bits to the resolve
+  stage's count, and ``make build/synth/eam_top_small/summary.json``, +21 ps, from the reset
+  input to a stub ready). The large build misses by 183 ps inside dup, on the path of its
+  estimate (51 levels), and the small build by 100 ps inside a fitter, from a coordinate copy
+  (``z_r``) to a stage-2 product (47 levels). The event manager's paths are not among the 20
+  worst endpoints of either build, which end at -9 ps (large) and -52 ps (small). Every unit alone meets the clock
+  in both timings, the event manager with +15 ps by the estimate and +42 ps in its own timing
+  (``make build/synth/eam_evt_mgr/summary.json``). In the whole builds the area wire loads of
+  the large die make each long net slow, which the estimate's buffer trees repair. Before the
+  event manager's header chain was shortened both builds missed inside it, by 329 ps (large)
+  and 432 ps (small). No attempt was made at the dup and fitter paths, whose RTL did not
+  change.
 - comb alone at its large-build size (``make build/synth/eam_comb/summary.json``) has 353,905
   cells, against about 300,000 that the microarchitecture sets for comb, and 232 macros. Its
   synthesis meets 2,777 ps by the estimate (+31 ps) and in the netlist's own timing (+71 ps).
@@ -207,37 +208,25 @@ Weaknesses found by reasoning or in review
   by the unit and top-level tests and the slot-ownership proof, but a proof that the new RTL
   equals the old did not finish.
 - The header rules of the event manager decide every layer as if no event had opened in the
-  cycle, and only a restore, the last writer of the expected ID, the last refusal, the end of
-  the provisional jump slot and the slots closed pass from layer to layer. The first layer that
-  would open is found by a priority, and the layers after it are decided again with the new
-  event in place. On these rules the event manager alone has +0.5 ps by the estimate (52
-  levels, from a slot's busy bit to the compare's jump hit) and +21 ps in the netlist's own
-  timing (54 levels, from the flush to the same register), against +13 and +36 ps before
-  (``make build/synth/eam_evt_mgr/summary.json``). Synthesis spends spare time on area, so these
-  figures do not show how deep the logic is. The layout gained more, from 228 to 465 ps of WC
-  setup slack (``doc/layout.rst``). The deepest logic left is the pass of those facts through
-  the six layers, each as one select, and the compare's forwarding of the jump hit, which waits
-  for the writer of the expected ID at the opening. An earlier attempt worked out each layer's
-  decision for the three outcomes of an earlier restore and selected with the restore flags.
-  It made the paths longer, because the opening, the jump bit, the refusals and the forwarded
-  compares still passed through each layer's whole rules. A first form of the chain failed
-  lint.
-- The header rules now also hold the next slot, the jump slot and each layer's slot one-hot
-  (``next_hot_r``, ``jump_hot_r``, ``layer_hot_r``), and they take the release and the flush
-  from one register per slot (``closing_r``), which is loaded a cycle ahead from the same
-  inputs as the release and flush registers. The decoders and the flush's fan-out of about a
-  hundred loads left the start of the chain, and the block's ports behave as before. With the
-  snapshot's filter-enable bit, the RTL before this change gave +5 ps by the estimate and
-  +23 ps in the netlist's own timing (from the next slot through the header rules to a layer's
-  last ID, 43 levels), and -27 ps had been measured in its own timing one snapshot field
-  earlier. With the one-hot slots, the count of refused IDs and out's due lead, the RTL that
-  ships gives +11 ps by the estimate (51 levels, from the jump slot's one-hot register to a
-  layer's last ID) and +34 ps in the netlist's own timing (51 levels, from a slot's busy bit to
-  the same register) (``make build/synth/eam_evt_mgr/summary.json``). The deepest logic is still the pass through
-  the six layers, and the worst paths now end in the opening's writes of the slot table and
-  the release logic, over a net of fanout 60. A second copy of the one-hot slots for the
-  compare and the layer logic gave the same netlist, because synthesis merged the two copies.
-  The layout has 493 ps of WC setup slack, against 511 ps before (``doc/layout.rst``).
+  cycle, and only a restore, the last writer of the expected ID, the end of the provisional
+  jump slot and the slots closed pass from layer to layer. The first layer that would open is
+  found by a priority, and the layers after it are decided again with the new event in place.
+  The deepest logic is still this pass through the six layers. The event manager alone has
+  +15 ps by the estimate (38 levels, from the jump slot's copy to a joined-layer output) and
+  +42 ps in the netlist's own timing (46 levels, from the same copy to the compare's behind
+  hit) (``make build/synth/eam_evt_mgr/summary.json``). Synthesis spends spare time on area, so
+  these figures do not show how deep the logic is. In the whole small build the own timing of
+  this chain moved between -572 ps and better than -8 ps with changes of the RTL elsewhere in
+  the block or of the chain's form, at 43 to 49 levels, because its first nets (a slot register
+  of 25 to 35 loads and its inverter of 18 to 52) and a few nets of 20 to 130 loads on the way
+  take up to 330 ps each without the buffer trees of the estimate.
+- The header rules hold the next slot, the jump slot and each layer's slot one-hot
+  (``next_hot_r``, ``jump_hot_r``, ``layer_hot_r``), and the jump slot also as a copy that is
+  cleared when the slot is released (``pending_hot_r``), which the layer modules, the compare
+  and some of the rules read. The copy stays apart in synthesis only because it differs from
+  the jump slot once the slot is released. A copy equal to the one-hot slots was merged by
+  synthesis. The release and the flush come from one register per slot (``closing_r``). The
+  layout of the event manager has not been made again on this RTL (``doc/layout.rst``).
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left and the lane chain to the kept count. It has +17 ps
   by the synthesis estimate and +447 ps in the netlist's own timing at 2,777 ps, and this path

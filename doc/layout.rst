@@ -99,7 +99,9 @@ fewer, before buffering, hold repair and the clock tree). Slack is worst and tot
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two to four threads, while
 other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships, each by its own target
+The layouts below were made on the RTL that ships but those of evt_mgr and out, which were
+made before this round's shortened header rules and the trailer's wait for its input to settle
+and were not made again. Each was made by its own target
 (``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``), with PNR_THREADS=2,
 two at a time, while other runs loaded the machine to between 15 and 100. All of them, comb's
 below included, were made with 50 ps of clock uncertainty for setup and for hold. The layouts
@@ -465,12 +467,12 @@ from the area, and is listed beside it. Figures are in ps.
 Run               Cells      Registers  Estimate  Levels  Netlist's own  Wall s
 ================  =========  =========  ========  ======  =============  ======
 eam_am_bank       383,308    90,604     +211      8       +917           86
-eam_top_small     1,851,274  392,453    +20       28      -432           330
-eam_top_large     1,809,032  324,982    +72       51      -329           456
+eam_top_small     1,851,963  392,471    +21       4       -100           450
+eam_top_large     1,800,143  325,051    +74       53      -183           493
 eam_road_enc      134,810    24,378     +133      1       +430           11
 eam_comb          353,905    77,642     +31       7       +71            39
 eam_cfg           24,259     5,136      +49       8       +590           2
-eam_evt_mgr       24,675     3,329      +6        49      +17            5
+eam_evt_mgr       23,638     3,385      +15       38      +42            17
 eam_data_org      118,778    25,144     +793      21      +628           15
 eam_ssid_map      143,247    34,449     +316      2       +951           6
 eam_fit           122,849    13,934     +174      45      +115           62
@@ -479,7 +481,7 @@ eam_fit_const     79,204     21,248     +626      16      +627           11
 eam_filter_const  26,840     7,700      +1027     9       +981           7
 eam_dup           272,747    43,979     +17       30      +447           153
 eam_link_rx       2,169      397        +368      2       +490           0
-eam_out           3,506      849        +579      6       +672           1
+eam_out           3,535      862        +414      2       +641           2
 ================  =========  =========  ========  ======  =============  ======
 
 The units were each taken by their own target (``make build/synth/<unit>/summary.json``) and the
@@ -493,20 +495,29 @@ bank's least slack by the estimate runs from the reset input to a match latch be
 their enable and test inputs is +1,263 ps (``gates.rpt``).
 
 Levels are those of the estimate's worst path. The whole large build's least slack by the
-estimate is +72 ps, from dup's fill valid bits to its resolve stage's count (51 levels), and the
-whole small build's +20 ps, from comb's abort register to its queue's skid count (28 levels).
-Synthesis trades spare time for area, so a unit's estimate near zero (evt_mgr +6 ps, comb
-+31 ps, dup +17 ps) says that the unit met the clock, not how deep its logic is.
+estimate is +74 ps, from dup's fill valid bits to its resolve stage's count (53 levels), and the
+whole small build's +21 ps, from the reset input to a stub ready (4 levels). Synthesis trades
+spare time for area, so a unit's estimate near zero (evt_mgr +15 ps, comb +31 ps, dup +17 ps)
+says that the unit met the clock, not how deep its logic is. out was synthesized again with
+the trailer's wait for its event's input to settle (13 more registers).
 
 The netlist's own timing misses in both whole builds, where the area wire loads of a die of
 several square millimetres make every long net slow without the buffer trees that the estimate
-adds. The large build misses by 329 ps inside the event manager, from a slot's age order
-(``older_r``) to a layer's last ID (49 levels), and the small build by 432 ps inside the event
-manager, from the oldest slot to the compare's last-ID hit (46 levels). The event manager alone
-has +17 ps in its own timing and +6 ps by the estimate. Before this round's repairs the large
-build missed by 368 ps and the small build by 135 ps, both inside the event manager. Earlier
-runs missed by 244 ps (inside dup) and 592 ps in the large build and by 427 ps and 910 ps (inside
-comb) in the small build.
+adds. The large build misses by 183 ps inside dup, from its fill valid bits to its resolve
+stage's count (51 levels), and the small build by 100 ps inside a fitter, from a coordinate copy
+(``z_r``) to a stage-2 product (47 levels). The event manager's paths are not among the 20 worst
+endpoints of either build, which end at -9 ps in the large build and at -52 ps in the small
+build. The event manager alone has +42 ps in its own timing (46 levels) and +15 ps by the
+estimate.
+
+The event manager's header rules led both whole builds before, with -329 ps (large) and
+-432 ps (small) on the RTL before the shorter chain and -368 and -135 ps in the release before.
+The chain had 43 to 49 levels in every run, and its own timing in the small build moved by more
+than 400 ps with RTL changes that left it as it was, because its first nets and some later ones
+have 18 to 134 loads. The header rules now hand fewer facts from layer to layer, pick the
+opening and restores at once, and share the jump slot's loads with a copy (``doc/architecture.rst``).
+Earlier runs missed by 244 ps (inside dup) and 592 ps in the large build and by 427 ps and
+910 ps (inside comb) in the small build.
 
 fit and fit_const were synthesized again after the five-parameter sets were added. The fitter's
 least slack in both timings lies in the products of stage 2, as before. While the kind selected

@@ -13,9 +13,9 @@ out's cut at each trailer's due cycle keep every trailer on time unless the trac
 stream holds it. The banks clock their patterns, match latches, flags and scan
 buffers through clock gates that open only in the cycles in which those registers
 can change. Every unit meets 2,777 ps at the slow corner by the synthesis
-estimate. Synthesis of the whole large build met it with 72 ps to spare by its
+estimate. Synthesis of the whole large build met it with 74 ps to spare by its
 estimate of the layout (`make build/synth/eam_top_large/summary.json`), and the small
-build with 20 ps (`make build/synth/eam_top_small/summary.json`). The
+build with 21 ps (`make build/synth/eam_top_small/summary.json`). The
 netlist's own timing without placement is negative in both (see the results). This is release 1.0, and the VERSION register reads 1.0.
 
 ```
@@ -239,10 +239,10 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
-| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +6 ps, dup +17 ps, comb +31 ps) and in the netlist's own timing (least: evt_mgr +17 ps, 49 levels; comb +71 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
+| clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +15 ps, dup +17 ps, comb +31 ps) and in the netlist's own timing (least: evt_mgr +42 ps, 46 levels; comb +71 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
 | link receiver: at most one token per cycle, its token queue within one entry, each token two cycles after its decision, every start and end of the layer's events in its token stream | proved, whatever the link sends | proved unbounded (k-induction, depth 4) with beats, header responses and aborts all free, in 4 s, and its cover task in 53 s | `make formal` |
-| clock at the slow corner, whole small build | 2,777 ps | +20 ps by the synthesis estimate (from comb's abort register to its queue's skid count, 28 levels); the netlist's own timing -432 ps (inside the event manager, from the oldest slot to the compare's last-ID hit, 46 levels, known issue) | `make build/synth/eam_top_small/summary.json` |
-| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +72 ps by the synthesis estimate (from dup's fill valid bits to its resolve stage's count, 51 levels; inside the bank +211 ps); the netlist's own timing -329 ps (inside the event manager, from a slot's age order to a layer's last ID, 49 levels, known issue) | `make build/synth/eam_top_large/summary.json` |
+| clock at the slow corner, whole small build | 2,777 ps | +21 ps by the synthesis estimate (from the reset input to a stub ready, 4 levels); the netlist's own timing -100 ps (inside a fitter, from a coordinate copy to a stage-2 product, 47 levels, known issue), the event manager's paths not among the 20 worst endpoints, which end at -52 ps | `make build/synth/eam_top_small/summary.json` |
+| clock at the slow corner, whole large build, the bank's timing model for its 16 instances | 2,777 ps | +74 ps by the synthesis estimate (from dup's fill valid bits to its resolve stage's count, 53 levels; inside the bank +211 ps); the netlist's own timing -183 ps (inside dup, on the same path, 51 levels, known issue), the event manager's paths not among the 20 worst endpoints, which end at -9 ps | `make build/synth/eam_top_large/summary.json` |
 | layout: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | 15 of 16 layouts pass at 50 ps of clock uncertainty for setup and hold: every unit at large-build size but data_org (one of its six layer lanes) and road_enc (2 banks), and the bank also at 64 and 256 patterns. The bank's three layouts and data_org's lane carry the clock gates, with the gates' enable checks in the timing. comb meets setup at both corners and misses hold at the fast corner by 5 ps on two pattern copies' write data pins (known issue) | `make pnr` |
 | routed netlists equal to their RTL | proved | all 16 layouts proved equal to the RTL they were made from (comb's too), the gate cells compared as cells on both sides; the layout flow copied no gate cell | `make equiv` |
 | synthesized small build (64 patterns per bank) runs a top-level test from unknown state, control outputs known after reset | pass | `top_one_track` passes on the netlist, with its 10 clock gate cells on the kit's cell model, from unknown state; every control output known in all 1,259 cycles from reset on | `make gates` |
@@ -272,13 +272,13 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 
 | run | estimate | netlist's own |
 |---|---|---|
-| whole large build (bank's timing model for its 16 instances) | +72 | -329 |
-| whole small build | +20 | -432 |
+| whole large build (bank's timing model for its 16 instances) | +74 | -183 |
+| whole small build | +21 | -100 |
 | am_bank (1,024 patterns) | +211 | +917 |
 | road_enc | +133 | +430 |
 | comb | +31 | +71 |
 | cfg | +49 | +590 |
-| evt_mgr | +6 | +17 |
+| evt_mgr | +15 | +42 |
 | data_org | +793 | +628 |
 | ssid_map | +316 | +951 |
 | link_rx | +368 | +490 |
@@ -287,14 +287,16 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 | filter | +285 | +191 |
 | filter_const | +1,027 | +981 |
 | dup | +17 | +447 |
-| out | +579 | +672 |
+| out | +414 | +641 |
 
 ### Layouts
 
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation, and all were made on the RTL that ships.
+has every net routed and no router DRC violation. All were made on the RTL that ships but
+those of evt_mgr and out, which were made before this round's shortened header rules and the
+trailer's wait for its input to settle, and were not made again.
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
