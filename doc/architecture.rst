@@ -168,8 +168,8 @@ leave (``o_close_valid`` with the slot, from a register a cycle after that
 cycle P). evt_mgr takes it like the release, two cycles after P as it takes
 the beats of P, and applies it after the input deadline of its cycle: every
 layer that has not left is done and its layer is aborted, with no status bit
-and no count. The close finds the input already closed when a beat of the
-last three cycles closed it, and then does nothing.
+and no count. The close finds the input already closed when a beat, the input
+deadline or a flush of the cycles from P - 2 to P closed it, and then does nothing.
 
 The effects of a close's beats reach the slot status late. Trailers, leaves,
 skips, overlong flags and the deadline are in the table two cycles after the

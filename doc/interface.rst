@@ -632,8 +632,8 @@ later when it has to wait (see below), and then it carries the late bit.
 
 So a trailer is late only when the track stream held a record or the trailer,
 held the previous trailer past ``D - 2``, or its event's input closed after
-``D - 18``. With an output latency of at least the input deadline plus 18, every
-input closes in time, and lateness does not build up from event to event,
+``D - 18``. With an output latency at least 18 above the input deadline (taken
+as 1 when 0), every input closes in time, and lateness does not build up from event to event,
 whatever the input rate. Backpressure on the track stream holds records and
 trailers in the block. Events whose trailers cannot leave keep their slots, and
 once all eight are busy new events are refused.
