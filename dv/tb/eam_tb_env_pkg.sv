@@ -483,6 +483,7 @@ package eam_tb_env_pkg;
     int out_cuts;
     int trailers_late;
     int trailers_after_dup;  // trailers whose cycle dup's end of the event set
+    int trailers_after_close;  // trailers whose cycle their input's close set
     bit keep_taken;
     logic [65:0] taken_beats[$];  // type and data of every beat taken, when keep_taken is set
 
@@ -526,6 +527,7 @@ package eam_tb_env_pkg;
       trailer_seen = 0;
       trailers_late = 0;
       trailers_after_dup = 0;
+      trailers_after_close = 0;
       out_cuts = 0;
       previous_taken = -1;
       previous_held = 0;
@@ -643,9 +645,9 @@ package eam_tb_env_pkg;
         loader_moved = 1;
       end
 
-      // Input: trailers and other beats, then the output, whose trailer may close an input, the
-      // flush, the input deadline, then headers in layer order, and the written settings after
-      // them
+      // Input: trailers and other beats, then the output, the flush, the input deadline, the
+      // close of an input by its trailer, then headers in layer order, and the written settings
+      // after them
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (vif.stub_tvalid[layer] && vif.stub_tready[layer]) begin
           stub_moved[layer] = 1;
@@ -658,6 +660,7 @@ package eam_tb_env_pkg;
       sample_output();
       if (write_now) model.write_flush(write_address, write_data, now);
       model.deadlines(now);
+      close_by_trailer();
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (stub_moved[layer] && vif.stub_tuser[layer] == BEAT_HEADER) begin
           header_cycle[layer] = now;
@@ -1016,7 +1019,7 @@ package eam_tb_env_pkg;
       end
       ev = model.busy[0];
       if (ev.input_open) begin
-        $display("%0d: %s trailer closes its input", now, ev.name());
+        fail({ev.name(), ": trailer taken while its input is open"});
         model.trailer_close(ev, now);
       end
 
@@ -1093,13 +1096,16 @@ package eam_tb_env_pkg;
         bit held = out_stalled || (previous_held && previous_taken > ev.due() - 2);
         bit fixed_time = timing_checks || fixed_output_time(ev);
         longint expected = trailer_cycle(ev);
+        longint unheld = ev.due();
+        if (ev.settled() > unheld) unheld = ev.settled();
         coverage.sample_rate(0, 0, held && late);
-        if (fixed_time && !held && trailer_first != ev.due()) begin
+        if (fixed_time && !held && trailer_first != unheld) begin
           fail($sformatf(
-               "%s: trailer presented at %0d, due at %0d, and the track stream did not hold it",
+               "%s: trailer presented at %0d, due at %0d, input closed at %0d, and the track stream did not hold it",
                ev.name(),
                trailer_first,
-               ev.due()
+               ev.due(),
+               ev.t_close
                ));
         end else if (trailer_first != expected) begin
           fail($sformatf(
@@ -1167,21 +1173,62 @@ package eam_tb_env_pkg;
     // A trailer is presented at its due cycle, or later in the cycle after the last record beat
     // or the previous trailer is taken. When dup ends the event in or after the cycle the
     // previous trailer is taken, it also waits TRAILER_END_LAG cycles from that end. A netlist
-    // has no dup monitor, so there the trailer must not wait for dup at all.
+    // has no dup monitor, so there the trailer must not wait for dup at all. The trailer then
+    // waits until CLOSE_LAG cycles after its input closed.
     function longint trailer_cycle(ref_event ev);
       longint cycle = ev.due();
       longint dup_end = dup_timing::end_out_at[ev.slot];
       if (previous_taken >= 0 && previous_taken + 1 > cycle) cycle = previous_taken + 1;
       if (out_beats.size() > 0 && record_last + 1 > cycle) cycle = record_last + 1;
-      if (!internal_streams) return cycle;
-      if (dup_end < ev.t_open) begin
-        fail({ev.name(), ": trailer without dup's end of the event"});
-      end else if (dup_end >= previous_taken && dup_end + TRAILER_END_LAG > cycle) begin
-        cycle = dup_end + TRAILER_END_LAG;
-        trailers_after_dup++;
-        $display("%0d: %s trailer waits for dup's end at %0d", now, ev.name(), dup_end);
+      if (internal_streams) begin
+        if (dup_end < ev.t_open) begin
+          fail({ev.name(), ": trailer without dup's end of the event"});
+        end else if (dup_end >= previous_taken && dup_end + TRAILER_END_LAG > cycle) begin
+          cycle = dup_end + TRAILER_END_LAG;
+          trailers_after_dup++;
+          $display("%0d: %s trailer waits for dup's end at %0d", now, ev.name(), dup_end);
+        end
+      end
+      ev.unsettled = cycle;
+      if (ev.settled() > cycle) begin
+        cycle = ev.settled();
+        trailers_after_close++;
+        $display("%0d: %s trailer waits for its input's close at %0d", now, ev.name(), ev.t_close);
       end
       return cycle;
+    endfunction
+
+    // Cycle in which the other rules would present the trailer of the oldest busy event, as far
+    // as the stream has shown it by now, or -1 while a record may still come or dup has not
+    // ended the event. Records start by D - 2, so past D only a record in flight can follow.
+    function longint presentable(ref_event ev);
+      longint cycle = ev.due();
+      longint dup_end = dup_timing::end_out_at[ev.slot];
+      if (now < cycle || out_held || out_beats.size() % 2 != 0) return -1;
+      if (previous_taken >= 0 && previous_taken + 1 > cycle) cycle = previous_taken + 1;
+      if (out_beats.size() > 0 && record_last + 1 > cycle) cycle = record_last + 1;
+      if (internal_streams) begin
+        if (dup_end < ev.t_open) return -1;
+        if (dup_end >= previous_taken && dup_end + TRAILER_END_LAG > cycle) begin
+          cycle = dup_end + TRAILER_END_LAG;
+        end
+      end
+      return cycle;
+    endfunction
+
+    // An input still open in the cycle in which the other rules would present its trailer is
+    // closed by the trailer in that cycle
+    function void close_by_trailer();
+      ref_event ev;
+      longint   cycle;
+      if (model.busy.size() == 0 || !model.busy[0].input_open) return;
+      ev = model.busy[0];
+      cycle = presentable(ev);
+      if (cycle < 0 || now < cycle) return;
+      if (now > cycle)
+        fail($sformatf("%s: input closed by its trailer at %0d, after %0d", ev.name(), now, cycle));
+      $display("%0d: %s input closed by its trailer", now, ev.name());
+      model.trailer_close(ev, now);
     endfunction
 
     // Cycle in which record k of the current event must first be presented, on the stream as

@@ -28,6 +28,17 @@ package eam_tb_model_pkg;
   localparam int RATED_CLOSE = 137;
   localparam int COUNTS_SETTLED = 140;  // cycles without a busy slot after which no count waits
 
+  // A trailer is presented no sooner than this many cycles after its event's input closes
+  localparam int CLOSE_LAG = 18;
+
+  // How an event's input closed
+  typedef enum int {
+    CLOSE_LAYERS,    // the last live layer left or was skipped
+    CLOSE_DEADLINE,
+    CLOSE_FLUSH,
+    CLOSE_TRAILER
+  } close_e;
+
   typedef enum int {
     SWEEP_CLEAR,
     SWEEP_SET,
@@ -125,6 +136,7 @@ package eam_tb_model_pkg;
     logic [15:0] id;
     longint t_open;
     longint t_close;  // cycle its input closed, -1 while open
+    close_e close_kind;
     int chain;  // run of openings since the counts were last settled
     regs_t snap;
     bit jump;
@@ -143,6 +155,7 @@ package eam_tb_model_pkg;
     bit crc_ok[LAYERS];
     bit mismatch[LAYERS];
     bit overlong[LAYERS];
+    longint crc_cycle[LAYERS];  // CRC beat that ended the layer's frame, -1 without
     logic [15:0] entered_id[LAYERS];
     bit saw_count[LAYERS];
     int stub_count[LAYERS];
@@ -152,6 +165,7 @@ package eam_tb_model_pkg;
 
     logic [15:0] status;
     longint last_trailer_cycle;
+    longint unsettled;  // trailer cycle by every rule but the close's, set at the take
     bit any_trailer;
     bit flushed;
     bit output_started;
@@ -222,6 +236,7 @@ package eam_tb_model_pkg;
         crc_ok[layer] = 0;
         mismatch[layer] = 0;
         overlong[layer] = 0;
+        crc_cycle[layer] = -1;
       end
     endfunction
 
@@ -231,6 +246,11 @@ package eam_tb_model_pkg;
 
     function longint due();
       return t_open + longint'(snap.out_latency);
+    endfunction
+
+    // First cycle in which the trailer may be presented after the input's close, -1 while open
+    function longint settled();
+      return t_close < 0 ? -1 : t_close + CLOSE_LAG;
     endfunction
 
     function logic [63:0] trailer_word();
@@ -491,7 +511,7 @@ package eam_tb_model_pkg;
         end
         if (ev.input_open) begin
           ev.input_open = 0;
-          closed_at(ev, now);
+          closed_at(ev, now, CLOSE_FLUSH);
           remove_open(ev);
         end
       end
@@ -536,14 +556,15 @@ package eam_tb_model_pkg;
           event_counter[EC_INPUT_DEADLINE]++;
         end
         ev.input_open = 0;
-        closed_at(ev, now);
+        closed_at(ev, now, CLOSE_DEADLINE);
         remove_open(ev);
         compute(ev);
       end
     endfunction
 
-    // A trailer taken while the event's input is open closes the input with no count. A layer
-    // still inside counts its beats up to its next header as late beats.
+    // The trailer closes an input still open in the cycle in which the other rules would present
+    // it, after that cycle's input deadline and before its headers. Nothing is counted, and a
+    // layer still inside counts its later beats up to its next header as late beats.
     function void trailer_close(ref_event ev, longint now);
       for (int layer = 0; layer < LAYERS; layer++) begin
         if (ev.snap.dead[layer]) continue;
@@ -556,7 +577,7 @@ package eam_tb_model_pkg;
         end
       end
       ev.input_open = 0;
-      closed_at(ev, now);
+      closed_at(ev, now, CLOSE_TRAILER);
       remove_open(ev);
       compute(ev);
     endfunction
@@ -652,6 +673,7 @@ package eam_tb_model_pkg;
             ev.by_trailer[layer] = 1;
             ev.any_trailer = 1;
             ev.last_trailer_cycle = now;
+            ev.crc_cycle[layer] = now;
             mode[layer] = LAYER_OUTSIDE;
             layer_event[layer] = null;
             check_close(ev);
@@ -700,7 +722,7 @@ package eam_tb_model_pkg;
         if (!((ev.joined[layer] && ev.left[layer]) || ev.closed[layer])) return;
       end
       ev.input_open = 0;
-      closed_at(ev, cycle);
+      closed_at(ev, cycle, CLOSE_LAYERS);
       remove_open(ev);
       compute(ev);
     endfunction
@@ -751,8 +773,8 @@ package eam_tb_model_pkg;
       ev = new(serial++);
       if (busy.size() == 0 && now - last_release > COUNTS_SETTLED) chain++;
       else if (last_open_valid && now - last_open_cycle < RATED_GAP) begin
-        break_chain(chain, ev.serial, $sformatf("opened %0d cycles after the last opening",
-                                                now - last_open_cycle));
+        break_chain(chain, ev.serial, $sformatf(
+                    "opened %0d cycles after the last opening", now - last_open_cycle));
       end
       ev.chain = chain;
       ev.slot = next_slot;
@@ -1366,11 +1388,12 @@ package eam_tb_model_pkg;
       $display("%0d: event %0d may let a usage scan be skipped: %s", cycle, first_serial, why);
     endfunction
 
-    function void closed_at(ref_event ev, longint now);
+    function void closed_at(ref_event ev, longint now, close_e kind);
       ev.t_close = now;
+      ev.close_kind = kind;
       if (now - ev.t_open > RATED_CLOSE) begin
-        break_chain(ev.chain, ev.serial, $sformatf("input closed %0d cycles after its opening",
-                                                   now - ev.t_open));
+        break_chain(ev.chain, ev.serial, $sformatf(
+                    "input closed %0d cycles after its opening", now - ev.t_open));
       end
     endfunction
 
@@ -1447,8 +1470,11 @@ package eam_tb_model_pkg;
 
     function string not_scanned_text();
       if (not_scanned_extra == 0) return $sformatf("%0d", event_counter[EC_NOT_SCANNED]);
-      return $sformatf("%0d to %0d", event_counter[EC_NOT_SCANNED],
-                       event_counter[EC_NOT_SCANNED] + not_scanned_extra);
+      return $sformatf(
+          "%0d to %0d",
+          event_counter[EC_NOT_SCANNED],
+          event_counter[EC_NOT_SCANNED] + not_scanned_extra
+      );
     endfunction
 
     // A clear written while stopped sweeps once the last busy event is counted
