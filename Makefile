@@ -147,7 +147,7 @@ COVERAGE_SOURCES := $(RTL) dv/tb dv/unit dv/tests dv/tests.list
 coverage:
 	@start=$$(date +%s); status=0; \
 	$(PYTHON) dv/coverage/report.py manifest --tests dv/tests.list \
-	  --testbench dv/tb/eam_tb_tests_pkg.sv dv/tb/eam_tb_sweep_pkg.sv dv/tb/eam_tb_rate_pkg.sv dv/tb/eam_tb_filter_pkg.sv dv/tb/eam_tb_gate_pkg.sv dv/tb/eam_tb_edge_pkg.sv dv/tb/eam_tb_reset_pkg.sv --out $(COVERAGE_OUT)/tests.list || exit 1; \
+	  --testbench dv/tb/eam_tb_tests_pkg.sv dv/tb/eam_tb_sweep_pkg.sv dv/tb/eam_tb_rate_pkg.sv dv/tb/eam_tb_filter_pkg.sv dv/tb/eam_tb_gate_pkg.sv dv/tb/eam_tb_edge_pkg.sv dv/tb/eam_tb_close_pkg.sv dv/tb/eam_tb_reset_pkg.sv --out $(COVERAGE_OUT)/tests.list || exit 1; \
 	redo=$$($(PYTHON) dv/coverage/report.py stale --manifest $(COVERAGE_OUT)/tests.list \
 	  --runs $(TEST_OUT) --sources $(COVERAGE_SOURCES)) || exit 1; \
 	if [ -n "$$redo" ]; then \

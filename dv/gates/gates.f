@@ -9,6 +9,7 @@
 ../tb/eam_tb_filter_pkg.sv
 ../tb/eam_tb_gate_pkg.sv
 ../tb/eam_tb_edge_pkg.sv
+../tb/eam_tb_close_pkg.sv
 ../tb/eam_tb_reset_pkg.sv
 ../tb/eam_tb_if.sv
 eam_gates_reset_check.sv

@@ -45,9 +45,9 @@ package eam_tb_edge_pkg;
     localparam int REOPEN_ENC = 40;
     localparam int REOPEN_BASE_SS = 100;
     localparam int IDLE_BASE_SS = 900;  // superstrips of no pattern
-    localparam int JOIN_FIRST = -14;  // late header's cycle from the trailer's
+    localparam int JOIN_FIRST = -14;  // late header's cycle from the due cycle
     localparam int JOIN_LAST = 2;
-    localparam int STALE_FIRST = -5;  // first late header whose frame ends after the trailer
+    localparam int STALE_FIRST = -5;  // first late header whose frame ends after the due cycle
     localparam int STALE_LAST = 0;  // last late header that joins the event
     localparam int REOPEN_LAST = 20;  // opening in the slot, cycles after it is free
     localparam int LATE_STUBS = 4;
@@ -55,6 +55,7 @@ package eam_tb_edge_pkg;
     localparam int HEAVY_LATENCY = 110;
     localparam int HEAVY_ENC = 40;
     localparam int HEAVY_SKEW_MAX = 6;  // per layer, cycles after the layer below
+    localparam int QUEUE_LEAD = 1;  // a link beat queued for a cycle moves in the next
 
     int readbacks;
     int readback_worst;
@@ -1081,11 +1082,18 @@ package eam_tb_edge_pkg;
       return null;
     endfunction
 
-    // Event E opens on layers 0 to 4, is cut at REOPEN_ENC and sends its trailer at
-    // REOPEN_LATENCY. Layer 5 sends E's header offset cycles from that trailer, with its stubs in
-    // superstrip late_ss. Seven events without layer 5 take the other slots, and event R opens in
-    // E's slot distance cycles after the first cycle in which the slot is free, with the default
-    // registers.
+    // Trailer of an event due at due whose last layer sends its CRC beat at crc. A CRC beat in
+    // the due cycle still closes the input before the trailer does.
+    function longint close_trailer(longint due, longint crc);
+      longint close = crc <= due ? crc : due;
+      return close + CLOSE_LAG > due ? close + CLOSE_LAG : due;
+    endfunction
+
+    // Event E opens on layers 0 to 4, is cut at REOPEN_ENC and is due at REOPEN_LATENCY. Layer 5
+    // sends E's header offset cycles from that due cycle, with its stubs in superstrip late_ss,
+    // and E's input closes by layer 5's CRC beat or by the trailer in the due cycle. Seven events
+    // without layer 5 take the other slots, and event R opens in E's slot distance cycles after
+    // the first cycle in which the slot is free, with the default registers.
     task reopen_trial(int offset, int distance, int late_ss, output bit frame_open);
       tb_event late;
       tb_event reopened;
@@ -1094,6 +1102,7 @@ package eam_tb_edge_pkg;
       longint open;
       longint effect;
       longint late_crc;
+      longint late_trailer;
       int first_serial = env.model.serial;
       int none[$];
       string what = $sformatf("offset %0d, reopened %0d", offset, distance);
@@ -1108,6 +1117,7 @@ package eam_tb_edge_pkg;
       end
       late.skew[5] = REOPEN_LATENCY + offset;
       late_crc = open + late.skew[5] + LATE_STUBS + 2;
+      late_trailer = close_trailer(open + QUEUE_LEAD + REOPEN_LATENCY, late_crc + QUEUE_LEAD);
       env.send(late, open);
       for (int i = 1; i < SLOTS; i++) begin
         tb_event filler = new(next_id++);
@@ -1123,7 +1133,7 @@ package eam_tb_edge_pkg;
       end
       reopened = strip_event(REOPEN_BASE_SS, none, 0);
       reopened.layer[5].stubs[0] = stub_word(plan_module[5], REOPEN_BASE_SS + 5, 0, 0);
-      env.send(reopened, open + REOPEN_LATENCY + 1 + distance);
+      env.send(reopened, late_trailer + 1 + distance - QUEUE_LEAD);
 
       env.wait_until(open + 2 * (LATE_STUBS + 3) + (SLOTS - 1) * (FILLER_STUBS + 3));
       setting_write(REG_ENC_DEADLINE, 32'd384, effect);
@@ -1136,8 +1146,7 @@ package eam_tb_edge_pkg;
       seen_reopened = event_of(first_serial + SLOTS);
       check_value({what, ": stimulus, events opened"}, env.model.serial - first_serial, SLOTS + 1);
       if (seen_late == null || seen_reopened == null) return;
-      check_value({what, ": stimulus, E's trailer at its due cycle"}, seen_late.taken,
-                  seen_late.due());
+      check_value({what, ": stimulus, E's trailer where planned"}, seen_late.taken, late_trailer);
       check_value({what, ": stimulus, R in E's slot"}, seen_reopened.slot, seen_late.slot);
       check_value({what, ": stimulus, R's opening after E's trailer"},
                   seen_reopened.t_open - seen_late.taken - 1, distance);
@@ -1177,11 +1186,11 @@ package eam_tb_edge_pkg;
       env.timing_checks = 0;
     endtask
 
-    // Layer 5's join swept from first to last cycles around E's trailer, each against every
-    // reopening distance, with its stubs in late_ss. In the stale-START sweep the join is so
-    // close to the trailer that its START reaches the data organizer after the slot has been
-    // released, and in most trials after R has opened in it. Its stubs then lie in a superstrip
-    // of no pattern, so R's road needs R's own stub.
+    // Layer 5's join swept from first to last cycles around E's due cycle, each against every
+    // reopening distance, with its stubs in late_ss. In the stale-START sweep the join comes in
+    // the last cycles before the trailer closes E's input, and so at least CLOSE_LAG cycles
+    // before the slot is released. Its stubs lie in a superstrip of no pattern, so R's road
+    // needs R's own stub.
     task reopen_sweep(int first, int last, int late_ss);
       int open_frames = 0;
       reopen_start();
@@ -1199,10 +1208,11 @@ package eam_tb_edge_pkg;
     endtask
 
     // Event H sends 128 stubs on layers 0 to 4, skewed, and one on layer 5. It is cut at
-    // HEAVY_ENC and sends its trailer at HEAVY_LATENCY with every heavy layer still inside, so
-    // the broadcast still holds its stubs. Seven empty events on layer 5 take the other slots,
-    // and event R opens on layer 5 in H's slot distance cycles after the slot is free, with the
-    // default registers. R's other layers follow H's frames.
+    // HEAVY_ENC, and its trailer closes its input at HEAVY_LATENCY with every heavy layer still
+    // inside and leaves CLOSE_LAG cycles later, so the broadcast still holds its stubs. Seven
+    // empty events on layer 5 take the other slots, and event R opens on layer 5 in H's slot
+    // distance cycles after the slot is free, with the default registers. R's other layers
+    // follow H's frames.
     task heavy_trial(int distance, output int fifo_mark);
       tb_event heavy;
       tb_event reopened;
@@ -1240,7 +1250,7 @@ package eam_tb_edge_pkg;
       end
       reopened = strip_event(REOPEN_BASE_SS, none, 0);
       reopened.layer[5].stubs[0] = stub_word(plan_module[5], REOPEN_BASE_SS + 5, 0, 0);
-      env.send(reopened, open + HEAVY_LATENCY + 1 + distance);
+      env.send(reopened, open + HEAVY_LATENCY + CLOSE_LAG + 1 + distance);
 
       env.wait_until(open + 4 + 3 * SLOTS);
       setting_write(REG_ENC_DEADLINE, 32'd384, effect);
@@ -1255,10 +1265,10 @@ package eam_tb_edge_pkg;
       seen_reopened = event_of(first_serial + SLOTS);
       check_value({what, ": stimulus, events opened"}, env.model.serial - first_serial, SLOTS + 1);
       if (seen_heavy == null || seen_reopened == null) return;
-      check_value({what, ": stimulus, H's trailer at its due cycle"}, seen_heavy.taken,
-                  seen_heavy.due());
-      check_value({what, ": stimulus, H's trailer closed its input"}, seen_heavy.t_close,
-                  seen_heavy.taken);
+      check_value({what, ": stimulus, H's trailer closed its input at its due cycle"},
+                  seen_heavy.t_close, seen_heavy.due());
+      check_value({what, ": stimulus, H's trailer after its close"}, seen_heavy.taken,
+                  seen_heavy.due() + CLOSE_LAG);
       check_value({what, ": stimulus, R in H's slot"}, seen_reopened.slot, seen_heavy.slot);
       check_value({what, ": stimulus, R's opening after H's trailer"},
                   seen_reopened.t_open - seen_heavy.taken - 1, distance);

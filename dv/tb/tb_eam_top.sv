@@ -9,6 +9,7 @@ module tb_eam_top;
   import eam_tb_filter_pkg::*;
   import eam_tb_gate_pkg::*;
   import eam_tb_edge_pkg::*;
+  import eam_tb_close_pkg::*;
   import eam_tb_reset_pkg::*;
 
   parameter int BANKS = 16;
@@ -221,7 +222,7 @@ module tb_eam_top;
     tb_rate_tests       rate_tests;
     tb_filter_tests     filter_tests;
     tb_gate_tests       gate_tests;
-    tb_edge_tests       edge_tests;
+    tb_close_tests      edge_tests;
     tb_reset_tests      reset_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
