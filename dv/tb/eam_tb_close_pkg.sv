@@ -140,6 +140,10 @@ package eam_tb_close_pkg;
     // the input deadline closes the input and the trailer waits CLOSE_LAG cycles from it.
     task deadline_status();
       longint open = -1;
+      logic [31:0] deadline_before;
+      logic [31:0] missing_before;
+      logic [31:0] value;
+      int none[$];
       start(4, 0, 0);
       load_plan_modules();
       load_strip_patterns();
@@ -149,27 +153,24 @@ package eam_tb_close_pkg;
       env.axil_write(REG_INPUT_DEADLINE, 32'(STATUS_INPUT_DEADLINE));
       env.set_run(1);
       env.loose_stages = 1;
+      read_counter(REG_EVENT_COUNTERS + 12'(4 * EC_INPUT_DEADLINE), deadline_before);
+      read_counter(REG_LAYER_COUNTERS + 12'(5) * REG_LAYER_STRIDE + 12'(4 * LC_MISSING_TRAILER),
+                   missing_before);
       for (int step = 1; step <= STATUS_STEPS; step++) begin
-        tb_event         ev;
-        ref_event        seen;
-        int              none                                                                 [$];
-        int              serial = env.model.serial;
-        longint          close;
-        longint          expected;
-        logic     [31:0] deadline_before;
-        logic     [31:0] missing_before;
-        logic     [31:0] value;
-        string           what = $sformatf("output latency %0d", STATUS_INPUT_DEADLINE + step);
-        read_counter(REG_EVENT_COUNTERS + 12'(4 * EC_INPUT_DEADLINE), deadline_before);
-        read_counter(REG_LAYER_COUNTERS + 12'(5) * REG_LAYER_STRIDE + 12'(4 * LC_MISSING_TRAILER),
-                     missing_before);
+        string what = $sformatf("output latency %0d", STATUS_INPUT_DEADLINE + step);
+        int serial;
+        tb_event ev;
+        ref_event seen;
+        longint close;
+        longint expected;
         env.axil_write(REG_OUT_LATENCY, 32'(STATUS_INPUT_DEADLINE + step));
+        serial = env.model.serial;
+        ev = strip_event(CUT_BASE_SS, none, 0);
         open = open < 0 ? env.now + LEAD_IN : open + STATUS_GAP;
         check_value({what, ": stimulus, opening in the future"}, open > env.now + 2, 1);
-        ev = strip_event(CUT_BASE_SS, none, 0);
         ev.layer[5].trailer_loss = 2;
         env.send(ev, open);
-        env.drain(0);
+        env.drain();
 
         seen = event_of(serial);
         check_value({what, ": stimulus, events opened"}, env.model.serial - serial, 1);
@@ -183,11 +184,16 @@ package eam_tb_close_pkg;
         check_value({what, ": late bit"}, seen.seen_trailer[48+ST_LATE], expected > seen.due());
         check_value({what, ": input deadline bit"}, seen.seen_trailer[48+ST_INPUT_DEADLINE], 1);
         check_value({what, ": invalid layers"}, seen.seen_trailer[47:42], 6'b100000);
+
+        // Counters read once the block is idle, as the specification gives no cycle in which
+        // a read samples them
         read_counter(REG_EVENT_COUNTERS + 12'(4 * EC_INPUT_DEADLINE), value);
         check_value({what, ": events closed by the input deadline"}, value - deadline_before, 1);
+        deadline_before = value;
         read_counter(REG_LAYER_COUNTERS + 12'(5) * REG_LAYER_STRIDE + 12'(4 * LC_MISSING_TRAILER),
                      value);
         check_value({what, ": missing trailers on layer 5"}, value - missing_before, 1);
+        missing_before = value;
       end
       env.check_counters();
     endtask
