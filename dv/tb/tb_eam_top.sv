@@ -10,6 +10,7 @@ module tb_eam_top;
   import eam_tb_gate_pkg::*;
   import eam_tb_edge_pkg::*;
   import eam_tb_reset_pkg::*;
+  import eam_tb_close_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -223,6 +224,7 @@ module tb_eam_top;
     tb_gate_tests       gate_tests;
     tb_edge_tests       edge_tests;
     tb_reset_tests      reset_tests;
+    tb_close_tests      close_tests;
     string              name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
@@ -246,6 +248,9 @@ module tb_eam_top;
     end else if (name.substr(0, 8) == "top_gate_") begin
       gate_tests = new(env);
       gate_tests.run(name);
+    end else if (name == "top_edge_close_fields") begin
+      close_tests = new(env);
+      close_tests.run(name);
     end else if (name.substr(0, 8) == "top_edge_") begin
       edge_tests = new(env);
       edge_tests.run(name);

@@ -14,6 +14,7 @@ eam_tb_filter_pkg.sv
 eam_tb_gate_pkg.sv
 eam_tb_edge_pkg.sv
 eam_tb_reset_pkg.sv
+eam_tb_close_pkg.sv
 eam_tb_if.sv
 eam_tb_stream_monitor.sv
 eam_tb_dup_monitor.sv
