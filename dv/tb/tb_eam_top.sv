@@ -9,8 +9,8 @@ module tb_eam_top;
   import eam_tb_filter_pkg::*;
   import eam_tb_gate_pkg::*;
   import eam_tb_edge_pkg::*;
-  import eam_tb_reset_pkg::*;
   import eam_tb_close_pkg::*;
+  import eam_tb_reset_pkg::*;
 
   parameter int BANKS = 16;
   parameter int PATTERNS_PER_BANK = 1024;
@@ -216,16 +216,16 @@ module tb_eam_top;
   // TEST
   // ==========================================================================
   initial begin
-    tb_env              env;
-    tb_late_gap_tests   tests;
-    tb_five_param_tests five_param_tests;
-    tb_rate_tests       rate_tests;
-    tb_filter_tests     filter_tests;
-    tb_gate_tests       gate_tests;
-    tb_edge_tests       edge_tests;
-    tb_reset_tests      reset_tests;
-    tb_close_tests      close_tests;
-    string              name;
+    tb_env               env;
+    tb_late_gap_tests    tests;
+    tb_five_param_tests  five_param_tests;
+    tb_rate_tests        rate_tests;
+    tb_filter_tests      filter_tests;
+    tb_gate_tests        gate_tests;
+    tb_close_tests       edge_tests;
+    tb_reset_tests       reset_tests;
+    tb_close_field_tests close_tests;
+    string               name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
              PATTERNS_PER_BANK, LANES, COMB_CAP);
