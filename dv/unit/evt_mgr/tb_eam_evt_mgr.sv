@@ -681,6 +681,16 @@ module tb_eam_evt_mgr;
     all_trailer();
     tick(6);
     check(slot_status[s].invalid_layers == 6'b000001, "restore: layer 0 invalid");
+
+    // Layer 0 resends 100 after the stale window of the opening has passed, so only the last ID
+    // that the restore gave it makes the header stale
+    tick(140);
+    clear_seen();
+    hdr(0, 100);
+    tick(6);
+    check(strobe_seen[0][CLS_STALE_HEADER] == 1 && event_seen[EV_ACCEPTED] == 0,
+          "restore: the opening layer's last ID is the restored ID");
+
     for (int id = 101; id <= 108; id++) begin
       tick(130);
       clear_seen();
