@@ -216,15 +216,16 @@ module tb_eam_top;
   // TEST
   // ==========================================================================
   initial begin
-    tb_env              env;
-    tb_late_gap_tests   tests;
-    tb_five_param_tests five_param_tests;
-    tb_rate_tests       rate_tests;
-    tb_filter_tests     filter_tests;
-    tb_gate_tests       gate_tests;
-    tb_close_tests      edge_tests;
-    tb_reset_tests      reset_tests;
-    string              name;
+    tb_env               env;
+    tb_late_gap_tests    tests;
+    tb_five_param_tests  five_param_tests;
+    tb_rate_tests        rate_tests;
+    tb_filter_tests      filter_tests;
+    tb_gate_tests        gate_tests;
+    tb_close_tests       edge_tests;
+    tb_reset_tests       reset_tests;
+    tb_close_field_tests close_tests;
+    string               name;
     if (!$value$plusargs("TEST=%s", name)) name = TEST;
     $display("test %s on BANKS=%0d PATTERNS_PER_BANK=%0d LANES=%0d COMB_CAP=%0d", name, BANKS,
              PATTERNS_PER_BANK, LANES, COMB_CAP);
@@ -247,6 +248,9 @@ module tb_eam_top;
     end else if (name.substr(0, 8) == "top_gate_") begin
       gate_tests = new(env);
       gate_tests.run(name);
+    end else if (name == "top_edge_close_fields") begin
+      close_tests = new(env);
+      close_tests.run(name);
     end else if (name.substr(0, 8) == "top_edge_") begin
       edge_tests = new(env);
       edge_tests.run(name);
