@@ -1905,6 +1905,19 @@ package eam_tb_env_pkg;
           check_not_scanned(value, "counters");
           continue;
         end
+        if (model.event_extra[c] > 0) begin
+          if (longint'(value) < model.event_counter[c]
+              || longint'(value) > model.event_counter[c] + model.event_extra[c]) begin
+            fail($sformatf(
+                 "event counter %0d is %0d, expected %0d to %0d",
+                 c,
+                 value,
+                 model.event_counter[c],
+                 model.event_counter[c] + model.event_extra[c]
+                 ));
+          end
+          continue;
+        end
         if (longint'(value) != model.event_counter[c]) begin
           fail($sformatf("event counter %0d is %0d, expected %0d", c, value, model.event_counter[c]
                ));

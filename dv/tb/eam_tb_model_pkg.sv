@@ -302,6 +302,7 @@ package eam_tb_model_pkg;
     longint event_counter[EVENT_CLASSES];
     bit layer_uncertain[LAYERS][LAYER_CLASSES];
     bit event_uncertain[EVENT_CLASSES];
+    longint event_extra[EVENT_CLASSES];  // events that may have counted, above the counter's floor
 
     rule_e rule_log[$];
     int rule_layer_log[$];
@@ -391,6 +392,7 @@ package eam_tb_model_pkg;
       foreach (event_counter[class_index]) begin
         event_counter[class_index]   = 0;
         event_uncertain[class_index] = 0;
+        event_extra[class_index]     = 0;
       end
       not_scanned_extra = 0;
     endfunction
@@ -496,6 +498,11 @@ package eam_tb_model_pkg;
         if (spared >= 0 && ev.t_open >= spared) continue;
         ev.flushed = 1;
         event_counter[EC_FLUSHED]++;
+
+        // An encoder or comb cut reported before the flush stays counted. The model does not
+        // know the report's cycle, so each stage past its deadline may have counted once.
+        if (now >= ev.t_open + longint'(ev.snap.enc_deadline)) event_extra[EC_ENC_DEADLINE]++;
+        if (now >= ev.t_open + longint'(ev.snap.comb_deadline)) event_extra[EC_COMB_DEADLINE]++;
         for (int layer = 0; layer < LAYERS; layer++) begin
           // Stub classes of a cut event depend on how far the pipeline got
           layer_uncertain[layer][LC_SECTOR] = 1;
@@ -628,7 +635,6 @@ package eam_tb_model_pkg;
 
     local function void bad_beat(ref_event ev, int layer);
       ev.bad[layer] = 1;
-      ev.status[ST_LINK_ERROR] = 1;
       count(layer, LC_BAD_BEAT);
     endfunction
 
@@ -668,7 +674,8 @@ package eam_tb_model_pkg;
             ev.crc_ok[layer]   = data == crc_final(ev.crc[layer]);
             if (!ev.count_ok[layer]) count(layer, LC_COUNT);
             if (!ev.crc_ok[layer]) count(layer, LC_CRC);
-            if (!ev.count_ok[layer] || !ev.crc_ok[layer]) ev.status[ST_LINK_ERROR] = 1;
+            if (!ev.count_ok[layer] || !ev.crc_ok[layer] || ev.bad[layer])
+              ev.status[ST_LINK_ERROR] = 1;
             ev.left[layer] = 1;
             ev.by_trailer[layer] = 1;
             ev.any_trailer = 1;
