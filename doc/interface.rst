@@ -791,7 +791,8 @@ has not started. Each such event sends its trailer by the rules of Output
 timing (the flush closes an input that is still open), with its event ID, the
 flushed bit, no records, a track count of zero and no deadline bits. Its other
 counts, invalid-layer mask and status bits show how far the event
-had come and are not specified. The input of every busy event closes, so
+had come and are not specified. A cut at the encoder or comb deadline that the
+stage reported before the flush stays counted in event counter 7 or 8. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
 leave it, and their beats up to the next header are late beats. A flush
 counts no missing trailer and no skipped event. Tables, registers, counters
