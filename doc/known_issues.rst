@@ -6,26 +6,7 @@ The failure of one is counted as known and does not fail the target, and a pass 
 that its line can be removed. The first column holds the test's name from ``dv/tests.list``,
 between double backquotes, and covers every simulator and seed of that test.
 
-======================================  ======================================================
-test                                    reason
-======================================  ======================================================
-``top_edge_reopen_late_join``           A layer that joins an event after its encoder
-                                        deadline (40) and ends its frame with a right count
-                                        and CRC 3, 2, 1 or 0 cycles before the event's trailer
-                                        is taken (output latency 120) is set in the trailer's
-                                        invalid-layer mask, though it left by its trailer and
-                                        is valid by the specification (Input close and
-                                        validity). The verdict of a layer's CRC beat reaches
-                                        the event manager's slot status 3 cycles after the
-                                        beat, and out loads the trailer from it in the cycle
-                                        before it presents the trailer, so only a beat taken
-                                        at least 4 cycles before the trailer counts. With the
-                                        frame ending 4 or more cycles before the trailer the
-                                        layer is valid, as expected. Every reopened event,
-                                        every other event and every counter matched the
-                                        model.
-``top_edge_reopen_late_join_large``     As ``top_edge_reopen_late_join``, in the large build.
-======================================  ======================================================
+No test is listed at present.
 
 Missed targets
 --------------
