@@ -71,8 +71,12 @@ Weaknesses found by reasoning or in review
   slot stale, and a stale START and its entries are dropped. This relies on every join
   reaching the broadcast as exactly one START, in the layer's order, some cycles after the join
   is shown, which the broadcast asserts (``a_start_owed``). ``top_edge_reopen_stale_start``
-  covers joins from 5 cycles before the trailer to the trailer's cycle, with the slot opened
-  again 0 to 20 cycles after it.
+  covers joins from 5 cycles before the trailer's due cycle to that cycle, in which the trailer
+  closes the input, with the slot opened again 0 to 20 cycles after it is free. Since the
+  trailer now leaves 18 cycles after its input closes, and a join's START reaches the data
+  organizer 11 cycles after its header beat, a join's START comes before the slot's busy bit
+  falls, so by reading of the RTL the test no longer brings a stale START. It does not count
+  whether one came.
 - The broadcast refuses the START of a slot that it has finished, up to the next opening in
   that slot. If the broadcast finished a slot only after the slot had opened again, the new
   event's STARTs would be refused and the slot would not be armed again, so by reading of the
@@ -308,6 +312,24 @@ Weaknesses found by reasoning or in review
 - The top-level output check in reset leaves out the first rising edge of the clock, whose
   sample shows the outputs before any clock edge. A power-up reset of one edge
   (``top_reset_power_one``, ``top_reset_power_header``) therefore has no reset cycle checked.
+- The trailer's wait for its input to settle and out's close of an open input are checked by
+  assertions and tests in the simulator (the event manager's and out's unit tests against their
+  own models, ``top_edge_close_fields``, ``top_edge_close_random``, ``top_edge_deadline_status``
+  and the reopen tests). The event manager's proof (``make formal``) states no property of
+  either. No test resets the block while a trailer waits for the settle or while out's close is
+  on its way to the event manager. The event manager's assertions that out closes an input only
+  once and only while it is open, and releases only settled slots, repeat out's own conditions.
+- In ``top_edge_close_fields`` a broadcast FIFO overflow is placed around the input deadline and
+  around the last layer's trailer beat, but never around a close by the trailer. It needs 505
+  stubs queued on the layer, which takes three events held behind the event in the broadcast,
+  and their trailers all leave before the trailer that would close the input.
+- Event counters 7 and 8 of a flushed event are checked as a range, from none to one count for
+  each flushed event whose stage deadline had passed at the flush, because the model does not
+  know whether the stage reported its cut before the flush.
+- Event counter 10 counts an event closed by the input deadline 3 cycles after its trailer is
+  taken, so a read issued 2 or 3 cycles after the trailer returns the value before it. The
+  specification gives no cycle in which a register read samples its counter, and
+  ``top_edge_deadline_status`` reads the counters once the block is idle.
 - For registers that reach control or a port in the first cycle after a reset of one edge, the
   event manager, cfg's outputs and strobes, the link receiver's header path, the road encoder
   and its lanes, comb and its submodules, dup, the fitter, the filter, both constant stores, out,
