@@ -227,6 +227,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | output timing exact: each record's first beat, the records cut at D - 2 and each trailer's cycle, from out's hand-over of tracks from dup (specification, Output timing) | exact, no tolerance | exact in every top-level test, both builds, in the simulator; a short output latency whose trailers wait for dup's end (`top_latency_short`) in both simulators | `make test` |
+| a trailer's invalid-layer mask, status bits and counters against the beats up to its event's input close: a layer's trailer, CRC, count and bad-beat errors, a leave by a header, the overlong flag, the superstrip cap, a broadcast overflow and a flush placed from 21 cycles before the close to 2 after it, with the close at the trailer's due cycle, at the input deadline and at the last layer's trailer beat; the input deadline 1 to 6 cycles before the due cycle; random streams with layers ending around the due cycle and trailers held behind the one before | every effect of a beat before the close in the trailer, which leaves 18 cycles after the close at the earliest (specification, Output timing) | as required in both builds and both simulators (large build in the simulator) | `make test` (`top_edge_close_fields`, `top_edge_close_random`, `top_edge_deadline_status`, `top_edge_reopen_late_join`) |
 | comb's outputs quiet from the first cycle of reset to the first cycle after it, with resets of one cycle in mid-traffic, after a combination and in the cycle of an end marker, and an access in the first cycle after each | always | as required, both simulators, both lane counts | `make test` (`comb_reset_pulse`, `comb_reset_pulse_small`, `top_sweep_reset`, `top_comb_reset`) |
 | resets of one, two and three cycles at power-up and in traffic (events 60 to 200 cycles apart, track ready random), swept over an event's first stub beat, a bank's copy and a usage scan's take, with a header on every layer, a loader beat and an AXI4-Lite access in the first cycle after each | every port exact against the model, every output low in every reset cycle, no assertion fails | as required in both builds in the simulator and in the small build in Verilator, every output checked in every reset cycle but the first clock edge at power-up, and with resets of one to three cycles in the bank's and the event manager's unit tests in both simulators. A loader beat taken one or two cycles before a reset of one to three cycles is written into every table | `make test` (`top_reset_*`, `top_edge_reset_outputs`, `am_bank_reset_short`, `evt_mgr_reset_short`) |
 | a layer that joins after its event's encoder deadline has ended the match, followed by 13 events at the rated rate | the late event cut with its encoder deadline bit, every later event whole and bit-exact | as required for a late layer 5, each other layer and two late layers, both builds (simulator); the data organizer's unit test draws the case again | `make test` (`top_edge_enc_late_layer`, `data_org`) |
