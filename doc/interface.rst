@@ -632,8 +632,8 @@ later when it has to wait (see below), and then it carries the late bit.
 
 So a trailer is late only when the track stream held a record or the trailer,
 held the previous trailer past ``D - 2``, or its event's input closed after
-``D - 18``. With an output latency of at least the input deadline plus 18, every
-input closes in time, and lateness does not build up from event to event,
+``D - 18``. With an output latency at least 18 above the input deadline (taken
+as 1 when 0), every input closes in time, and lateness does not build up from event to event,
 whatever the input rate. Backpressure on the track stream holds records and
 trailers in the block. Events whose trailers cannot leave keep their slots, and
 once all eight are busy new events are refused.
@@ -791,7 +791,8 @@ has not started. Each such event sends its trailer by the rules of Output
 timing (the flush closes an input that is still open), with its event ID, the
 flushed bit, no records, a track count of zero and no deadline bits. Its other
 counts, invalid-layer mask and status bits show how far the event
-had come and are not specified. The input of every busy event closes, so
+had come and are not specified. A cut at the encoder or comb deadline that the
+stage reported before the flush stays counted in event counter 7 or 8. The input of every busy event closes, so
 a header of a flushed event that comes later is stale. Layers inside an event
 leave it, and their beats up to the next header are late beats. A flush
 counts no missing trailer and no skipped event. Tables, registers, counters
