@@ -132,7 +132,7 @@ eam_filter_const   54,954   0       167 x 167  826 / 0     73 / 0    1350 / 0  6
 eam_am_bank_p64    39,754   0       100 x 100  1254 / 0    71 / 0    1561 / 0  9 / 0     0    0         221    equal
 eam_am_bank_p256   152,496  0       192 x 192  1012 / 0    61 / 0    1472 / 0  6 / 0     0    0         598    equal
 eam_am_bank        531,579  2       354 x 354  510 / 0     61 / 0    1234 / 0  7 / 0     0    0         1444   equal
-eam_out            7,317    4       64 x 64    621 / 0     70 / 0    777 / 0   9 / 0     0    0         282    equal
+eam_out            7,596    4       64 x 64    425 / 0     76 / 0    691 / 0   8 / 0     0    0         117    equal
 eam_dup            365,356  16      295 x 295  685 / 0     28 / 0    1336 / 0  1 / 0     0    0         2166   equal
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 

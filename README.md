@@ -308,7 +308,7 @@ Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 | link_rx | 2,792 | 31 x 31 | 883 | 48 | 906 | 9 | 0 | equal |
 | data_org, one layer lane | 51,594 | 316 x 309 | 524 | 63 | 1,252 | 10 | 0 | equal |
 | ssid_map | 218,600 | 416 x 416 | 158 | 48 | 1,033 | 8 | 0 | equal |
-| out | 7,317 | 64 x 64 | 621 | 70 | 777 | 9 | 0 | equal |
+| out | 7,596 | 64 x 64 | 425 | 76 | 691 | 8 | 0 | equal |
 | fit | 228,229 | 346 x 346 | 206 | 66 | 1,059 | 6 | 0 | equal |
 | fit_const | 162,340 | 281 x 281 | 272 | 69 | 1,148 | 4 | 0 | equal |
 | filter | 63,033 | 188 x 188 | 585 | 61 | 1,257 | 4 | 0 | equal |
