@@ -26,8 +26,8 @@ Missed targets
   input to a stub ready). The large build misses by 183 ps inside dup, on the path of its
   estimate (51 levels), and the small build by 100 ps inside a fitter, from a coordinate copy
   (``z_r``) to a stage-2 product (47 levels). The event manager's paths are not among the 20
-  worst endpoints of either build, which end at -9 ps (large) and -52 ps (small). Every unit alone meets the clock
-  in both timings, the event manager with +15 ps by the estimate and +42 ps in its own timing
+  worst endpoints of either build, which end at -9 ps (large) and -52 ps (small). Every
+  unit alone meets the clock in both timings, the event manager with +15 ps by the estimate and +42 ps in its own timing
   (``make build/synth/eam_evt_mgr/summary.json``). In the whole builds the area wire loads of
   the large die make each long net slow, which the estimate's buffer trees repair. Before the
   event manager's header chain was shortened both builds missed inside it, by 329 ps (large)
@@ -210,8 +210,9 @@ Weaknesses found by reasoning or in review
   cleared when the slot is released (``pending_hot_r``), which the layer modules, the compare
   and some of the rules read. The copy stays apart in synthesis only because it differs from
   the jump slot once the slot is released. A copy equal to the one-hot slots was merged by
-  synthesis. The release and the flush come from one register per slot (``closing_r``). The
-  layout of the event manager has not been made again on this RTL (``doc/layout.rst``).
+  synthesis. The release, the flush and out's close come from one register per slot
+  (``closing_r``). The event manager's layout on this RTL has 477 ps of WC setup slack
+  (``doc/layout.rst``).
 - dup's least slack is on the keep decision, from the fill bank's valid bits through the
   duplicate test against the entries left and the lane chain to the kept count. It has +17 ps
   by the synthesis estimate and +447 ps in the netlist's own timing at 2,777 ps, and this path

@@ -99,9 +99,9 @@ fewer, before buffering, hold repair and the clock tree). Slack is worst and tot
 slow (WC) and fast (BC) corner. Run times are of the flow alone, on two to four threads, while
 other runs shared the machine, whose load rose above 100 at times.
 
-The layouts below were made on the RTL that ships but those of evt_mgr and out, which were
-made before this round's shortened header rules and the trailer's wait for its input to settle
-and were not made again. Each was made by its own target
+The layouts below were made on the RTL that ships, evt_mgr and out again after the trailer's
+wait for its input to settle and the event manager's shorter header rules (both on their first
+attempt, flows of 78 and 117 s). Each was made by its own target
 (``make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done``), with PNR_THREADS=2,
 two at a time, while other runs loaded the machine to between 15 and 100. All of them, comb's
 below included, were made with 50 ps of clock uncertainty for setup and for hold. The layouts
@@ -119,7 +119,7 @@ flows peaked at 6.4 GB (the bank) and 4.7 GB (dup), and the others at 3.3 GB or 
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
 Layout             Cells    Macros  Die um     WC setup    WC hold   BC setup  BC hold   DRC  Unrouted  Run s  Equivalence
 =================  =======  ======  =========  ==========  ========  ========  ========  ===  ========  =====  ===========
-eam_evt_mgr        35,439   0       88 x 88    395 / 0     77 / 0    1161 / 0  9 / 0     0    0         102    equal
+eam_evt_mgr        34,790   0       87 x 87    477 / 0     74 / 0    1193 / 0  8 / 0     0    0         78     equal
 eam_cfg            34,797   0       90 x 90    441 / 0     77 / 0    701 / 0   9 / 0     0    0         343    equal
 eam_road_enc_b2    28,758   0       87 x 87    1130 / 0    76 / 0    1504 / 0  9 / 0     0    0         212    equal
 eam_link_rx        2,792    0       31 x 31    883 / 0     48 / 0    906 / 0   9 / 0     0    0         41     equal

@@ -295,14 +295,12 @@ nets, and decides. The netlist's own timing takes an ideal clock and area wire l
 `make pnr` and `make equiv`, slack worst in ps at the slow (WC) and fast (BC) corner on the
 extracted layout. Most were made again on their own, by
 `make build/pnr/<layout>/layout.json build/pnr/<layout>/equivalence.done`. Every layout below
-has every net routed and no router DRC violation. All were made on the RTL that ships but
-those of evt_mgr and out, which were made before this round's shortened header rules and the
-trailer's wait for its input to settle, and were not made again.
+has every net routed and no router DRC violation, and all were made on the RTL that ships.
 Sizes, total slack, run times and reasons are in `doc/layout.rst`.
 
 | layout | cells | die um | WC setup | WC hold | BC setup | BC hold | DRC | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| evt_mgr | 35,439 | 88 x 88 | 395 | 77 | 1,161 | 9 | 0 | equal |
+| evt_mgr | 34,790 | 87 x 87 | 477 | 74 | 1,193 | 8 | 0 | equal |
 | cfg | 34,797 | 90 x 90 | 441 | 77 | 701 | 9 | 0 | equal |
 | road_enc, 2 banks | 28,758 | 87 x 87 | 1,130 | 76 | 1,504 | 9 | 0 | equal |
 | link_rx | 2,792 | 31 x 31 | 883 | 48 | 906 | 9 | 0 | equal |
