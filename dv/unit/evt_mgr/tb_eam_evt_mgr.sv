@@ -1097,7 +1097,17 @@ module tb_eam_evt_mgr;
           "refused open ID: %0d refused IDs counted, expected 2", event_seen[EV_REFUSED]));
     check(event_seen[EV_ACCEPTED] == 1, "refused open ID: only 3000 opened");
     expect_event(3000, 6'b011111, "refused open ID");
+
+    // Once the run bit is set the last refused ID opens as a jump, because 3000 is still open
     run = 1'b1;
+    tick(4);
+    clear_seen();
+    hdr(5, 3000);
+    tick(6);
+    check(
+        event_seen[EV_ACCEPTED] == 1 && event_seen[EV_ID_JUMP] == 1
+          && strobe_seen[5][CLS_REFUSED_HEADER] == 0,
+        "refused open ID: the last refused ID opens while an event has it");
     drain();
 
     // Layers 4 and 5 dead at the opening and live later, so 3100 never awaits them. The two
