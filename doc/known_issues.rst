@@ -275,9 +275,11 @@ Weaknesses found by reasoning or in review
   because each takes its width from its own ``LANES`` parameter.
 - On two cores CI has not been run on this tree. It would likely take well over an hour there,
   and its 7,200 s limit is at risk.
-- CI on 8 cores takes about 43 minutes (README, CI time), above the half hour it aims at. The
-  test step is bound by the total work of its runs, not by one build or run, and this round's
-  reset, edge and reopen tests added to it.
+- CI on 8 cores took about 110 minutes in its last full run (README, CI time), far above the
+  half hour it aims at and within about 15 minutes of its 7,200 s limit. The test step is bound by
+  the total work of its runs, not by one build or run. The close tests and the reopen tests, whose
+  events now wait for their inputs to settle, added to it, and the longest of them were then moved
+  to ``TAGS=long``. The full CI has not been run since that move.
 - The coverage exclusion of the RAM package's shape functions matches no point in Verilator's
   data, and the coverage report notes it on every run.
 - No mutant row falls in ssid_map, because the draws did not land there. The fine filter's

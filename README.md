@@ -104,7 +104,7 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `rtl/lint_waivers.vlt` and the Makefile |
 | `make test` | every unit and top-level test of `dv/tests.list` in the simulator and in Verilator, on fixed seeds (`TESTS=` and `SIMS=` pick a part, `TAGS=long` adds the long tests and seeds), with Verilator counting coverage |
 | `make elab` | synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
-| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (48 rows), each in a copy of the RTL against its test, and eqy on the survivors marked proved |
+| `make mutants` | the planted faults of `dv/mutants/mutants.tsv` (52 rows), each in a copy of the RTL against its test, and eqy on the survivors marked proved |
 | `make formal` | SymbiYosys proofs of event-slot ownership, of road order at small sizes, of the link receiver's token queue bound and of the bank's clock gates (`formal/`) |
 | `make coverage` | line and branch coverage of the RTL and the testbench's cover points, from the Verilator runs of `make test` (tests without current data run first) |
 | `make synth` | synthesis and timing at the slow corner: every unit at large-build size, the whole small build, and the whole large build with the bank's timing model for its 16 banks |
@@ -143,6 +143,8 @@ one seed in CI.
 | test | only with `TAGS=long` | in CI |
 |---|---|---|
 | `top_rate_long_frames_one_large`, `top_rate_long_frames_all_large` | the test | `top_rate_long_frames_one` and `top_rate_long_frames_all` (small build) |
+| `top_edge_reopen_late_join_large`, `top_edge_reopen_stale_start_large`, `top_edge_reopen_heavy_large`, `top_edge_close_fields_large`, `top_edge_close_random_large`, `top_edge_write_settings_large`, `top_edge_write_dead_large` | the test | the same test on the small build in both simulators |
+| `top_edge_reopen_late_join`, `top_edge_reopen_stale_start` | seeds 3 and 4 | seeds 1 and 2 |
 | `top_comb_rows_large`, `top_comb_lists_large`, `top_comb_gaps_large`, `top_comb_deadline_large`, `top_comb_flush_large`, `top_comb_reset_large`, `top_late_close_counts_large`, `top_filter_errors_large`, `top_rate_frames_100_large`, `top_rate_usage_ab_large`, `top_rate_usage_random_large`, `top_rate_backpressure_large` | the test | the same test on the small build |
 | every other large-build test but `top_random_large`, `top_caps_large`, `top_errors_large`, `top_count_stream_large` and `top_deadline_cut_large` | the Verilator run | the simulator's run, and the same test on the small build in both simulators |
 | `top_readback_full_large` | the test | `top_readback_full` (small build) |
@@ -165,11 +167,17 @@ the other tests that `make mutants` uses.
 ### CI time
 
 On a clean clone with an empty HOME, `.ci/run` ran on all 8 cores of this machine on the RTL
-and testbench that ship, beside no other load but its own, and passed: `make test` 998 runs
-passed and 9 failed as listed in `doc/known_issues.rst`, the mutants 43 killed, 3 proved and 2
-waived of 48, and coverage 99.7% of lines, 99.0% of branches and 397 of 397 bins. The test step
-took 2,310 s, and the large top-level testbench's Verilator build ended after 673 s. Verilator
-builds comb's unit testbench without optimization (`dv/tests.list` gives the reason).
+that ships: `make test` passed 1,026 runs with none failing, lint, elab, formal and coverage
+passed (99.8% of lines, 99.1% of branches, 397 of 397 bins), and `make mutants` failed because
+three rows named lines that the event manager's shorter header rules had removed. Those rows
+were drawn again, the evt_mgr unit test gained the check that catches two of the new ones, and
+`make mutants` alone then passed (47 killed, 3 proved and 2 waived of 52). The test step took
+6,043 s, bound by the total work of its runs, and the large top-level testbench's Verilator
+build ended after 1,113 s. The large-build reopen, close-sweep and write tests and the last two
+seeds of the small reopen tests, about 8,900 s of run time in that run, were then moved to
+`TAGS=long`, which should shorten the test step by about 1,100 s on 8 cores. `.ci/run` was not
+run again after these last changes. Verilator builds comb's unit testbench without optimization
+(`dv/tests.list` gives the reason).
 
 On two cores this tree has not been run. Restricted to two cores (`taskset -c 0,1` with
 `JOBS=2`), on a clean clone of the tree before the rebuild of comb and the registers between
@@ -182,11 +190,11 @@ files, so CPU time now counts as progress too.
 
 | step | wall s, 8 cores, shipped RTL | wall s, 2 cores, earlier tree |
 |---|---|---|
-| `make lint` | 40 | 60 |
-| `make test` | 2,310 | 2,797 |
-| `make elab` | 12 | 35 |
-| `make mutants`, with `make formal` beside it | 74 and 163 | 450 and 625 |
-| `make coverage` | 15 | 6 |
+| `make lint` | 59 | 60 |
+| `make test` | 6,043 | 2,797 |
+| `make elab` | 19 | 35 |
+| `make mutants`, with `make formal` beside it | 130 and 281 | 450 and 625 |
+| `make coverage` | 26 | 6 |
 
 `make synth`, `make pnr`, `make gates` and `make physics` run outside CI. The tools,
 their versions and which one runs each step are listed in `tools/README.rst`.
@@ -227,7 +235,7 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | usage count read time | at most 140 cycles after the address write (specification) | at most 137 cycles during a stream, 7 with the block idle | `make test` (`top_count_busy_read`) |
 | usage counts saturate at the top of their range | always | at 3-bit counts in the bank's unit test; not tested at 65,535 at the top | `make test` (`am_bank_count_saturate`) |
 | output timing exact: each record's first beat, the records cut at D - 2 and each trailer's cycle, from out's hand-over of tracks from dup (specification, Output timing) | exact, no tolerance | exact in every top-level test, both builds, in the simulator; a short output latency whose trailers wait for dup's end (`top_latency_short`) in both simulators | `make test` |
-| a trailer's invalid-layer mask, status bits and counters against the beats up to its event's input close: a layer's trailer, CRC, count and bad-beat errors, a leave by a header, the overlong flag, the superstrip cap, a broadcast overflow and a flush placed from 21 cycles before the close to 2 after it, with the close at the trailer's due cycle, at the input deadline and at the last layer's trailer beat; the input deadline 1 to 6 cycles before the due cycle; random streams with layers ending around the due cycle and trailers held behind the one before | every effect of a beat before the close in the trailer, which leaves 18 cycles after the close at the earliest (specification, Output timing) | as required in both builds and both simulators (large build in the simulator) | `make test` (`top_edge_close_fields`, `top_edge_close_random`, `top_edge_deadline_status`, `top_edge_reopen_late_join`) |
+| a trailer's invalid-layer mask, status bits and counters against the beats up to its event's input close: a layer's trailer, CRC, count and bad-beat errors, a leave by a header, the overlong flag, the superstrip cap, a broadcast overflow and a flush placed from 21 cycles before the close to 2 after it, with the close at the trailer's due cycle, at the input deadline and at the last layer's trailer beat; the input deadline 1 to 6 cycles before the due cycle; random streams with layers ending around the due cycle and trailers held behind the one before | every effect of a beat before the close in the trailer, which leaves 18 cycles after the close at the earliest (specification, Output timing) | as required in both builds and both simulators (large build in the simulator, its close-sweep, random and reopen tests with `TAGS=long`) | `make test` (`top_edge_close_fields`, `top_edge_close_random`, `top_edge_deadline_status`, `top_edge_reopen_late_join`) |
 | comb's outputs quiet from the first cycle of reset to the first cycle after it, with resets of one cycle in mid-traffic, after a combination and in the cycle of an end marker, and an access in the first cycle after each | always | as required, both simulators, both lane counts | `make test` (`comb_reset_pulse`, `comb_reset_pulse_small`, `top_sweep_reset`, `top_comb_reset`) |
 | resets of one, two and three cycles at power-up and in traffic (events 60 to 200 cycles apart, track ready random), swept over an event's first stub beat, a bank's copy and a usage scan's take, with a header on every layer, a loader beat and an AXI4-Lite access in the first cycle after each | every port exact against the model, every output low in every reset cycle, no assertion fails | as required in both builds in the simulator and in the small build in Verilator, every output checked in every reset cycle but the first clock edge at power-up, and with resets of one to three cycles in the bank's and the event manager's unit tests in both simulators. A loader beat taken one or two cycles before a reset of one to three cycles is written into every table | `make test` (`top_reset_*`, `top_edge_reset_outputs`, `am_bank_reset_short`, `evt_mgr_reset_short`) |
 | a layer that joins after its event's encoder deadline has ended the match, followed by 13 events at the rated rate | the late event cut with its encoder deadline bit, every later event whole and bit-exact | as required for a late layer 5, each other layer and two late layers, both builds (simulator); the data organizer's unit test draws the case again | `make test` (`top_edge_enc_late_layer`, `data_org`) |
@@ -236,8 +244,8 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | clock gates in the bank: single beats one, two and three cycles apart under changing masks, every pattern group written, test mode toggling; every gated clock edge compared with the stimulus | as specified | as specified, both simulators | `make test` (`am_bank_gate`, `am_bank_gate_p64`, `am_bank_gate_test_mode`) |
 | bank clock gates: every gated register keeps its value while its gate's enable is low, and a valid bus copy holds what its input stage held in the cycle before | proved | proved unbounded (k-induction, depth 6) with every input free, on a bank of 16 patterns (one group) and of 128 patterns (two groups), with a gate model that passes every edge | `make formal` |
 | share of the gated registers' clock edges removed, one event per 144 cycles at the caps | no target | 92.7% with every bank enabled (both builds), 96.3% with BANK_ENABLE 0x00FF (large build); counted over the registers of the specification's gate table | `make test` (`top_gate_share`, `top_gate_share_large`, `top_gate_share_half_large`) |
-| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | line 99.7% (917 of 920), branch 99.0% (1,234 of 1,246), cover points 397 of 397 | `make coverage` |
-| planted faults caught | 30, at most 2 waived | 48 rows: 43 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`) and the clock gating's 4, drawn from their new lines, are caught or proved | `make mutants` |
+| RTL line and branch coverage, and the test plan's cover points | 90%, every point (the report fails on an unhit bin) | line 99.8% (943 of 945), branch 99.1% (1,267 of 1,278), cover points 397 of 397 | `make coverage` |
+| planted faults caught | 30, at most 2 waived | 52 rows: 47 caught, 3 proved equivalent by eqy, 2 waived as equivalent (a reset value and an unused write address), none surviving. The five-parameter feature's 4 rows, the fine filter's 8 (2 of them in its datapath, `eam_filter.sv`), the clock gating's 4 and the trailer settle's 4, drawn from their new lines, are caught or proved | `make mutants` |
 | event manager: no event lost or duplicated | proved | proved unbounded (k-induction) | `make formal` |
 | road encoder: each set flag once, in address order, with its mask, cap flag exactly past the cap | proved | bounded, 2 banks of 32 patterns, cap 4: at 16 cycles with all 64 flags free (one whole event with every flag set), and at 28 cycles with 8 free flags in each bank (a capped event queued behind another, its output held for 2 cycles) | `make formal` |
 | clock at the slow corner, each unit at large-build size | 2,777 ps | every unit meets it by the synthesis estimate (least: evt_mgr +15 ps, dup +17 ps, comb +31 ps) and in the netlist's own timing (least: evt_mgr +42 ps, 46 levels; comb +71 ps) | `make synth`, and each changed unit's own target on the RTL that ships |
@@ -255,8 +263,11 @@ their versions and which one runs each step are listed in `tools/README.rst`.
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found on the RTL with five-parameter sets, the same conditions (500 events, 1,503 covered tracks), and the records' parameters within one output LSB of a float64 fit | 95% and 99.9%, none past 2 LSB | 98.3% (1,478 of 1,503), and 100% of 7,940 (largest 0.55 LSB), as the NumPy model; 19.2% found by the NumPy model with four-parameter sets (no target) | `make physics` |
 | displaced tracks (d0 uniform in ±2 mm) covered by their own bank found with five-parameter sets, and their fitted parameters within one output LSB, on the NumPy model, 3,000 events | 95% and 99.9%, none past 2 LSB | 97.95% (8,956 of 9,143), and 100% of 3,461,275 (largest 0.76 LSB); with the four-parameter sets 19.7% found (no target) | `make physics` |
 
-`make gates` and `make physics` were run again on the RTL that ships, and gave the figures
-above. The RTL physics figures come from the first 500 events of
+`make gates` was run again on the RTL that ships and passed as above. `make physics` was last
+run on the RTL before the trailer's wait for its input to settle and the event manager's
+shorter header rules. At the default registers that it uses every input closes by the input
+deadline, so neither change moves a record or a trailer there, but the physics figures were not
+measured again. The RTL physics figures come from the first 500 events of
 the toy tracker's study, run through the large build in the simulator, and the study's 3,000 events on the NumPy model give the
 larger sample (`doc/physics.rst`). Known issues, missed targets and weaknesses are listed in
 `doc/known_issues.rst`.
