@@ -276,7 +276,7 @@ Weaknesses found by reasoning or in review
 - On two cores CI has not been run on this tree. It would likely take well over an hour there,
   and its 7,200 s limit is at risk.
 - CI on 8 cores took about 110 minutes in its last full run (README, CI time), far above the
-  half hour it aims at and within about 15 minutes of its 7,200 s limit. The test step is bound by
+  half hour it aims at and within about 13 minutes of its 7,200 s limit. The test step is bound by
   the total work of its runs, not by one build or run. The close tests and the reopen tests, whose
   events now wait for their inputs to settle, added to it, and the longest of them were then moved
   to ``TAGS=long``. The full CI has not been run since that move.
